@@ -1,0 +1,2 @@
++incdir+.
+tb_regs.sv
