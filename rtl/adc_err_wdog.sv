@@ -1,0 +1,250 @@
+// Per-thread watchdog
+//
+// Each thread keeps the time base value of its dispatch handshake, and in every cycle all armed
+// threads are compared at once against one threshold, now + 2 - limit, prepared a cycle ahead.
+// A thread that reaches it is latched as due, and the next cycle picks the lowest due thread into
+// the registered expiry output. The threshold looks two cycles ahead to make up for the due flag
+// and the pick, so a thread dispatched in cycle D with limit L expires in cycle D + L (D + 3 at
+// the earliest).
+module adc_err_wdog
+  import adc_pkg::*;
+(
+    input  logic                     clk_i,
+    // The assertion macros also sample the reset, in disable iff.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                     rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic        [WDOG_W-1:0] wdog_limit_i,
+    input  logic                     dispatch_fire_i,
+    input  thread_t                  dispatch_thread_i,
+    input  stamp_t                   dispatch_stamp_i,
+    input  thread_end_t              thread_end_i     [END_SLOTS],
+    output logic                     expire_valid_o,
+    output thread_t                  expire_thread_o,
+    output stamp_t                   expire_stamp_o
+);
+
+  `include "adc_assert.svh"
+
+  // The time base is two bits wider than the limit. A thread left armed with the watchdog
+  // disabled is marked aged once its elapsed time passes 2^20, which keeps the wrapped compare
+  // inside the range where its sign bit is right.
+  localparam int unsigned TIME_W = WDOG_W + 2;
+  localparam int unsigned LEAD = 2;
+  localparam int unsigned AGE_W = 3;
+  localparam int unsigned AGE_EPOCHS = 3;
+  localparam int unsigned LANES = 16;
+  localparam int unsigned GROUPS = NUM_THREADS / LANES;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+
+  typedef logic [TIME_W-1:0] time_t;
+  typedef logic [LANES-1:0] lane_mask_t;
+  typedef logic [GROUPS-1:0] group_mask_t;
+
+  function automatic lane_mask_t first_lane(lane_mask_t request);
+    lane_mask_t onehot;
+    logic       found;
+    onehot = '0;
+    found  = 1'b0;
+    for (int i = 0; i < LANES; i++) begin
+      onehot[i] = request[i] & ~found;
+      found     = found | request[i];
+    end
+    return onehot;
+  endfunction
+
+  function automatic group_mask_t first_group(group_mask_t request);
+    group_mask_t onehot;
+    logic        found;
+    onehot = '0;
+    found  = 1'b0;
+    for (int i = 0; i < GROUPS; i++) begin
+      onehot[i] = request[i] & ~found;
+      found     = found | request[i];
+    end
+    return onehot;
+  endfunction
+
+  // Time base and threshold
+  time_t now_q, now_d;
+  time_t threshold_q, threshold_d;
+  logic enabled_q, enabled_d;
+
+  // Per-thread state
+  thread_mask_t armed_q, armed_d;
+  thread_mask_t due_q, due_d;
+  thread_mask_t aged_q, aged_d;
+  time_t                      start_q       [NUM_THREADS];
+  time_t                      start_d       [NUM_THREADS];
+  stamp_t                     stamp_q       [NUM_THREADS];
+  stamp_t                     stamp_d       [NUM_THREADS];
+
+  // Compare and pick
+  thread_mask_t               end_mask;
+  thread_mask_t               dispatch_mask;
+  thread_mask_t               reached;
+  thread_mask_t               stale;
+  thread_mask_t               hit;
+  thread_mask_t               candidates;
+  thread_mask_t               issue_mask;
+  group_mask_t                group_any;
+  group_mask_t                group_pick;
+  lane_mask_t                 lane_request;
+  lane_mask_t                 lane_pick;
+  logic         [GROUP_W-1:0] group_index;
+  logic         [ LANE_W-1:0] lane_index;
+  logic         [  AGE_W-1:0] stale_epoch;
+  time_t                      distance;
+
+  // Expiry output
+  logic expire_valid_q, expire_valid_d;
+  thread_t expire_thread_q, expire_thread_d;
+  stamp_t expire_stamp_q, expire_stamp_d;
+
+  // Threshold for the next cycle
+  always_comb begin
+    now_d       = now_q + time_t'(1);
+    threshold_d = now_q + time_t'(LEAD + 1) - time_t'(wdog_limit_i);
+    enabled_d   = (wdog_limit_i != '0);
+  end
+
+  // Thread ends and dispatch
+  always_comb begin
+    end_mask = '0;
+    for (int s = 0; s < END_SLOTS; s++) begin
+      if (thread_end_i[s].valid) begin
+        end_mask[thread_end_i[s].thread] = 1'b1;
+      end
+    end
+
+    dispatch_mask = '0;
+    dispatch_mask[dispatch_thread_i] = dispatch_fire_i;
+  end
+
+  // Parallel compare
+  always_comb begin
+    stale_epoch = now_q[TIME_W-1-:AGE_W] - AGE_W'(AGE_EPOCHS);
+    distance    = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      distance   = threshold_q - start_q[t];
+      reached[t] = ~distance[TIME_W-1];
+      stale[t]   = (start_q[t][TIME_W-1-:AGE_W] == stale_epoch);
+    end
+    hit = armed_q & (reached | aged_q) & {NUM_THREADS{enabled_q}};
+  end
+
+  // Lowest due thread, in groups of 16
+  always_comb begin
+    // A thread ended or dispatched in this cycle is passed over, so that no expiry goes out for
+    // a thread that has finished or restarted.
+    candidates = due_q & ~end_mask & ~dispatch_mask;
+
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any[g] = |candidates[g*LANES+:LANES];
+    end
+    group_pick   = first_group(group_any);
+
+    lane_request = '0;
+    group_index  = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (group_pick[g]) begin
+        lane_request = lane_request | candidates[g*LANES+:LANES];
+        group_index  = group_index | GROUP_W'(g);
+      end
+    end
+    lane_pick  = first_lane(lane_request);
+
+    lane_index = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_pick[l]) begin
+        lane_index = lane_index | LANE_W'(l);
+      end
+    end
+
+    issue_mask = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      issue_mask[t] = group_pick[t/LANES] & lane_pick[t%LANES];
+    end
+  end
+
+  // Expiry output
+  always_comb begin
+    expire_valid_d  = |group_any;
+    expire_thread_d = {group_index, lane_index};
+    expire_stamp_d  = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      expire_stamp_d = expire_stamp_d | (stamp_q[t] & {STAMP_W{issue_mask[t]}});
+    end
+  end
+
+  // Arm, due and aged flags
+  always_comb begin
+    armed_d = (armed_q & ~end_mask & ~issue_mask) | dispatch_mask;
+    due_d   = (due_q | hit) & ~end_mask & ~issue_mask & ~dispatch_mask;
+    aged_d  = (aged_q | stale) & armed_d & ~dispatch_mask;
+
+    start_d = start_q;
+    stamp_d = stamp_q;
+    if (dispatch_fire_i) begin
+      start_d[dispatch_thread_i] = now_q;
+      stamp_d[dispatch_thread_i] = dispatch_stamp_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q          <= '0;
+      threshold_q    <= '0;
+      enabled_q      <= 1'b0;
+      armed_q        <= '0;
+      due_q          <= '0;
+      aged_q         <= '0;
+      expire_valid_q <= 1'b0;
+    end else begin
+      now_q          <= now_d;
+      threshold_q    <= threshold_d;
+      enabled_q      <= enabled_d;
+      armed_q        <= armed_d;
+      due_q          <= due_d;
+      aged_q         <= aged_d;
+      expire_valid_q <= expire_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    start_q         <= start_d;
+    stamp_q         <= stamp_d;
+    expire_thread_q <= expire_thread_d;
+    expire_stamp_q  <= expire_stamp_d;
+  end
+
+  assign expire_valid_o  = expire_valid_q;
+  assign expire_thread_o = expire_thread_q;
+  assign expire_stamp_o  = expire_stamp_q;
+
+  // Assertions
+  `ADC_KNOWN(wdog_dispatch_known, 1'b1, dispatch_fire_i)
+  `ADC_KNOWN(wdog_dispatch_payload_known, dispatch_fire_i, {dispatch_thread_i, dispatch_stamp_i})
+  `ADC_KNOWN(wdog_limit_known, 1'b1, wdog_limit_i)
+  `ADC_KNOWN(wdog_expire_known, expire_valid_o, {expire_thread_o, expire_stamp_o})
+  `ADC_NEVER(wdog_due_unarmed, |(due_q & ~armed_q))
+  `ADC_NEVER(wdog_aged_unarmed, |(aged_q & ~armed_q))
+  `ADC_ASSERT(wdog_one_pick, $onehot0(issue_mask))
+  `ADC_ASSERT(wdog_pick_matches, expire_valid_d == (issue_mask != '0))
+  `ADC_ASSERT(wdog_pick_armed, (issue_mask & ~armed_q) == '0)
+  `ADC_ASSERT(wdog_expire_disarmed,
+              expire_valid_o |-> !armed_q[expire_thread_o] && !due_q[expire_thread_o])
+
+  for (genvar s = 0; s < END_SLOTS; s++) begin : gen_end_known
+    `ADC_KNOWN(wdog_end_known, 1'b1, thread_end_i[s].valid)
+    `ADC_KNOWN(wdog_end_thread_known, thread_end_i[s].valid, thread_end_i[s].thread)
+  end
+
+  `ADC_COVER(wdog_cover_expire, expire_valid_o)
+  `ADC_COVER(wdog_cover_back_to_back, expire_valid_o && $past(expire_valid_o))
+  `ADC_COVER(wdog_cover_backlog, expire_valid_o && !$onehot0(due_q))
+  `ADC_COVER(wdog_cover_aged, |aged_q)
+  `ADC_COVER(wdog_cover_end_cancels, |(due_q & end_mask))
+
+endmodule
