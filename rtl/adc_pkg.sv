@@ -1,4 +1,6 @@
 // Shared widths, types and build parameters of the dispatch and completion engine
+// Each unit uses only some of these, so unused-parameter warnings are off here.
+/* verilator lint_off UNUSEDPARAM */
 package adc_pkg;
 
   // Builds
@@ -175,7 +177,10 @@ package adc_pkg;
     logic          last;
     logic [COPY_W-1:0] copy;
     class_e        cls;
+    // The field keeps the interface document's name; Verilator only renames it in its C++.
+    /* verilator lint_off SYMRSVDWORD */
     queue_t        queue;
+    /* verilator lint_on SYMRSVDWORD */
     length_t       length;
     handle_t       handle;
   } record_t;
@@ -269,3 +274,4 @@ package adc_pkg;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

@@ -2,7 +2,11 @@
 module adc_top
   import adc_pkg::*;
 #(
+`ifdef ADC_EGRESS
+  parameter build_e BUILD = BUILD_EGRESS
+`else
   parameter build_e BUILD = BUILD_INGRESS
+`endif
 ) (
   input  logic                    clk_i,
   input  logic                    rst_ni,

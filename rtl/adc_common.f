@@ -1,0 +1,15 @@
+adc_pkg.sv
+adc_rst_sync.sv
+adc_fifo.sv
+adc_rr_arb.sv
+adc_ram_1r1w.sv
+adc_inq.sv
+adc_dsp.sv
+adc_trk.sv
+adc_sem.sv
+adc_err_wdog.sv
+adc_err_log.sv
+adc_err.sv
+adc_enq.sv
+adc_regs.sv
+adc_top.sv

@@ -1,0 +1,3 @@
++incdir+.
++define+ADC_EGRESS
+-F adc_common.f

@@ -1,0 +1,2 @@
++incdir+.
+-F adc_common.f
