@@ -54,10 +54,13 @@ module adc_dsp
   thread_mask_t free_d;
   thread_mask_t free_q;
   thread_mask_t eligible;
+  thread_mask_t eligible_q;
   thread_mask_t grant_thread;
   logic         issue;
 
-  assign eligible = free_q & thread_enable_i;
+  // The eligible mask is registered so that the level tree starts at a flop, which keeps the
+  // enable port out of the pick-and-clear loop. An enable change acts one cycle later.
+  assign eligible = eligible_q;
 
   // Cores at the highest level of eligible threads
   logic [NUM_CORES-1:0] core_level[THREADS_PER_CORE];
@@ -200,6 +203,7 @@ module adc_dsp
     if (!rst_ni) begin
       open_q     <= 1'b0;
       free_q     <= '1;
+      eligible_q <= '0;
       seq_q      <= '0;
       wr_ptr_q   <= '0;
       send_ptr_q <= '0;
@@ -212,6 +216,7 @@ module adc_dsp
     end else begin
       open_q     <= 1'b1;
       free_q     <= free_d;
+      eligible_q <= free_d & thread_enable_i;
       seq_q      <= seq_d;
       wr_ptr_q   <= wr_ptr_d;
       send_ptr_q <= send_ptr_d;
@@ -286,6 +291,7 @@ module adc_dsp
   // Free pool
   `ADC_ASSERT(GrantOneThread, issue |-> $onehot(grant_thread))
   `ADC_NEVER(GrantIneligible, issue && ((grant_thread & ~eligible) != '0))
+  `ADC_NEVER(EligibleNotFree, (eligible_q & ~free_q) != '0)
   `ADC_NEVER(FreeSetOfFreeThread, (free_set_i & free_q) != '0)
   `ADC_NEVER(GrantNotAtMaximum, issue && !core_top[grant_core])
 

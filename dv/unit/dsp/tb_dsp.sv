@@ -92,6 +92,8 @@ module tb_dsp;
   int unsigned               residence_max;
   logic                      enable_next;
   thread_mask_t              thread_enable_next;
+  // Thread enable as the dispatcher registered it, one cycle behind the port
+  thread_mask_t              thread_enable_seen;
   logic         [EPOCHS-1:0] epoch_force;
 
   // Reference model of the pool, the round-robin pointer and the sequence counter
@@ -169,7 +171,7 @@ module tb_dsp;
       for (int slot = 0; slot < int'(THREADS_PER_CORE); slot++) begin
         thread_t t;
         t = THREAD_W'(core * THREADS_PER_CORE + slot);
-        if (model_free[t] && thread_enable[t]) counts[core]++;
+        if (model_free[t] && thread_enable_seen[t]) counts[core]++;
       end
       if (counts[core] > best) best = counts[core];
     end
@@ -190,7 +192,7 @@ module tb_dsp;
     for (int slot = 0; slot < int'(THREADS_PER_CORE); slot++) begin
       int t;
       t = core_out * THREADS_PER_CORE + slot;
-      if (model_free[t] && thread_enable[t]) return t;
+      if (model_free[t] && thread_enable_seen[t]) return t;
     end
     return -1;
   endfunction
@@ -231,8 +233,9 @@ module tb_dsp;
         default: desc_class = CLASS_TIMER;
       endcase
     end
-    enable        = enable_next;
-    thread_enable = thread_enable_next;
+    enable             = enable_next;
+    thread_enable_seen = thread_enable;
+    thread_enable      = thread_enable_next;
     link_ready    = chance(link_ready_percent);
     dsp_ready     = chance(dsp_ready_percent);
 
