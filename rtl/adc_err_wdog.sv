@@ -96,6 +96,7 @@ module adc_err_wdog
   logic         [ LANE_W-1:0] lane_index;
   logic         [  AGE_W-1:0] stale_epoch;
   time_t                      distance;
+  logic                       cancel;
 
   // Expiry output
   logic expire_valid_q, expire_valid_d;
@@ -136,9 +137,7 @@ module adc_err_wdog
 
   // Lowest due thread, in groups of 16
   always_comb begin
-    // A thread ended or dispatched in this cycle is passed over, so that no expiry goes out for
-    // a thread that has finished or restarted.
-    candidates = due_q & ~end_mask & ~dispatch_mask;
+    candidates = due_q;
 
     for (int g = 0; g < GROUPS; g++) begin
       group_any[g] = |candidates[g*LANES+:LANES];
@@ -168,9 +167,19 @@ module adc_err_wdog
     end
   end
 
+  // The pick works on registered flags only. A thread that ends or is dispatched again in this
+  // cycle is cancelled after the pick by an index compare, which keeps the ports off the pick
+  // path at the cost of one idle cycle when that happens.
+  always_comb begin
+    cancel = dispatch_fire_i && (dispatch_thread_i == {group_index, lane_index});
+    for (int s = 0; s < END_SLOTS; s++) begin
+      cancel |= thread_end_i[s].valid && (thread_end_i[s].thread == {group_index, lane_index});
+    end
+  end
+
   // Expiry output
   always_comb begin
-    expire_valid_d  = |group_any;
+    expire_valid_d  = (|group_any) && !cancel;
     expire_thread_d = {group_index, lane_index};
     expire_stamp_d  = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -231,7 +240,7 @@ module adc_err_wdog
   `ADC_NEVER(wdog_due_unarmed, |(due_q & ~armed_q))
   `ADC_NEVER(wdog_aged_unarmed, |(aged_q & ~armed_q))
   `ADC_ASSERT(wdog_one_pick, $onehot0(issue_mask))
-  `ADC_ASSERT(wdog_pick_matches, expire_valid_d == (issue_mask != '0))
+  `ADC_ASSERT(wdog_pick_matches, expire_valid_d == ((issue_mask != '0) && !cancel))
   `ADC_ASSERT(wdog_pick_armed, (issue_mask & ~armed_q) == '0)
   `ADC_ASSERT(wdog_expire_disarmed,
               expire_valid_o |-> !armed_q[expire_thread_o] && !due_q[expire_thread_o])

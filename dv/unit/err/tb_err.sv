@@ -94,6 +94,12 @@ module tb_err;
   bit          model_armed         [NUM_THREADS];
   bit          model_due           [NUM_THREADS];
   longint      model_start         [NUM_THREADS];
+  // Threads ended or dispatched again in the previous cycle, as they were before that. The unit
+  // picks from its registered due flags and cancels the pick of such a thread, so that cycle
+  // issues nothing.
+  bit          gone_armed          [NUM_THREADS];
+  bit          gone_due            [NUM_THREADS];
+  longint      gone_start          [NUM_THREADS];
   stamp_t      model_stamp         [NUM_THREADS];
 
   // Expiries seen, for the directed checks
@@ -140,6 +146,7 @@ module tb_err;
     for (int t = 0; t < NUM_THREADS; t++) begin
       model_armed[t] = 1'b0;
       model_due[t]   = 1'b0;
+      gone_armed[t]  = 1'b0;
       expired_at[t]  = -1;
     end
     model_log.delete();
@@ -168,13 +175,30 @@ module tb_err;
 
     expected = -1;
     for (int t = 0; t < NUM_THREADS; t++) begin
+      bit gone_now_due;
+      gone_now_due = gone_armed[t] && (gone_due[t] || (limit_seen != 0 &&
+          model_cycle >= gone_start[t] + MIN_DELAY && model_cycle - gone_start[t] >= limit_seen));
+      if (gone_now_due) begin
+        expected = -2;
+        break;
+      end
       if (model_armed[t] && model_due[t]) begin
         expected = t;
         break;
       end
     end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gone_armed[t] = 1'b0;
+    end
+    if (expected == -2) begin
+      expect_true(expire_valid === 1'b0, $sformatf(
+                  "expiry of thread %0d in a cycle whose pick was cancelled", expire_thread));
+      expected = -3;
+    end
 
-    if (expected < 0) begin
+    if (expected == -3) begin
+      // cancelled pick, checked above
+    end else if (expected < 0) begin
       expect_true(expire_valid === 1'b0, $sformatf("unexpected expiry of thread %0d", expire_thread
                   ));
     end else begin
@@ -235,6 +259,18 @@ module tb_err;
     bit         lost;
 
     for (int s = 0; s < END_SLOTS; s++) begin
+      if (thread_end[s].valid && model_armed[thread_end[s].thread]) begin
+        gone_armed[thread_end[s].thread] = 1'b1;
+        gone_due[thread_end[s].thread]   = model_due[thread_end[s].thread];
+        gone_start[thread_end[s].thread] = model_start[thread_end[s].thread];
+      end
+    end
+    if (dispatch_fire && model_armed[dispatch_thread]) begin
+      gone_armed[dispatch_thread] = 1'b1;
+      gone_due[dispatch_thread]   = model_due[dispatch_thread];
+      gone_start[dispatch_thread] = model_start[dispatch_thread];
+    end
+    for (int s = 0; s < END_SLOTS; s++) begin
       if (thread_end[s].valid) begin
         model_armed[thread_end[s].thread] = 1'b0;
         model_due[thread_end[s].thread]   = 1'b0;
@@ -272,11 +308,21 @@ module tb_err;
     model_cycle++;
   endfunction
 
+  // Outputs in reset are checked from the second rising edge of a reset on, because a reset
+  // asserted in the time step of an edge would otherwise race the check.
+  bit reset_held;
+
+  always @(posedge clk) begin
+    if (!rst_n && reset_held) begin
+      expect_true(expire_valid === 1'b0, "expiry valid in reset");
+      expect_true(log_valid === 1'b0 && log_overflow === 1'b0, "log not empty in reset");
+    end
+    reset_held = !rst_n;
+  end
+
   // Compare in every cycle
   always @(posedge clk) begin
     if (!rst_n) begin
-      expect_true(expire_valid === 1'b0, "expiry valid in reset");
-      expect_true(log_valid === 1'b0 && log_overflow === 1'b0, "log not empty in reset");
       model_reset();
     end else begin
       check_watchdog();
