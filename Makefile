@@ -14,7 +14,7 @@ VL_WARN := -Wall
 VL_BUILD := $(VERILATOR) --binary --timing --assert $(VL_WARN) -Wno-fatal \
   --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv/tb \
   -F rtl/adc_common.f +define+{define} -F {bench} --top {top} \
-  -Mdir {work}/obj -o sim -j 4 -CFLAGS -O1
+  -Mdir {work}/obj -o sim -j 8 --output-split 3000 --output-split-cfuncs 3000 -CFLAGS -O1
 VL_RUN := {work}/obj/sim +TEST={test} +SEED={seed} +PACKETS={packets} \
   +verilator+seed+{seed} +verilator+rand+reset+2
 
@@ -24,7 +24,7 @@ SIM_RUN_verilator := $(VL_RUN)
 TEST_LISTS ?= dv/unit/tests.txt dv/tb/tests.txt
 KNOWN_FAILS := dv/known_fails.txt
 
-.PHONY: all lint test test-all test-long elab model synth clean
+.PHONY: all lint test test-all test-long elab model mutants clean
 
 all: lint test elab
 
@@ -32,8 +32,8 @@ all: lint test elab
 lint:
 	@set -e; for build in $(BUILDS); do \
 	  echo "lint $$build"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl -f rtl/adc_$$build.f --top adc_top; \
-	  $(SLANG) -q -Irtl -f rtl/adc_$$build.f --top adc_top; \
+	  $(VERILATOR) --lint-only -Wall -Irtl -F rtl/adc_$$build.f --top adc_top; \
+	  $(SLANG) -q -Irtl -F rtl/adc_$$build.f --top adc_top; \
 	done
 
 # Unit and top-level tests on one simulator
@@ -58,6 +58,11 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	@mkdir -p $(OUT)/elab_$*
 	$(ELAB_CMD)
+
+# Planted RTL faults, each run against the unit test that must catch it
+mutants:
+	python3 dv/mutants/run.py dv/mutants/mutants.tsv --out $(OUT)/mutants --jobs $(JOBS) \
+	  --build-cmd '$(VL_BUILD)' --run-cmd '$(VL_RUN)'
 
 # Murphi models of the ordering protocol, outside CI
 model:
