@@ -20,8 +20,10 @@ def read_lists(paths):
                 if not line:
                     continue
                 words = line.split()
+                if len(words) == 4:
+                    words.insert(0, "tb_top")
                 if len(words) != 5:
-                    sys.exit(f"{path}:{number}: expected 5 fields, got {len(words)}")
+                    sys.exit(f"{path}:{number}: expected 4 or 5 fields, got {len(words)}")
                 top, test, build, seed, packets = words
                 if build not in ("ingress", "egress"):
                     sys.exit(f"{path}:{number}: unknown build {build}")

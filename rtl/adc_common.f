@@ -5,7 +5,17 @@ adc_rr_arb.sv
 adc_ram_1r1w.sv
 adc_inq.sv
 adc_dsp.sv
+adc_trk_pkg.sv
+adc_trk_qry.sv
+adc_trk_tab.sv
+adc_trk_dom.sv
+adc_trk_cmp.sv
+adc_trk_rel.sv
+adc_trk_rtg.sv
+adc_trk_turn.sv
+adc_trk_flush.sv
 adc_trk.sv
+adc_sem_table.sv
 adc_sem.sv
 adc_err_wdog.sv
 adc_err_log.sv

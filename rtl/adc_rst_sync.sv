@@ -12,7 +12,10 @@ module adc_rst_sync (
 
   localparam int unsigned STAGES = 2;
 
+  // The synchronized reset also feeds the assertions' disable iff downstream.
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,0 +1,3 @@
+adc_tb_if.sv
+adc_tb_pkg.sv
+tb_top.sv
