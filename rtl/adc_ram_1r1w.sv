@@ -18,9 +18,15 @@ module adc_ram_1r1w #(
 );
 
 `ifndef SYNTHESIS
-  // The wrapper has no reset, so its assertions are always armed.
+  // The wrapper has no reset, so its assertions are armed from the second clock edge on, by when
+  // the reset of the logic that drives it has acted. This flag exists in simulation only.
   logic rst_ni;
-  assign rst_ni = 1'b1;
+
+  initial rst_ni = 1'b0;
+
+  always @(posedge clk_i) begin
+    rst_ni <= 1'b1;
+  end
 `endif
 
   `include "adc_assert.svh"
