@@ -8,8 +8,10 @@ SIM_BUILD_poppy := poppy sim --lint-only $(POPPY_SOURCES) --cache {work}/cache
 SIM_RUN_poppy := poppy sim $(POPPY_SOURCES) --cache {work}/cache --seed {seed} \
   -initreg random:{seed} +TEST={test} +SEED={seed} +PACKETS={packets}
 
-# Synthesis lint: no latch, loop, undriven or multiply driven net
+# Synthesis lint: no latch, loop, undriven or multiply driven net. The macro stays a black box.
 ELAB_CMD = gatesyn lint --top adc_top --rules chip --no-latches --check-all \
-  --ours rtl/adc_macro_cells.sv --empty-blackboxes \
+  --ours rtl/adc_fakeregfile_128x64_model.sv --blackbox fakeregfile_128x64 \
   -I rtl $$(sed -e '/^\s*$$/d' -e 's|^|rtl/|' rtl/adc_common.f) \
-  --lists $(OUT)/elab_$*/ $(if $(filter egress,$*),--define ADC_EGRESS)
+  --lists $(OUT)/elab_$*/ $(if $(filter egress,$*),-D ADC_EGRESS)
+
+include tools/synth.mk
