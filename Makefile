@@ -14,17 +14,13 @@ VL_WARN := -Wall
 VL_BUILD := $(VERILATOR) --binary --timing --assert $(VL_WARN) -Wno-fatal \
   --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv/tb \
   -F rtl/adc_common.f +define+{define} -F {bench} --top {top} \
-  -Mdir {work}/obj -o sim -j 8 --output-split 3000 --output-split-cfuncs 3000 -CFLAGS -O1
+  -Mdir {work}/obj -o sim -j 4 --output-split 3000 --output-split-cfuncs 3000 -CFLAGS -O1
 VL_RUN := {work}/obj/sim +TEST={test} +SEED={seed} +PACKETS={packets} \
   +verilator+seed+{seed} +verilator+rand+reset+2
 
-SIM_BUILD_verilator := $(VL_BUILD)
-SIM_RUN_verilator := $(VL_RUN)
-
-TEST_LISTS ?= dv/unit/tests.txt dv/tb/tests.txt
 KNOWN_FAILS := dv/known_fails.txt
 
-.PHONY: all lint test test-all test-long elab model mutants clean
+.PHONY: all lint test test-one test-long elab model mutants clean
 
 all: lint test elab
 
@@ -36,21 +32,24 @@ lint:
 	  $(SLANG) -q -Irtl -F rtl/adc_$$build.f --top adc_top; \
 	done
 
-# Unit and top-level tests on one simulator
-test:
-	python3 dv/run_tests.py $(TEST_LISTS) --out $(OUT)/test_$(SIM) --jobs $(JOBS) \
-	  --known $(KNOWN_FAILS) \
-	  --build-cmd '$(SIM_BUILD_$(SIM))' --run-cmd '$(SIM_RUN_$(SIM))'
+# Unit and top-level tests: every list on the team simulator, units and a top-level subset on
+# Verilator, which also serves coverage
+SIM_ARGS := --sim verilator '$(VL_BUILD)' '$(VL_RUN)' \
+  --sim $(SIM_TEAM) '$(SIM_BUILD_$(SIM_TEAM))' '$(SIM_RUN_$(SIM_TEAM))'
 
-# Both simulators
-test-all:
-	$(MAKE) test SIM=verilator
-	$(MAKE) test SIM=$(SIM_TEAM)
+test:
+	python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --known $(KNOWN_FAILS) $(SIM_ARGS) \
+	  --list verilator dv/unit/tests.txt --list verilator dv/tb/tests_verilator.txt \
+	  --list $(SIM_TEAM) dv/unit/tests.txt --list $(SIM_TEAM) dv/tb/tests.txt
+
+# One list on one simulator, for example make test-one LIST=dv/tb/tests.txt SIM=verilator
+test-one:
+	python3 dv/run_tests.py --out $(OUT)/one --jobs $(JOBS) $(SIM_ARGS) --list $(SIM) $(LIST)
 
 # One million packets
 test-long:
-	python3 dv/run_tests.py dv/tb/tests_long.txt --out $(OUT)/long_$(SIM) --jobs $(JOBS) \
-	  --timeout 7200 --build-cmd '$(SIM_BUILD_$(SIM))' --run-cmd '$(SIM_RUN_$(SIM))'
+	python3 dv/run_tests.py --out $(OUT)/long --jobs $(JOBS) --timeout 7200 $(SIM_ARGS) \
+	  --list $(SIM_TEAM) dv/tb/tests_long.txt
 
 # Synthesis lint of the whole design
 elab: $(addprefix elab-,$(BUILDS))

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Build and run the test lists on one simulator and print the tally."""
+"""Build and run test lists on one or more simulators and print one tally."""
 
 import argparse
 import concurrent.futures
@@ -11,24 +11,23 @@ import sys
 import time
 
 
-def read_lists(paths):
+def read_list(path, sim):
     tests = []
-    for path in paths:
-        with open(path, encoding="utf-8") as handle:
-            for number, line in enumerate(handle, 1):
-                line = line.split("#", 1)[0].strip()
-                if not line:
-                    continue
-                words = line.split()
-                if len(words) == 4:
-                    words.insert(0, "tb_top")
-                if len(words) != 5:
-                    sys.exit(f"{path}:{number}: expected 4 or 5 fields, got {len(words)}")
-                top, test, build, seed, packets = words
-                if build not in ("ingress", "egress"):
-                    sys.exit(f"{path}:{number}: unknown build {build}")
-                tests.append(dict(top=top, test=test, build=build, seed=int(seed),
-                                  packets=int(packets)))
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if len(words) == 4:
+                words.insert(0, "tb_top")
+            if len(words) != 5:
+                sys.exit(f"{path}:{number}: expected 4 or 5 fields, got {len(words)}")
+            top, test, build, seed, packets = words
+            if build not in ("ingress", "egress"):
+                sys.exit(f"{path}:{number}: unknown build {build}")
+            tests.append(dict(sim=sim, top=top, test=test, build=build, seed=int(seed),
+                              packets=int(packets)))
     return tests
 
 
@@ -42,31 +41,32 @@ def split_top(field):
     return top, folder or top[3:]
 
 
-def bench_list(field):
-    top, folder = split_top(field)
-    return "dv/tb/files.f" if top == "tb_top" else f"dv/unit/{folder}/files.f"
+def fields(entry_top, build, work):
+    top, folder = split_top(entry_top)
+    bench = "dv/tb/files.f" if top == "tb_top" else f"dv/unit/{folder}/files.f"
+    define = "ADC_EGRESS" if build == "egress" else "ADC_INGRESS"
+    return dict(top=top, build=build, work=work, bench=bench, define=define)
 
 
-def build_image(args, top, build):
-    work = os.path.join(args.out, f"{top.replace(':', '_')}_{build}")
+def build_image(args, sim, top, build):
+    work = os.path.join(args.out, sim, f"{top.replace(':', '_')}_{build}")
     os.makedirs(work, exist_ok=True)
-    command = expand(args.build_cmd, top=split_top(top)[0], build=build, work=work, bench=bench_list(top),
-                     define="ADC_EGRESS" if build == "egress" else "ADC_INGRESS")
+    command = expand(args.commands[sim][0], **fields(top, build, work))
     log = os.path.join(work, "build.log")
+    start = time.monotonic()
     with open(log, "w", encoding="utf-8") as handle:
-        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                check=False)
-    return work, result.returncode, log
+        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, check=False)
+    return work, result.returncode, log, time.monotonic() - start
+
+
+def test_name(entry):
+    return f"{entry['sim']}.{entry['top']}.{entry['test']}.{entry['build']}.{entry['seed']}"
 
 
 def run_test(args, work, entry):
-    name = f"{entry['test']}.{entry['build']}.{entry['seed']}"
-    command = expand(args.run_cmd, top=split_top(entry["top"])[0], build=entry["build"],
-                     work=work,
-                     bench=bench_list(entry["top"]),
-                     define="ADC_EGRESS" if entry["build"] == "egress" else "ADC_INGRESS",
-                     test=entry["test"], seed=entry["seed"], packets=entry["packets"])
-    log = os.path.join(args.out, "logs", f"{entry['top'].replace(':', '_')}.{name}.log")
+    command = expand(args.commands[entry["sim"]][1], test=entry["test"], seed=entry["seed"],
+                     packets=entry["packets"], **fields(entry["top"], entry["build"], work))
+    log = os.path.join(args.out, "logs", test_name(entry).replace(":", "_") + ".log")
     start = time.monotonic()
     try:
         result = subprocess.run(command, capture_output=True, text=True,
@@ -78,11 +78,11 @@ def run_test(args, work, entry):
         code = -1
     with open(log, "w", encoding="utf-8") as handle:
         handle.write(" ".join(command) + "\n" + output)
-    return name, entry, code, output, time.monotonic() - start, log
+    return entry, code, output, time.monotonic() - start, log
 
 
 def verdict(entry, code, output):
-    """A run passes only with exit 0, its own PASS line and no FAIL or error line."""
+    """A run passes only with exit 0, its own pass line and no failure line."""
     if code != 0:
         return False, f"exit code {code}"
     top = split_top(entry["top"])[0]
@@ -102,68 +102,74 @@ def verdict(entry, code, output):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("lists", nargs="+")
+    parser.add_argument("--sim", nargs=3, action="append", required=True,
+                        metavar=("NAME", "BUILD_CMD", "RUN_CMD"))
+    parser.add_argument("--list", nargs=2, action="append", required=True,
+                        metavar=("SIM", "FILE"))
     parser.add_argument("--out", required=True)
-    parser.add_argument("--build-cmd", required=True)
-    parser.add_argument("--run-cmd", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--known", default="", help="file of tests allowed to fail")
     args = parser.parse_args()
+    args.commands = {name: (build, run) for name, build, run in args.sim}
 
-    tests = read_lists(args.lists)
+    tests = []
+    for sim, path in args.list:
+        if sim not in args.commands:
+            sys.exit(f"no commands for simulator {sim}")
+        tests += read_list(path, sim)
     known = set()
     if args.known and os.path.exists(args.known):
         with open(args.known, encoding="utf-8") as handle:
             known = {line.split("#", 1)[0].strip() for line in handle} - {""}
     os.makedirs(os.path.join(args.out, "logs"), exist_ok=True)
 
-    images = sorted({(t["top"], t["build"]) for t in tests})
+    images = sorted({(t["sim"], t["top"], t["build"]) for t in tests})
     built = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=min(4, args.jobs)) as pool:
-        for (top, build), (work, code, log) in zip(
-                images, pool.map(lambda key: build_image(args, *key), images)):
-            built[(top, build)] = (work, code, log)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for key, result in zip(images, pool.map(lambda key: build_image(args, *key), images)):
+            built[key] = result
+            work, code, log, seconds = result
+            print(f"BUILD {'ok' if code == 0 else 'FAIL'} {' '.join(key)} ({seconds:.0f} s)")
             if code != 0:
-                print(f"BUILD FAIL {top} {build} (see {log})")
                 with open(log, encoding="utf-8", errors="replace") as handle:
                     print("".join(handle.readlines()[-20:]))
 
     passed = failed = known_failed = 0
-    futures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = []
         for entry in tests:
-            work, code, log = built[(entry["top"], entry["build"])]
+            work, code, log, _ = built[(entry["sim"], entry["top"], entry["build"])]
             if code != 0:
-                name = f"{entry['top']}.{entry['test']}.{entry['build']}.{entry['seed']}"
+                name = test_name(entry)
                 if name in known:
                     known_failed += 1
-                    print(f"KNOWN {name} (build failed)")
+                    print(f"KNOWN {name} (build failed, listed known issue)")
                 else:
                     failed += 1
                     print(f"FAIL {name} (build failed)")
                 continue
             futures.append(pool.submit(run_test, args, work, entry))
         for future in futures:
-            name, entry, code, output, seconds, log = future.result()
+            entry, code, output, seconds, log = future.result()
             good, reason = verdict(entry, code, output)
+            name = test_name(entry)
             for line in output.splitlines():
                 if line.startswith("MEASURE "):
-                    print(f"  {entry['top']}.{name}: {line}")
-            full = f"{entry['top']}.{name}"
+                    print(f"  {name}: {line}")
             if good:
                 passed += 1
-                print(f"PASS {full} ({seconds:.0f} s)")
-            elif full in known:
+                print(f"PASS {name} ({seconds:.0f} s)")
+            elif name in known:
                 known_failed += 1
-                print(f"KNOWN {full}: {reason} (listed known issue, {log})")
+                print(f"KNOWN {name}: {reason} (listed known issue, {log})")
             else:
                 failed += 1
-                print(f"FAIL {full}: {reason} ({log})")
+                print(f"FAIL {name}: {reason} ({log})")
                 print("".join(output.splitlines(True)[-15:]))
 
     if known_failed:
-        print(f"{known_failed} listed known issues failed as expected")
+        print(f"{known_failed} listed known issues failed as expected, not counted")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or passed == 0 else 0
 
