@@ -1,0 +1,205 @@
+Design review
+=============
+
+The architecture was reviewed before design work started, by working
+concrete cases through it: operations that meet on the same state, full
+queues, errors and resets in mid-operation, and the latency and area
+budgets. Each row gives a failing case that was shown, its severity, the
+fix now in the design (or the reason for none), and the test or run that
+covers it. Rows 1 to 10 come from the review of the first plan and rows
+11 to 16 from the review of the semaphore, re-tag and release rules that
+followed it.
+
+A test is named by its bench and its name: ``tb_trk retag`` is the
+test ``retag`` of the tracker's unit testbench, which ``make test`` runs
+together with the bench's other tests, and ``tb_top latency`` is a
+top-level test. The Murphi models are run by ``make model``.
+
+Critical means that a packet can be lost, duplicated or released out of
+order, a lock can be held by two threads, or an ordered grant can
+overtake an older thread of its domain. High means that a stated
+target is missed or a thread can hang until its watchdog expires.
+Medium means that a domain can be delayed well beyond its share without
+breaking a rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Two dispatches into domain D in consecutive cycles both read the
+       old tail T, because the first one's table write lands after the
+       second one's read. The second then finds T without the tail flag
+       and flushes D, or overwrites T's next pointer and loses the
+       first. The same happens when a buffered re-tag write drains after
+       a younger dispatch write, and when the only entry of a domain is
+       released in the cycle a new entry links behind it, which leaves
+       the new entry without the head flag and hangs D.
+     - critical
+     - The tail read is forwarded from every dispatch and insertion in
+       the pipeline for the same domain. A dispatch write cancels a
+       buffered re-tag write to the same domain. The linking stage
+       checks its tail against the threads released or moved since the
+       read and makes the new entry the head if the tail has left.
+     - ``tb_trk one_domain_256``, ``tb_trk link_release_race``,
+       ``tb_top one_domain_256``, ``tb_top link_release_race``, tracker
+       pipeline model
+   * - 2
+     - Two adjacent packets of domain A both re-tag to B. The second
+       query is taken before the first insertion is written, so both
+       link behind B's old tail and one is lost. A dispatch into B or a
+       release of B's head during the query does the same.
+     - critical
+     - The re-tag inserter holds domain B from its query to its write.
+       Dispatches into B, the release of B's head and other insertions
+       into B wait, at most two cycles.
+     - ``tb_trk retag``, ``tb_top retag_flow_busy``, tracker pipeline
+       model
+   * - 3
+     - A timed-out head's drop waits behind a busy release engine or
+       backpressure. Its late completion, or a register release,
+       returns the thread to the pool, the thread is dispatched again,
+       and its old domain loses its head and its drop record.
+     - critical
+     - A quarantined thread rejoins the pool only when its drop has been
+       released and its late completion or register release has
+       arrived.
+     - ``tb_trk quarantine``, ``tb_top quar_late_backpressure``,
+       ``tb_top quar_sw_release``
+   * - 4
+     - A completion handshake in cycle t and the watchdog reaching its
+       limit in cycle t + 1, before the thread state is updated, give
+       both an enqueue and a timeout drop, or lose the enqueue.
+     - critical
+     - The watchdog runs until the completion handshake, and expiry and
+       completion meet in one state-update stage, where a completion
+       whose handshake came in or before the expiry cycle wins.
+     - ``tb_trk expire_vs_completion``, ``tb_top expire_vs_completion``
+   * - 5
+     - A pass event for thread X waits behind another walk step. X
+       completes, is released and is dispatched again into another
+       domain. The old event then moves the turn from the new X to the
+       entry behind it, whose ordered grant overtakes X.
+     - critical
+     - Every turn event and walk step carries the thread's stamp and
+       domain and is discarded when they no longer match.
+     - ``tb_trk turn``, ``tb_sem ordered_turn``,
+       ``tb_top sem_ordered_reuse``, message and tracker pipeline models
+   * - 6
+     - A slow thread expires and its semaphores are revoked. Its core
+       then sends an ordered request, which is granted, and hangs, so
+       the semaphore is never freed.
+     - high
+     - A request from a thread that is not running gets an error grant,
+       and a release from such a thread is ignored. Both are logged.
+     - ``tb_sem stale``, ``tb_sem end_cancel``, ``tb_top sem_after_expiry``
+   * - 7
+     - An expiry during a 120-packet chain in another domain waits for
+       the chain. A shared prescaler tick expires several threads at
+       once, each needing two release slots. Lowering the limit below a
+       thread's elapsed time skips its expiry. Each misses the 16-cycle
+       recovery target or hangs the domain.
+     - high
+     - An expiry preempts a chain. The expired head's drop and its
+       finished successor are released in one slot. Each thread times
+       from its own dispatch cycle, so at most one expires per cycle,
+       and expiry is at or above the limit.
+     - ``tb_trk expiry_latency``, ``tb_err limit_lowered``,
+       ``tb_err back_to_back``, ``tb_top expiry_latency``,
+       ``tb_top wdog_limit_lower``
+   * - 8
+     - With at most one release per cycle and a queued output stage, the
+       successor's beat comes five cycles after its predecessor's
+       completion, which misses the four-cycle target.
+     - high
+     - A release goes straight into the output register when the
+       arbiter's queue is empty, so the predecessor's beat is in cycle 3
+       and the successor's in cycle 4.
+     - ``tb_trk latency``, ``tb_top latency``
+   * - 9
+     - A re-tag took one release slot without a record and another for
+       its release, so records per cycle were at most 1 / (1 + f) for a
+       re-tag share f (0.909 at 10%), and a re-tagged packet took about
+       nine cycles.
+     - high
+     - A one-cycle query checks the candidate early. With no older
+       packet of the target in flight the packet is released at once,
+       and otherwise a re-tag inserter beside the release engine links
+       it, so no slot is lost.
+     - ``tb_top throughput_retag``, ``tb_top latency``
+   * - 10
+     - The compare port needs each thread's successor stamp. Taken
+       through the next pointer it costs 256 multiplexers of 256 inputs
+       and 18 bits, about 1.2 million cells.
+     - high
+     - Each thread stores its successor's stamp, written with every
+       next pointer.
+     - Cell count and timing of the compare port in ``make synth``
+   * - 11
+     - A thread takes ordered semaphore S1 and releases it, which passed
+       its turn. The turn moves to a younger thread Y. The first thread
+       then makes an ordered request for S2, which is served in request
+       order, and Y is granted S2 first. The ordered grants of S2 no
+       longer follow dispatch order.
+     - critical
+     - A thread passes only on a skip, a completion, an expiry or a
+       revoke, not on a release. An ordered request from a thread that
+       has passed gets ``GNT_ERR_REQUEST`` and changes no queue.
+     - ``tb_sem request_errors``, ``tb_top sem_ordered_multi``
+   * - 12
+     - A thread sends a release of semaphore S and then its completion.
+       The completion arrives first and releases S for it, the packet is
+       released, and the thread is dispatched again and granted S for
+       its new packet. The old release then arrives and frees S under
+       the new packet, so two threads can own it. A request left over
+       from a timed-out packet is granted to the new packet the same
+       way.
+     - critical
+     - Requests, releases and skips carry the packet's sequence number
+       and are checked against the thread's stamp. A mismatched request
+       gets ``GNT_ERR_THREAD``, and a mismatched release or skip is
+       ignored and logged.
+     - ``tb_sem stale``, ``tb_top sem_protocol``
+   * - 13
+     - Packet X of domain A completes with a re-tag to B while an older
+       packet of A is still running. A younger packet Z of B completes
+       later and, being B's head, is released. X then moves into B and
+       is released after Z, although X is older and its re-tag was known
+       before Z completed.
+     - critical
+     - A packet that has completed with a re-tag to B and has not yet
+       moved holds back every younger packet of B. The release engine's
+       one-cycle query includes these pending re-tags.
+     - ``tb_trk retag``, ``tb_top retag_hold``
+   * - 14
+     - Thread Y skips before it has its turn. The turn later reaches Y
+       through the release of the head, a link or a re-tag insertion,
+       which raise no pass event, so the turn stops at Y and the next
+       thread's ordered request waits until a watchdog expires.
+     - high
+     - Whenever a release, link or insertion gives the turn to a thread
+       that has already passed, a new turn event is raised for it.
+     - ``tb_trk turn``, tracker pipeline model
+   * - 15
+     - A chain of 200 finished packets in one domain retires at one per
+       cycle while releasable heads of other domains wait for all of it.
+     - medium
+     - A chain ends after 8 chained releases when another releasable
+       head is waiting. Its next packet goes back to the mask.
+     - ``tb_trk chain_limit``, ``tb_top chain_limit``
+   * - 16
+     - A thread with two pending requests is linked into two waiter
+       queues through its one next pointer, which corrupts one queue.
+       Cancelling a request on expiry also needs a walk of a singly
+       linked queue.
+     - critical
+     - A thread has at most one pending request, and a second one gets
+       ``GNT_ERR_REQUEST``. The waiter queues are doubly linked, so a
+       cancelled request is removed in one step.
+     - ``tb_sem request_errors``, ``tb_sem end_cancel``,
+       ``tb_top sem_protocol``

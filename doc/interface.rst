@@ -1,0 +1,1096 @@
+Interface
+=========
+
+``adc_top`` has the same ports in both builds: three descriptor
+streams, the dispatch bus, two completion ports, three semaphore
+channels, the record stream to the queue manager, an APB4 register port
+and an interrupt. The field positions below come from the packed structs
+in ``adc_pkg``, where the first field declared is the most significant.
+The behaviour behind the ports is described in the specification.
+
+Conventions
+-----------
+
+Every port is synchronous to ``clk_i``. Inputs are sampled on the rising
+edge and outputs change after it.
+
+Every valid/ready channel (the three input streams, the dispatch bus,
+both completion ports, the three semaphore channels and the record
+stream) follows the AXI4 handshake rules. A source never waits for ready
+before asserting valid, and once valid is asserted the payload is held
+stable until the handshake. A transfer happens in the cycle in which
+valid and ready are both high, and "the cycle of a handshake" below
+always means that cycle. A ready may be asserted without a valid.
+
+No output valid is asserted, and no input ready is asserted, while the
+logic behind the port is in reset or the domain table is initializing.
+The specification gives the reset sequence and the first cycle in which
+each port can transfer.
+
+The reserved bit of a record is driven as zero. The reserved bits of a
+descriptor are passed to the thread unchanged and otherwise ignored.
+
+Clock, reset and build
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - The one clock, near 480 MHz (2.08 ns).
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low. Its assertion resets the block at
+       once and its release is synchronized inside the block over two
+       clock edges.
+
+The build is chosen by the parameter ``BUILD`` of ``adc_top``
+(``BUILD_INGRESS`` or ``BUILD_EGRESS``), or by defining ``ADC_EGRESS``
+when the default is used. The ports are the same in both builds. The
+differences are in the values that are legal on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Queues
+     - Copies per packet
+     - ``BUILD`` register
+   * - Ingress
+     - 64 (0 to 63)
+     - 1
+     - ``0x0040_0100``
+   * - Egress
+     - 256 (0 to 255)
+     - 1 to 8
+     - ``0x0100_0801``
+
+Descriptor streams
+------------------
+
+Data, control and timer descriptors arrive on three AXI4-Stream slave
+ports with one descriptor per beat. There is no TLAST, TKEEP or TUSER.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 56
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_data_tvalid_i``, ``s_data_tready_o``
+     - in, out
+     - 1, 1
+     - Data descriptors.
+   * - ``s_data_tdata_i``
+     - in
+     - 128
+     - Descriptor (``desc_t``).
+   * - ``s_ctrl_tvalid_i``, ``s_ctrl_tready_o``
+     - in, out
+     - 1, 1
+     - Control descriptors.
+   * - ``s_ctrl_tdata_i``
+     - in
+     - 128
+     - Descriptor (``desc_t``).
+   * - ``s_tmr_tvalid_i``, ``s_tmr_tready_o``
+     - in, out
+     - 1, 1
+     - Timer events.
+   * - ``s_tmr_tdata_i``
+     - in
+     - 128
+     - Descriptor (``desc_t``).
+
+The block reads only the domain, the length and the handle. The whole
+128-bit word, reserved bits included, is passed unchanged to the thread
+on the dispatch bus.
+
+.. list-table:: Descriptor (``desc_t``, 128 bits)
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``opaque``
+     - [127:64]
+     - Passed to the thread unchanged.
+   * - ``handle``
+     - [63:32]
+     - Packet handle (buffer address or index in the queue manager).
+   * - ``reserved_hi``
+     - [31:30]
+     - Reserved.
+   * - ``length``
+     - [29:16]
+     - Packet length in bytes, 0 to 16,383.
+   * - ``reserved_lo``
+     - [15:12]
+     - Reserved.
+   * - ``domain``
+     - [11:0]
+     - Flow-ordering domain, 0 to 4,095.
+
+Each stream has a four-entry queue, so a port can accept up to four
+descriptors while the dispatcher is stalled.
+
+Dispatch bus
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``dsp_valid_o``
+     - out
+     - 1
+     - A dispatch is presented.
+   * - ``dsp_ready_i``
+     - in
+     - 1
+     - The core cluster takes it.
+   * - ``dsp_data_o``
+     - out
+     - 170
+     - Dispatch (``dispatch_t``).
+
+.. list-table:: Dispatch (``dispatch_t``, 170 bits)
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``thread``
+     - [169:162]
+     - Thread ID, 0 to 255. Thread ``t`` runs on core ``t / 4``.
+   * - ``cls``
+     - [161:160]
+     - Descriptor class (``class_e``): 0 data, 1 control, 2 timer.
+   * - ``seq``
+     - [159:128]
+     - Dispatch sequence number, counting from 0 after reset by one per
+       dispatch and wrapping at 2\ :sup:`32`.
+   * - ``desc``
+     - [127:0]
+     - The descriptor as received (layout above).
+
+The thread must echo ``seq`` in its completion and in every semaphore
+request and release. The block compares only the low 18 bits (the
+stamp) with its own copy.
+
+Completion ports
+----------------
+
+Port 0 carries the completions of threads 0 to 127 and port 1 those of
+threads 128 to 255. Each port accepts one completion per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``cmp0_valid_i``, ``cmp1_valid_i``
+     - in
+     - 1
+     - A completion is offered.
+   * - ``cmp0_ready_o``, ``cmp1_ready_o``
+     - out
+     - 1
+     - High in every cycle once the domain table is initialized, until
+       the next reset. Completions are never backpressured.
+   * - ``cmp0_data_i``, ``cmp1_data_i``
+     - in
+     - 169
+     - Completion (``completion_t``).
+
+.. list-table:: Completion (``completion_t``, 169 bits)
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``queues[7]`` to ``queues[0]``
+     - [168:105]
+     - Eight queue numbers of 8 bits. ``queues[i]`` is at
+       [112 + 8i : 105 + 8i], so ``queues[0]`` is [112:105] and
+       ``queues[7]`` is [168:161].
+   * - ``copies``
+     - [104:101]
+     - Number of copies for ``OP_COPIES``, 1 to 8.
+   * - ``length``
+     - [100:87]
+     - Final packet length.
+   * - ``handle``
+     - [86:55]
+     - Final packet handle.
+   * - ``retag_domain``
+     - [54:43]
+     - New domain when ``retag`` is set.
+   * - ``retag``
+     - [42]
+     - The packet moves to ``retag_domain`` (see the specification,
+       section Re-tag).
+   * - ``op``
+     - [41:40]
+     - Outcome (``op_e``): 0 ``OP_ENQUEUE``, 1 ``OP_COPIES``,
+       2 ``OP_DROP``, 3 ``OP_RESERVED``.
+   * - ``seq``
+     - [39:8]
+     - The dispatch sequence number of the thread's packet.
+   * - ``thread``
+     - [7:0]
+     - Thread ID.
+
+The fields used depend on the outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - ``op``
+     - Fields used
+     - Records produced
+   * - ``OP_ENQUEUE``
+     - ``queues[0]``, ``handle``, ``length``
+     - One record with status ``REC_ENQUEUE`` to ``queues[0]``.
+   * - ``OP_COPIES``
+     - ``copies`` (n), ``queues[0]`` to ``queues[n-1]``, ``handle``,
+       ``length``
+     - n records with status ``REC_ENQUEUE``, copy ``i`` to
+       ``queues[i]``, in copy order. Egress build only.
+   * - ``OP_DROP``
+     - ``handle``, ``length``
+     - One record with status ``REC_DROP``.
+
+Fields that an outcome does not use are ignored. A completion is
+malformed, and produces one record with status ``REC_DROP_MALFORMED``
+instead, when any of the following holds:
+
+* ``op`` is ``OP_RESERVED``.
+* ``op`` is ``OP_COPIES`` in the ingress build.
+* ``op`` is ``OP_COPIES`` and ``copies`` is 0 or more than 8.
+* A queue that the outcome uses is 64 or more in the ingress build.
+
+The ``retag`` and ``retag_domain`` fields apply to every outcome that is
+not malformed. The re-tag of a malformed completion is ignored. The
+classification of a completion against the thread's state (accepted,
+duplicate, late, unknown, wrong port) is given in the specification,
+section Completion classification.
+
+Semaphore channels
+------------------
+
+Three valid/ready channels connect the threads to the 64 semaphores.
+Requests and releases are inputs and grants an output. The unit takes
+at most one request and one release per cycle and sends at most one
+grant per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 10 52
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``sem_req_valid_i``, ``sem_req_ready_o``
+     - in, out
+     - 1, 1
+     - Request.
+   * - ``sem_req_data_i``
+     - in
+     - 47
+     - Request (``sem_req_t``).
+   * - ``sem_rel_valid_i``, ``sem_rel_ready_o``
+     - in, out
+     - 1, 1
+     - Release or skip.
+   * - ``sem_rel_data_i``
+     - in
+     - 47
+     - Release (``sem_rel_t``).
+   * - ``sem_gnt_valid_o``, ``sem_gnt_ready_i``
+     - out, in
+     - 1, 1
+     - Grant. A grant is held until it is taken, and the unit sends no
+       other grant meanwhile.
+   * - ``sem_gnt_data_o``
+     - out
+     - 48
+     - Grant (``sem_gnt_t``).
+
+.. list-table:: Semaphore request (``sem_req_t``, 47 bits)
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``mode``
+     - [46]
+     - ``sem_mode_e``: 0 unordered (request order), 1 ordered (dispatch
+       order within the thread's domain).
+   * - ``sem``
+     - [45:40]
+     - Semaphore, 0 to 63.
+   * - ``seq``
+     - [39:8]
+     - The dispatch sequence number of the thread's packet.
+   * - ``thread``
+     - [7:0]
+     - Thread ID.
+
+.. list-table:: Semaphore release (``sem_rel_t``, 47 bits)
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``op``
+     - [46]
+     - ``sem_op_e``: 0 release the semaphore ``sem``, 1 skip (pass the
+       ordered turn, ``sem`` ignored).
+   * - ``sem``
+     - [45:40]
+     - Semaphore, 0 to 63.
+   * - ``seq``
+     - [39:8]
+     - The dispatch sequence number of the thread's packet.
+   * - ``thread``
+     - [7:0]
+     - Thread ID.
+
+.. list-table:: Semaphore grant (``sem_gnt_t``, 48 bits)
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``status``
+     - [47:46]
+     - ``gnt_status_e``, below.
+   * - ``sem``
+     - [45:40]
+     - Semaphore of the request.
+   * - ``seq``
+     - [39:8]
+     - Echo of the request's ``seq``.
+   * - ``thread``
+     - [7:0]
+     - Thread ID of the request.
+
+.. list-table:: Grant status
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``GNT_OK``
+     - The thread holds the semaphore until it releases it, completes or
+       is timed out.
+   * - 1
+     - ``GNT_ERR_THREAD``
+     - The thread is not running, or ``seq`` does not match its stamp.
+       Nothing was queued.
+   * - 2
+     - ``GNT_ERR_PARITY``
+     - The semaphore's entry failed its parity check and was reset. The
+       request was taken out of its queue, or was checked in the cycle
+       of the failure and never queued.
+   * - 3
+     - ``GNT_ERR_REQUEST``
+     - The thread already had a pending request, already held the
+       semaphore, or made an ordered request after passing its turn
+       (nothing was queued), or it skipped while its ordered request was
+       still waiting for the turn (the request was cancelled).
+
+Every request yields exactly one grant unless its thread completes,
+expires or is revoked while the request is pending, in which case the
+request is cancelled and no grant is sent. A grant with ``GNT_OK`` to a
+free semaphore with an empty queue is valid on the port four cycles
+after the request handshake at the earliest. The rules for granting are
+in the specification, section Ordered semaphores, and in
+:doc:`semaphores`.
+
+Record stream
+-------------
+
+Records to the queue manager go out on a 128-bit AXI4-Stream master
+port with two 64-bit records per beat. There is no TLAST.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_enq_tvalid_o``
+     - out
+     - 1
+     - A beat is presented.
+   * - ``m_enq_tready_i``
+     - in
+     - 1
+     - The queue manager takes it. The beat is held while this is low.
+   * - ``m_enq_tdata_o``
+     - out
+     - 128
+     - Record 0 in [63:0], record 1 in [127:64].
+   * - ``m_enq_tkeep_o``
+     - out
+     - 16
+     - ``16'h00FF`` for a beat with one record (record 0 only),
+       ``16'hFFFF`` for two. No other value is used.
+
+Record 0 of a beat comes before record 1 in stream order. When a beat
+has one record, [127:64] is zero.
+
+.. list-table:: Record (``record_t``, 64 bits)
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``reserved``
+     - [63]
+     - Zero.
+   * - ``status``
+     - [62:60]
+     - ``rec_status_e``, below.
+   * - ``last``
+     - [59]
+     - Set on the last record of a packet.
+   * - ``copy``
+     - [58:56]
+     - Copy index, 0 to 7.
+   * - ``cls``
+     - [55:54]
+     - Descriptor class of the packet, as dispatched.
+   * - ``queue``
+     - [53:46]
+     - Queue, 0 in every drop record.
+   * - ``length``
+     - [45:32]
+     - Packet length.
+   * - ``handle``
+     - [31:0]
+     - Packet handle.
+
+.. list-table:: Record status
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``REC_ENQUEUE``
+     - Enqueue to ``queue``. Handle and length from the completion.
+   * - 1
+     - ``REC_DROP``
+     - Dropped by the thread. Handle and length from the completion.
+   * - 2
+     - ``REC_DROP_TIMEOUT``
+     - Synthesized drop after a watchdog expiry. Handle and length as
+       dispatched.
+   * - 3
+     - ``REC_DROP_FLUSH``
+     - Drop by the flush of a domain after a parity error. Handle and
+       length from the completion for a packet that had completed and
+       whose record is intact, otherwise as dispatched.
+   * - 4
+     - ``REC_DROP_MALFORMED``
+     - The completion was malformed. Handle and length from the
+       completion.
+
+A packet with one record (an enqueue or any drop) has ``copy`` 0 and
+``last`` 1. A packet with n copies has n records with ``copy`` 0 to
+n-1, in that order, and ``last`` set on copy n-1 only. Codes 5 to 7 are
+never sent.
+
+APB
+---
+
+The register interface is an APB4 slave synchronous to ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 10 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``apb_psel_i``
+     - in
+     - 1
+     - Select.
+   * - ``apb_penable_i``
+     - in
+     - 1
+     - Access phase.
+   * - ``apb_pwrite_i``
+     - in
+     - 1
+     - Write when high.
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - Byte address. Only word addresses are mapped.
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     - Write data.
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - Byte strobes, honoured on every RW, RW1C and W1C field.
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - Ignored.
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - High in the access phase of every access. Low while the register
+       logic is in reset.
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     - Read data.
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     - Error on an access to an unmapped address.
+
+Every access completes with zero wait states, except one that finds
+``apb_pready_o`` low in reset (see the specification, section Reset).
+An access to an unmapped address, or to an address whose bits [1:0] are
+not zero, completes with ``apb_pslverr_o`` high, read data 0, and no
+effect. A write to a read-only register or field is ignored without an
+error. A write takes effect at the end of its access phase, so the new
+value is seen by the block from the next cycle. The write-only
+registers (``QUAR_RELEASE`` and ``ERRLOG_POP``) act on any write,
+whatever the strobes.
+
+Registers
+---------
+
+Offsets are in bytes. Every register is 32 bits wide and unlisted bits
+read as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 9 43 14
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - 0x000
+     - ``CTRL``
+     - RW
+     - [0] ``DISPATCH_EN``
+     - 0x0000_0001
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - [0] ``INIT_DONE``
+     - 0x0000_0000
+   * - 0x008
+     - ``THREADS``
+     - RO
+     - [8:0] ``IN_FLIGHT``, [24:16] ``FREE``
+     - 0x0100_0000
+   * - 0x00C
+     - ``QUAR_COUNT``
+     - RO
+     - [8:0] ``COUNT``
+     - 0x0000_0000
+   * - 0x010
+     - ``STARVE_LIMIT``
+     - RW
+     - [7:0] ``LIMIT``
+     - 0x0000_0008
+   * - 0x014
+     - ``WDOG_LIMIT``
+     - RW
+     - [19:0] ``LIMIT``
+     - 0x0001_0000
+   * - 0x018
+     - ``QUAR_RELEASE``
+     - WO
+     - [7:0] ``THREAD``
+     - 0x0000_0000
+   * - 0x01C
+     - ``BUILD``
+     - RO
+     - [0] ``EGRESS``, [15:8] ``MAX_COPIES``, [31:16] ``QUEUES``
+     - per build
+   * - 0x020
+     - ``IRQ_STATUS``
+     - RW1C
+     - [15:0] ``ERR``, [16] ``LOG_OVERFLOW``
+     - 0x0000_0000
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - [15:0] ``ERR``, [16] ``LOG_OVERFLOW``
+     - 0x0000_0000
+   * - 0x028
+     - ``ERRLOG_DATA``
+     - RO
+     - [31:28] ``KIND``, [23:16] ``THREAD``, [15:0] ``AUX``
+     - 0x0000_0000
+   * - 0x02C
+     - ``ERRLOG_POP``
+     - WO
+     - any write
+     - 0x0000_0000
+   * - 0x030
+     - ``ERRLOG_STATUS``
+     - RO, W1C
+     - [5:0] ``COUNT`` (RO), [8] ``OVERFLOW`` (W1C)
+     - 0x0000_0000
+   * - 0x040 + 4k
+     - ``THREAD_EN[k]``, k = 0 to 7
+     - RW
+     - [31:0] enable of threads 32k to 32k + 31
+     - 0xFFFF_FFFF
+   * - 0x060 + 4k
+     - ``QUAR_STATUS[k]``, k = 0 to 7
+     - RO
+     - [31:0] threads 32k to 32k + 31 quarantined
+     - 0x0000_0000
+   * - 0x100
+     - ``CNT_DISPATCH_DATA``
+     - RW
+     - [31:0] data dispatches
+     - 0x0000_0000
+   * - 0x104
+     - ``CNT_DISPATCH_CTRL``
+     - RW
+     - [31:0] control dispatches
+     - 0x0000_0000
+   * - 0x108
+     - ``CNT_DISPATCH_TIMER``
+     - RW
+     - [31:0] timer dispatches
+     - 0x0000_0000
+   * - 0x110
+     - ``CNT_REC_ENQUEUE``
+     - RW
+     - [31:0] records with status ``REC_ENQUEUE``
+     - 0x0000_0000
+   * - 0x114
+     - ``CNT_REC_DROP``
+     - RW
+     - [31:0] records with status ``REC_DROP``
+     - 0x0000_0000
+   * - 0x118
+     - ``CNT_REC_TIMEOUT``
+     - RW
+     - [31:0] records with status ``REC_DROP_TIMEOUT``
+     - 0x0000_0000
+   * - 0x11C
+     - ``CNT_REC_FLUSH``
+     - RW
+     - [31:0] records with status ``REC_DROP_FLUSH``
+     - 0x0000_0000
+   * - 0x120
+     - ``CNT_REC_MALFORMED``
+     - RW
+     - [31:0] records with status ``REC_DROP_MALFORMED``
+     - 0x0000_0000
+   * - 0x130
+     - ``CNT_RETAG``
+     - RW
+     - [31:0] re-tags that took effect
+     - 0x0000_0000
+   * - 0x134
+     - ``CNT_SEM_GRANT``
+     - RW
+     - [31:0] grants with status ``GNT_OK``
+     - 0x0000_0000
+   * - 0x138
+     - ``CNT_SEM_AUTO_RELEASE``
+     - RW
+     - [31:0] semaphores released by a completion
+     - 0x0000_0000
+   * - 0x140 + 4k
+     - ``CNT_ERR[k]``, k = 0 to 15
+     - RW
+     - [31:0] events of error kind k
+     - 0x0000_0000
+
+Every other offset is unmapped: 0x034 to 0x03C, 0x080 to 0x0FC, 0x10C,
+0x124 to 0x12C, 0x13C and 0x180 to 0xFFC.
+
+The ``BUILD`` register reads 0x0040_0100 in the ingress build
+(``EGRESS`` 0, ``MAX_COPIES`` 1, ``QUEUES`` 64) and 0x0100_0801 in the
+egress build (``EGRESS`` 1, ``MAX_COPIES`` 8, ``QUEUES`` 256).
+
+``THREADS`` and ``QUAR_COUNT`` show live counts. ``IN_FLIGHT`` counts
+the threads that are running or done, ``FREE`` the threads in the free
+pool whether enabled or not, and ``COUNT`` the quarantined threads.
+``IN_FLIGHT`` and ``COUNT`` lag the thread state by two cycles and
+``FREE`` by one. The
+reset column gives their value after reset with no traffic.
+
+Register fields
+~~~~~~~~~~~~~~~
+
+``CTRL.DISPATCH_EN``
+   When cleared, the dispatcher takes no further descriptor. Descriptors
+   it has already taken are still linked and presented on the dispatch
+   bus, and completions, releases and semaphores carry on.
+
+``STATUS.INIT_DONE``
+   Set when the domain table has been initialized after reset. The
+   descriptor streams, completion ports and semaphore channels accept
+   nothing before it is set.
+
+``STARVE_LIMIT.LIMIT``
+   A waiting data descriptor is dispatched next once this many control
+   or timer descriptors have been dispatched ahead of it. With 0 a
+   waiting data descriptor always goes next.
+
+``WDOG_LIMIT.LIMIT``
+   Watchdog limit in cycles. A thread whose dispatch handshake is in
+   cycle D expires in cycle D + ``LIMIT`` unless its completion
+   handshake comes first. Limits of 1 and 2 act as 3. 0 disables the
+   watchdog. The watchdog uses a new value from the third cycle after
+   the write. The reset value is 65,536 cycles, about 136 µs. The
+   specification gives the rule when the limit changes.
+
+``QUAR_RELEASE.THREAD``
+   A write releases the quarantined thread ``THREAD`` on behalf of
+   software, as if its late completion had arrived. A write for a
+   thread that is not quarantined is ignored. Reads return 0.
+
+``IRQ_STATUS``
+   Bit k (0 to 15) is set by any event of error kind k. Bit 16 is set
+   when ``ERRLOG_STATUS.OVERFLOW`` goes from 0 to 1, so after clearing
+   it software must also clear ``OVERFLOW`` to be told of the next
+   overflow. Writing 1 clears a bit. A bit is set one cycle after its
+   event, and a set in the same cycle as the clearing write wins.
+
+``IRQ_ENABLE``
+   Bit k enables ``IRQ_STATUS`` bit k onto ``irq_o``.
+
+``ERRLOG_DATA``
+   The oldest entry of the 32-entry error log, or 0 when the log is
+   empty. Reading does not remove it.
+
+``ERRLOG_POP``
+   Any write removes the oldest entry. A write to an empty log has no
+   effect. Reads return 0.
+
+``ERRLOG_STATUS``
+   ``COUNT`` is the number of entries, 0 to 32. An entry is visible in
+   ``ERRLOG_DATA`` and ``COUNT`` from the cycle after its event.
+   ``OVERFLOW`` is set when an error event could not be logged, because
+   the log was full or because more than two events came in one cycle.
+   It stays set until a 1 is written to it.
+
+``THREAD_EN[k]``
+   Bit i enables thread 32k + i for dispatch, from the second cycle
+   after the write. A disabled thread that is
+   in flight finishes normally and then stays in the free pool without
+   being chosen.
+
+``QUAR_STATUS[k]``
+   Bit i is set while thread 32k + i is quarantined.
+
+Counters
+   Every counter is 32 bits, wraps, and can be written. A counter moves
+   one cycle after the event it counts. The dispatch counters count
+   dispatch handshakes per class. The record counters count records in
+   the beats handshaken on the record stream, so a beat with two records
+   adds up to two. ``CNT_SEM_GRANT`` counts grant handshakes with status
+   ``GNT_OK``. ``CNT_ERR[k]`` counts events of error kind k, including
+   those that found the log full.
+
+Error log entry and error kinds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A log entry (``err_log_t``) has ``KIND`` in [31:28], zero in [27:24],
+``THREAD`` in [23:16] and ``AUX`` in [15:0]. ``AUX`` holds the domain
+for tracker errors and the semaphore for semaphore errors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 24 14 55
+
+   * - Kind
+     - Name
+     - ``AUX``
+     - Event
+   * - 0
+     - ``ERR_DUPLICATE``
+     - domain
+     - A second completion of a thread that is done.
+   * - 1
+     - ``ERR_LATE``
+     - domain
+     - A completion of a quarantined thread.
+   * - 2
+     - ``ERR_UNKNOWN``
+     - domain
+     - A completion of a free thread or with a stamp that does not
+       match.
+   * - 3
+     - ``ERR_WRONG_PORT``
+     - domain
+     - A completion on the port that does not carry its thread.
+   * - 4
+     - ``ERR_MALFORMED``
+     - domain
+     - A malformed outcome, sent as a ``REC_DROP_MALFORMED`` record.
+   * - 5
+     - ``ERR_TIMEOUT``
+     - domain
+     - A watchdog expiry.
+   * - 6
+     - ``ERR_PARITY_DOMAIN``
+     - domain
+     - Parity error on a domain-table entry.
+   * - 7
+     - ``ERR_PARITY_RECORD``
+     - domain
+     - Parity error on a record RAM entry.
+   * - 8
+     - ``ERR_PARITY_CONTEXT``
+     - domain
+     - Parity error on a context RAM entry.
+   * - 9
+     - ``ERR_TAIL``
+     - domain
+     - A domain-table tail that is still in its domain but is not the
+       tail.
+   * - 10
+     - ``ERR_PARITY_SEM``
+     - semaphore
+     - Parity error on a semaphore entry. ``THREAD`` is 0.
+   * - 11
+     - ``ERR_SEM_THREAD``
+     - semaphore
+     - A request from a thread that is not running or with a stale
+       stamp.
+   * - 12
+     - ``ERR_SEM_STALE``
+     - semaphore
+     - A release or skip from a thread that is not running or with a
+       stale stamp, ignored.
+   * - 13
+     - ``ERR_SEM_REQUEST``
+     - semaphore
+     - A second pending request, a request for a semaphore already
+       held, an ordered request after passing, a skip that cancels a
+       waiting ordered request, or a release of a semaphore that is not
+       held.
+   * - 14
+     - ``ERR_SEM_REVOKE``
+     - semaphore
+     - A semaphore revoked from a thread on expiry or flush.
+   * - 15
+     - ``ERR_FLUSH``
+     - domain
+     - A domain flushed after a parity or tail error.
+
+Interrupt
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``irq_o``
+     - out
+     - 1
+     - Level, active high, from a flop. High while any bit of
+       ``IRQ_STATUS`` is set together with its bit in ``IRQ_ENABLE``,
+       and it changes in the same cycle as those registers.
+
+Software finds the cause in ``IRQ_STATUS``, reads the details from the
+error log, and clears the status bits it has handled. Because an event
+sets its bit again in the cycle it occurs, a clear never loses an event.
+
+Meeting points
+--------------
+
+The table lists every case in which two requests meet on one address or
+resource in one cycle, or close enough to interact, with the outcome or
+the statement that the order between them is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Two completions in one cycle, one on each port
+     - Both are taken. If their threads are in different domains the
+       order of their records is free. In one domain the records follow
+       dispatch order whatever the order of the completions.
+   * - Completion of a thread in the cycle its predecessor is released
+     - The thread is selected for release directly from the completion,
+       so the four-cycle latency holds.
+   * - Two completions of one thread in one cycle (one on the wrong port)
+     - The one on the wrong port is logged as ``ERR_WRONG_PORT`` and
+       dropped. The other is classified as if it were alone.
+   * - Completion and watchdog expiry of one thread
+     - A completion whose handshake is in or before the expiry cycle
+       wins. It is accepted, no timeout drop is made and no
+       ``ERR_TIMEOUT`` is logged. A completion whose handshake is after
+       the expiry cycle is late.
+   * - Two threads reaching the limit in one cycle (limit lowered)
+     - They expire one per cycle, lowest thread first.
+   * - Dispatch into a domain and release of that domain's only entry
+     - The dispatch is linked correctly in either order, and its record
+       comes after the released one. If the tail leaves in the cycle the
+       new entry is linked, the new entry becomes the head.
+   * - Back-to-back dispatches into one domain
+     - Linked in dispatch order at one per cycle.
+   * - Descriptors waiting on several streams
+     - Control first, then timer, then data, except that a data
+       descriptor goes next once ``STARVE_LIMIT`` others have gone ahead
+       of it. The order within one stream is kept.
+   * - ``m_enq_tready_i`` held low
+     - The beat is held. Releases collect in the arbiter's queue, and
+       the release engine stops only when the queue cannot take two more.
+       Completions, dispatches and semaphores carry on, and the watchdog
+       keeps running.
+   * - Re-tag into a domain receiving dispatches
+     - The domain is held while the re-tagged packet is inserted, and
+       dispatches into it wait (at most two cycles per insertion). The
+       re-tagged packet is older than every such dispatch, so its record
+       comes first.
+   * - Two re-tags into one domain
+     - Inserted one after the other, each at the place given by its
+       stamp.
+   * - Release of a domain's head and a re-tag into that domain
+     - The head waits while the domain is held, then both are ordered
+       by stamp.
+   * - Dispatch or re-tag into a domain being flushed
+     - Waits until the flush is over, then the domain starts empty.
+   * - Semaphore request and release of one semaphore in one cycle,
+       different threads
+     - Both are taken. The release frees the semaphore, and the request
+       joins the queue in the same cycle and is granted by a later
+       decision, behind any earlier waiter.
+   * - Semaphore request and release of one semaphore in one cycle, by
+       its owner
+     - The request is checked before the release, so it finds the
+       semaphore held and gets ``GNT_ERR_REQUEST``. The release is
+       applied.
+   * - Skip and ordered request of one thread checked in one cycle
+     - The skip counts first, so the request gets ``GNT_ERR_REQUEST``.
+       Taking the request first would let it wait for a turn that the
+       skip has already handed on.
+   * - Request for a semaphore that the thread already holds
+     - ``GNT_ERR_REQUEST``, logged as ``ERR_SEM_REQUEST``. The thread
+       keeps the semaphore and no queue changes.
+   * - Skip while an ordered request of the thread waits for its turn
+     - The request is cancelled with ``GNT_ERR_REQUEST`` and the skip is
+       reported. A request already queued stays queued.
+   * - Semaphore request or release and completion, expiry or revoke of
+       its thread
+     - A request checked once the thread has ended gets
+       ``GNT_ERR_THREAD``, and such a release is logged as
+       ``ERR_SEM_STALE``. A pending request is cancelled without a
+       grant.
+   * - Grant and the end of its thread
+     - A grant made before the end is applied is still delivered, and
+       the semaphore is then released (completion) or revoked (expiry,
+       revoke) with the thread's others. A later one is not made.
+   * - Parity failure of a semaphore and any operation on it
+     - The semaphore is reset. A request checked in that cycle gets
+       ``GNT_ERR_PARITY``, a release of it is dropped without a log, and
+       the former owner is not told. Queued waiters get
+       ``GNT_ERR_PARITY``.
+   * - APB write to a counter in the cycle it increments
+     - The written value wins and that cycle's increment is lost. The
+       increment lands one cycle after the event it counts.
+   * - APB write 1 to an ``IRQ_STATUS`` bit in the cycle an event sets it
+     - The bit stays set.
+   * - ``ERRLOG_POP`` in a cycle that logs new events
+     - Both happen. The pop removes the oldest entry and frees its place
+       for the new entries of the same cycle, so a full log with a pop
+       still takes one new entry.
+   * - More than two error events in one cycle
+     - The first two in source order are logged: completion events of
+       port 0, then of port 1, then the tracker's timeout, context
+       parity and flush events, then the semaphore unit's request events
+       and its release, skip, revoke and parity events. The others are
+       counted and set ``OVERFLOW``.
+   * - ``QUAR_RELEASE`` and a late completion of the same thread
+     - Either one, or both in one cycle, sets the thread's release flag.
+       The thread returns to the pool only once its drop has also been
+       released. While the thread is still quarantined, the second one
+       is again a late completion or has no effect. Once the thread has
+       returned to the pool, a late completion is unknown (the thread
+       is free or carries a new stamp) and a register release is
+       ignored.
+   * - ``QUAR_RELEASE`` written around the expiry of its thread
+     - A release that reaches the tracker before the expiry has been
+       applied, or in the same cycle, finds the thread running and is
+       ignored. The thread then waits for its late completion or another
+       register release.
+   * - ``QUAR_RELEASE`` before the thread's drop is released
+     - Only the flag is set. The thread stays out of the pool until its
+       drop is released.
+   * - ``THREAD_EN`` change against a thread in flight
+     - The thread is not affected until it returns to the pool. The
+       dispatcher uses the new mask from the second cycle after the
+       access phase of the write, and a thread chosen before that is
+       still dispatched.
+   * - ``CTRL.DISPATCH_EN`` cleared against a dispatch in progress
+     - Every descriptor that the dispatcher has already taken is still
+       linked and presented. No further descriptor is taken.
+   * - ``WDOG_LIMIT`` lowered below the elapsed time of running threads
+     - Each such thread becomes due three cycles after the write and
+       they expire one per cycle, lowest thread first. No expiry is
+       skipped.
+   * - ``WDOG_LIMIT`` set to 0, then to a limit again
+     - No thread becomes due while it is 0, but threads already due
+       still expire. Threads keep their dispatch cycle and are checked
+       against the new limit when it is set. A thread that has run for
+       more than 2\ :sup:`20` cycles meanwhile becomes due as soon as a
+       limit is set.
+   * - Parity error on a domain's head entry while completions arrive
+     - The domain is flushed in list order. A completion of an entry
+       that is still running is then late, because the flush revoked the
+       thread.

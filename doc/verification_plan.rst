@@ -1,0 +1,441 @@
+Verification plan
+=================
+
+The block is verified against one transaction-level reference model
+that is written from the specification alone. The top-level testbench
+drives every port of ``adc_top`` with behavioral models of the
+descriptor source, the core cluster and the queue manager, and a
+scoreboard compares every record with the model's prediction. Units
+whose corner cases are hard to reach from the top get a testbench of
+their own. Expected values always come from the model or from an
+independent implementation in the testbench, never from the design.
+
+Every test is self-checking and runs on a fixed seed. At the end of its
+traffic it drains the block and checks that every packet has left, that
+every semaphore request has been answered, and that the status
+registers and counters match the model. It then prints one result line
+(``TEST name PASS`` or ``TEST name FAIL`` with the first error) and one
+``MEASURE name value`` line for each figure it measures. Assertions in
+the RTL are on in every run. Tests run from random initial state (every
+flop and memory not under reset starts random), so that a dependence on
+initial values shows up.
+
+Testbench architecture
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Component
+     - Function
+   * - Descriptor source
+     - Drives the three descriptor streams with random classes, domains
+       (uniform, a range, or a hot domain with a given share) and
+       lengths. Each handle names its packet, so a record can be traced
+       back to its dispatch.
+   * - Core cluster
+     - Takes dispatches with random ready, and runs every thread for a
+       random number of cycles. A thread may request and release
+       semaphores in either mode, skip, enqueue, drop, send copies,
+       re-tag, rewrite its handle and length, send a malformed outcome,
+       or hang. A hung thread either never completes or completes late.
+       It can also send duplicate, unknown, stale and wrong-port
+       completions on purpose.
+   * - Queue manager
+     - Takes the record stream with ``m_enq_tready_i`` low on a random
+       share of cycles, and splits beats into records by ``TKEEP``.
+   * - APB agent
+     - Reads and writes registers, pops the error log, and releases
+       quarantined threads that the core cluster has marked as hung for
+       good.
+   * - Reference model
+     - Keeps each domain's list of packets in flight, applies
+       completions, expiries, re-tags, flushes and quarantine as the
+       specification states, and predicts for each record the packet,
+       queue, copy, status, handle and length, and the set of records
+       that must precede it. It also predicts every error event and
+       counter.
+   * - Scoreboard
+     - Matches each record against the model. It flags a record the
+       model does not expect, a record that breaks an ordering rule, a
+       record with wrong fields, and a packet with missing or extra
+       records at the end of the test.
+   * - Semaphore checker
+     - Checks that no semaphore is granted to two threads at once, that
+       an ordered grant never overtakes an older thread of its domain
+       that has not passed, that every request gets exactly one grant
+       or is cancelled by its thread's end, and that every error grant
+       has the status the specification gives.
+   * - Latency and throughput monitors
+     - Time every packet from the completion of its last predecessor to
+       its first record, every recovery from expiry to the first
+       successor's record, and records per cycle over a window, and
+       report them against the targets.
+   * - Progress watchdog
+     - Fails the test when no record, grant or dispatch happens for a
+       set number of cycles while work is pending.
+
+The model decides timing only where the specification does. Where the
+order of two records is free (different domains, or a re-tag hold that
+the rules do not require), the scoreboard accepts either order.
+
+The watchdog is the one place where the model needs cycle timing. It
+computes each thread's expiry cycle from its dispatch handshake and the
+limit, or a window of cycles while a new limit takes effect, and decides
+between completion and expiry by the rule that a completion with its
+handshake in or before the expiry cycle wins. A completion that falls
+inside the window may go either way, and the model accepts both
+outcomes.
+
+Unit testbenches
+----------------
+
+Each unit testbench drives its unit's ports directly, carries its own
+model of the unit written from this specification and the unit's
+chapter, and runs its tests one after the other from one reset or
+selected by name. The tracker and the semaphore unit are the hardest
+units and get the most tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bench
+     - Tests and what they cover
+   * - ``tb_trk``
+     - ``init`` (table initialization and ready), ``one_domain_256``,
+       ``random`` (every outcome and backpressure), ``latency`` (direct
+       release and chains), ``link_release_race``,
+       ``expire_vs_completion``, ``expiry_latency`` (alone, during a
+       chain, back to back), ``quarantine`` (both flags in either order,
+       drop held by backpressure, register release of a thread that is
+       not quarantined), ``bad_completions``, ``retag`` (the worked
+       example of the specification, a flow moved under load, random
+       re-tags with hangs), ``chain_limit``, ``parity_head``,
+       ``parity_domain``, ``parity_context``, ``turn`` (turn and passed
+       flags against the model after random skips), ``reset_traffic``.
+   * - ``tb_sem``
+     - ``accept`` (closed channels, then a stale request in the first
+       cycle), ``unordered_fifo``, ``ordered_turn`` (dispatch order
+       whatever the request order), ``request_errors`` (several ordered
+       semaphores in one turn, the rules after passing, a second pending
+       request, a skip against a waiting request), ``stale``,
+       ``end_cancel`` (waiters at head, middle and tail, release and
+       revoke), ``parity``, ``backpressure`` (a stalled grant channel),
+       ``random_basic``, ``random_ends``, ``random_contention``,
+       ``reset_traffic``.
+   * - ``tb_err``
+     - ``expiry_cycle``, ``end_near_expiry``, ``back_to_back``,
+       ``limit_lowered``, ``limit_raised``, ``limit_zero``,
+       ``redispatch``, ``aged_and_wrap``, ``log_order``, ``log_full``,
+       ``counts``, ``random``.
+   * - ``tb_enq``
+     - Records and copy expansion, packing, ``TKEEP``, counts, output
+       hold, cut-through latency, a full release queue, throughput under
+       backpressure, reset in mid-traffic and the first cycle after it.
+   * - ``tb_regs``
+     - ``PREADY`` in reset and the first cycle after it, reset values,
+       zero wait states, access types, W1C, interrupt, ``PSLVERR``,
+       counters and a counter write in the cycle it increments, outputs,
+       reset in mid-traffic. The register list is also checked against
+       the C register header.
+   * - ``tb_dsp``
+     - Core balancing and thread choice against an independent model,
+       one dispatch per cycle, pool exhaustion, random backpressure, the
+       credit limit, thread and dispatch enables, the stamp-span guard,
+       reset under traffic.
+   * - ``tb_inq``
+     - Class priority, the starvation bound at limits 0, 2, 8 and 255 and
+       when it changes, full queues, one descriptor per cycle, intake
+       closed before initialization, reset under traffic.
+   * - ``tb_ram``
+     - Every RAM shape of the design against an independent model of its
+       placement in the macros, read of the address being written (old
+       data), and parity injection.
+
+Top-level tests
+---------------
+
+Each top-level test runs on a fixed seed in the build or builds given in
+its test list. The first group exercises the normal data path and
+measures the targets, and the second the errors, semaphores and resets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it covers
+   * - ``smoke``
+     - A few hundred unicast packets with no errors.
+   * - ``random``
+     - Every outcome, re-tags, copies (egress), semaphores and 10%
+       backpressure, checked end to end.
+   * - ``one_domain_256``
+     - All traffic in one domain with all 256 threads in flight and
+       back-to-back dispatches.
+   * - ``link_release_race``
+     - A dispatch into a domain whose only entry completes from three
+       cycles before to fourteen cycles after the new entry's link, with
+       and without a re-tag of the old entry.
+   * - ``chains``
+     - Chains of 3 to 24 finished packets behind a late head, which must
+       leave at one record per cycle.
+   * - ``copies``
+     - Mostly multicast outcomes with re-tags, drops and 40%
+       backpressure. The ingress build runs the same traffic as
+       unicast.
+   * - ``malformed``
+     - Every malformed outcome mixed with good ones, and junk in the
+       fields that an outcome does not use.
+   * - ``backpressure``
+     - Random ready and valid on every channel: record stream, dispatch
+       bus, descriptor streams, completions and grants.
+   * - ``throughput``
+     - Records per cycle with 256 threads busy and 10% backpressure,
+       against 0.95.
+   * - ``throughput_retag``
+     - The same run with 10% re-tags and 10% drops, reported beside it.
+   * - ``latency``
+     - The enqueue latency of lone packets with every outcome and of
+       chains, against the four-cycle target.
+   * - ``expire_vs_completion``
+     - A completion one cycle before, in, and one cycle after the expiry
+       cycle of its thread.
+   * - ``expiry_latency``
+     - Recovery after a single expiry, an expiry during a long chain in
+       another domain, and back-to-back expiries, against 16 cycles.
+   * - ``wdog_limit_lower``
+     - The limit lowered, raised, disabled and restored in mid-traffic.
+   * - ``hang_random``
+     - Random hangs with late completions and register releases.
+   * - ``bad_completions``
+     - Duplicate, unknown, stale, late and wrong-port completions mixed
+       with good traffic.
+   * - ``quar_late_backpressure``
+     - A late completion while the expired head's drop waits behind
+       backpressure.
+   * - ``quar_sw_release``
+     - A register release while the drop waits behind backpressure.
+   * - ``retag_flow_busy``
+     - A whole flow moved from A to B while B takes its own dispatches.
+   * - ``retag_hold``
+     - An older packet re-tagged into B holding back a younger packet of
+       B.
+   * - ``chain_limit``
+     - A long chain giving way to another releasable head.
+   * - ``sem_ordered``
+     - Random ordered and unordered semaphores with skips, checked by
+       the semaphore checker.
+   * - ``sem_ordered_reuse``
+     - The same with fast thread reuse.
+   * - ``sem_ordered_multi``
+     - Several ordered semaphores in one turn, then an ordered request
+       after passing.
+   * - ``sem_protocol``
+     - A second pending request, and messages with a stale sequence
+       number after the thread is reused.
+   * - ``murphi_c1_double_request``
+     - A second request for a semaphore the thread already holds (first
+       Murphi counterexample).
+   * - ``murphi_c2_late_after_release``
+     - A register release and then a late completion while the drop
+       waits behind backpressure (second Murphi counterexample).
+   * - ``sem_after_expiry``
+     - Requests and releases from a thread that has already expired.
+   * - ``sem_timeout_holding``
+     - Expiry while holding an ordered semaphore, and while waiting for
+       one.
+   * - ``reset_traffic``
+     - Reset under full traffic, then a register access, a descriptor
+       and a completion in the first cycle after reset.
+   * - ``regs``
+     - Register map, counters against the model, interrupt and error log
+       from the top.
+   * - ``long``
+     - Every outcome, hangs, bad completions, semaphores and
+       backpressure. ``make test`` runs it with 20,000 packets in the
+       egress build, and ``make test-long`` with one million packets in
+       each build, outside the per-landing runs.
+
+Parity errors are injected in the tracker and semaphore unit
+testbenches (``tb_trk parity_head``, ``parity_domain``,
+``parity_context`` and ``tb_sem parity``), where a bit of a stored entry
+can be flipped directly.
+
+Model cases
+-----------
+
+Every case that the Murphi models found, and every hazard they showed
+by failing once a rule was removed, has a directed test with the
+stimulus the model gave. The specification, section Model checking,
+describes the cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Stimulus
+     - Test
+   * - Request for a semaphore already held
+     - One thread requests S twice back to back.
+     - ``tb_top murphi_c1_double_request``
+   * - Late completion after a register release
+     - Drop held by backpressure, register release, then the late
+       completion.
+     - ``tb_top murphi_c2_late_after_release``
+   * - Held-back head starving the mask
+     - A head on the lowest thread held back by an older re-tag into its
+       domain that waits behind a running packet.
+     - not yet written
+   * - Link against a release in the link cycle
+     - The only entry of a domain completes around the link of a new
+       one.
+     - ``tb_top link_release_race``, ``tb_trk link_release_race``
+   * - Waiting link keeping its tail, and the re-tag hold
+     - A dispatch into B in the cycle after a re-tag into B's tail.
+     - ``tb_top retag_flow_busy`` and ``tb_trk retag`` reach it at
+       random; no directed test yet
+   * - Turn event when the head moves to a passed thread
+     - Three threads, the second skips, then the first completes, and
+       the third asks for an ordered semaphore.
+     - ``tb_trk turn`` reaches it at random; no directed test yet
+   * - Turn handed to a thread that passes in the same cycle
+     - The second thread skips in the cycle the expired head's drop is
+       released.
+     - not yet written
+   * - Sequence number check of semaphore messages
+     - A stale request from a timed-out packet after its thread is
+       reused.
+     - ``tb_top sem_protocol``, ``tb_sem stale``
+   * - Query leaving out the threads released in its cycle
+     - A re-tag into B completing in the cycle before B's expired head
+       is released, with a new dispatch into B.
+     - not yet written
+   * - Watchdog running until the completion handshake
+     - Completion one cycle before, in and after the expiry cycle.
+     - ``tb_top expire_vs_completion``, ``tb_trk expire_vs_completion``
+   * - Re-tag hold of younger packets
+     - An older packet re-tagged into B while a younger packet of B
+       expires.
+     - ``tb_top retag_hold``, ``tb_trk retag``
+   * - Quarantine waiting for the drop
+     - Late completion while the drop is held by backpressure.
+     - ``tb_top quar_late_backpressure``, ``tb_trk quarantine``
+
+Cover points
+------------
+
+The cover points below are collected in the top-level runs and must all
+be hit. Cover properties in the RTL collect the ones that are internal
+to a unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Area
+     - Cover points
+   * - Completion intake
+     - Completions on both ports in one cycle. Each classification
+       (accepted, duplicate, late, unknown, wrong port). Each malformed
+       case. A completion in the cycle before, in, and after its
+       thread's expiry.
+   * - Dispatch
+     - 256 threads in flight in one domain. Back-to-back dispatches into
+       one domain. A tail that leaves in the linking cycle. A bank
+       conflict between a dispatch and a re-tag write. The epoch stall.
+       Each class winning, and the data starvation bound.
+   * - Release
+     - A chain of 8 ended by ``CHAIN_LIMIT``. An expiry preempting a
+       chain. An expired head paired with its successor. Two releases in
+       one cycle.
+   * - Re-tag
+     - A re-tag released at once. A re-tag through the inserter landing
+       at the head, in the middle and at the tail of the target. A
+       candidate held by a pending re-tag. A dispatch waiting on a held
+       domain. A re-tag to the packet's own domain.
+   * - Turns and semaphores
+     - An ordered request waiting for its turn. The turn handed to a
+       passed thread by release, link and insertion. Every grant status.
+       An automatic release on completion. A revoke on expiry and on
+       flush. A pending request cancelled. A request and a release in
+       one cycle.
+   * - Errors
+     - A parity error in each RAM. A flush with running entries. A
+       quarantined thread rejoining with the drop first, the late
+       completion first, and by register release. A full log. More than
+       two events in one cycle.
+   * - Output
+     - A beat with two records. Copies split across beats. Eight copies.
+       Cut-through into an empty output. The release queue full under
+       backpressure.
+   * - Registers and reset
+     - A counter written in the cycle it increments. A clear of an
+       ``IRQ_STATUS`` bit in the cycle it is set. An APB access in the
+       first cycle after reset. Reset with traffic on every port.
+
+Targets and how they are measured
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Target
+     - Measurement
+     - Test
+   * - 0.95 records per cycle
+     - Records handshaken per cycle over a run of 24,000 packets in
+       1,024 domains, from the point where one eighth of them have been
+       dispatched until the source has issued the last one. Threads run
+       for 20 to 400 cycles, so all 256 are busy and complete in random
+       order. Outcomes are unicast and ``m_enq_tready_i`` is low on a
+       random 10% of cycles. The test also reports the average number of
+       busy threads.
+     - ``throughput``
+   * - Enqueue within 4 cycles
+     - For every packet, cycles from the completion handshake of its
+       last predecessor (or its own, if later) to the handshake of its
+       first record, at no backpressure with the release engine
+       otherwise idle. The k-th packet of a chain is held to
+       4 + (k - 1). The maximum is reported.
+     - ``latency``
+   * - Successors within 16 cycles of expiry
+     - Cycles from the expiry to the record of the first released
+       successor, for the three cases of the specification. The maximum
+       is reported.
+     - ``expiry_latency``
+   * - No order violation, loss or duplicate
+     - Scoreboard errors over one million packets.
+     - ``long``
+
+The figures are reported by the tests that ``make test`` runs, except
+the million-packet run, and are given in the README.
+
+Beyond simulation
+-----------------
+
+Line and branch coverage is collected from the simulation runs by
+``make coverage``. The goal is 90% of the RTL's lines and branches, with
+every exclusion given a reason, and every cover point above hit.
+
+``make formal`` proves at small sizes the properties that simulation
+misses most easily: record order within a domain, exclusive ownership of
+a semaphore, nothing lost or duplicated, and release within a bound. A
+bounded proof states its depth. Each property is also written as a
+concurrent assertion and checked in every simulation run.
+
+``make mutants`` applies 30 one-line faults to copies of the RTL, drawn
+once by a script over the units, half of them in control logic, and runs
+each against the test named for it in the mutant table. The table is
+kept with the tests and was fixed before any mutant was run. A mutant
+that survives gets a new test or is shown equivalent, and at most two
+are waived, each with a reason. A unit's mutants join the runs when its
+own tests first pass.
+
+The Murphi models of the ordering protocol are run by ``make model``,
+outside the per-landing runs. The specification, section Model
+checking, gives what they cover and what they found.
