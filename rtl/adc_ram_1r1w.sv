@@ -18,15 +18,19 @@ module adc_ram_1r1w #(
 );
 
 `ifndef SYNTHESIS
-  // The wrapper has no reset, so its assertions are armed from the second clock edge on, by when
-  // the reset of the logic that drives it has acted. This flag exists in simulation only.
-  logic rst_ni;
+  // The wrapper has no reset, so its assertions are armed from the third clock edge on, by when
+  // the reset of the logic that drives it has acted. A disable condition is read without
+  // sampling, so one edge of margin is not enough. This exists in simulation only.
+  logic [1:0] armed;
+  logic       rst_ni;
 
-  initial rst_ni = 1'b0;
+  initial armed = 2'b00;
 
   always @(posedge clk_i) begin
-    rst_ni <= 1'b1;
+    armed <= {armed[0], 1'b1};
   end
+
+  assign rst_ni = armed[1];
 `endif
 
   `include "adc_assert.svh"
