@@ -1,0 +1,684 @@
+Order tracker
+=============
+
+The order tracker (``adc_trk``) keeps every packet in flight in a list
+per domain, takes the completions from both ports, and releases the
+packets to the enqueue arbiter in list order at one per cycle. Its state
+is a thread table in flops, a domain table of tails in two RAM banks,
+one record RAM per completion port and a context RAM. Around that state
+sit four pipelines (dispatch link, completion intake, release engine
+and re-tag inserter), the turn engine for ordered semaphores, the flush
+after a parity error, and quarantine.
+
+This chapter is written for the engineer who maintains or verifies the
+tracker. It gives every table field, every pipeline stage with its
+cycle, and the rules on which the unit testbench and the reference
+model rely.
+
+Sub-modules
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Module
+     - Contents
+   * - ``adc_trk``
+     - Wiring, the record and context RAMs, status outputs.
+   * - ``adc_trk_pkg``
+     - Internal types: thread table entry, events between sub-modules.
+   * - ``adc_trk_tab``
+     - Thread table flops and their next-state logic, derived masks
+       (releasable, pending re-tag, epochs), counts.
+   * - ``adc_trk_dom``
+     - Domain table banks, initialization, the dispatch link pipeline
+       with forwarding, the side-write buffer.
+   * - ``adc_trk_cmp``
+     - Completion intake of one port: classification, outcome check,
+       record write. Instantiated twice.
+   * - ``adc_trk_qry``
+     - The one-cycle query. Instantiated for each direct source and the
+       shared path.
+   * - ``adc_trk_rel``
+     - Release engine: candidates, commit, chaining, expiry pairing,
+       parking, output skid buffer.
+   * - ``adc_trk_rtg``
+     - Compare port and re-tag inserter.
+   * - ``adc_trk_turn``
+     - Turn engine.
+   * - ``adc_trk_flush``
+     - Flush of one domain after a parity or tail error.
+
+Data structures
+---------------
+
+Thread table
+~~~~~~~~~~~~
+
+Each of the 256 threads has one entry in flops, because the release
+engine, the queries and the compare port read every entry in parallel.
+An entry is 84 bits, so the table is about 21,500 flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``state``
+     - 2
+     - Free, running, done or quarantined (``thread_state_e``).
+   * - ``linked``
+     - 1
+     - The entry is in a domain list. Set at link and at insertion,
+       cleared when the packet is released or moves to the inserter.
+   * - ``domain``
+     - 12
+     - Domain of the list that holds the entry.
+   * - ``stamp``
+     - 18
+     - Low 18 bits of the dispatch sequence number.
+   * - ``cls``
+     - 2
+     - Descriptor class, copied into the release.
+   * - ``next``, ``next_valid``
+     - 8 + 1
+     - Successor in the list.
+   * - ``succ_stamp``
+     - 18
+     - Stamp of the successor, written together with ``next``.
+   * - ``head``, ``tail``
+     - 1 + 1
+     - First and last entry of the list.
+   * - ``passed``, ``turn``
+     - 1 + 1
+     - The thread has passed its ordered turn, and it holds the turn.
+   * - ``turn_pending``
+     - 1
+     - A turn step is owed for this entry (see Turn engine).
+   * - ``retag``, ``retag_domain``
+     - 1 + 12
+     - The packet completed with a re-tag that has not yet taken effect.
+   * - ``synth``
+     - 1
+     - The release is a drop built from the context RAM (expired or
+       revoked thread).
+   * - ``dropped``, ``freed``
+     - 1 + 1
+     - Quarantine flags: the drop has been released, and the late
+       completion or a register release has arrived.
+   * - ``parked``
+     - 1
+     - The query held this head back. It leaves the releasable mask until
+       a pending re-tag goes away.
+
+A thread is in flight while it is linked or sits in the re-tag inserter.
+The entry is the only per-packet state that the release engine needs
+besides the RAMs, and no field is ever found by following a pointer
+through more than one entry in a cycle.
+
+Domain table
+~~~~~~~~~~~~
+
+The domain table holds the tail of every domain. It is split by the low
+bit of the domain into two banks of 2,048 entries, each an
+``adc_ram_1r1w`` of 9 data bits (valid and tail thread) plus parity.
+After reset a counter writes every entry of both banks as empty, one
+entry per bank per cycle, and ``init_done_o`` rises 2,050 cycles after
+reset, two cycles after the last write has been decided. The completion
+ports and the link port are not ready before that.
+
+Only the link pipeline reads the table. Three writers share the write
+port of a bank: the link stage, the side port (re-tag inserter and
+flush) and the initialization counter. The write port is registered, so
+a write reaches the RAM one cycle after it is decided. This keeps the
+late link decision away from the macro's write pins.
+
+Record and context RAMs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each completion port writes its own record RAM of 128 entries, indexed
+by the low seven bits of the thread. The record is stored already
+resolved, so that the release engine only copies it into the release.
+The context RAM holds the handle and length of each thread from the
+dispatch, for drops that the tracker builds itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 52
+
+   * - RAM
+     - Ingress entry
+     - Egress entry
+     - Layout, high bits first
+   * - Record RAM, 2 x 128
+     - 57 + 1
+     - 117 + 1
+     - queues (8 ingress, 64 egress), copies (4, egress only), status
+       3, length 14, handle 32
+   * - Context RAM, 256
+     - 46 + 1
+     - 46 + 1
+     - length 14, handle 32
+   * - Domain table, 2 x 2,048
+     - 9 + 1
+     - 9 + 1
+     - valid 1, tail 8
+
+The domain table and the egress record RAMs are above 4,096 bits and map
+onto ``fakeregfile_128x64`` macros in synthesis. The ingress record RAMs
+and the context RAM map too (7,424 and 12,032 bits). The parity bit of
+every read is checked in the cycle the data is used.
+
+Dispatch link
+-------------
+
+The dispatcher offers one link request per cycle on ``link_i``. The
+link pipeline has two stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - L0
+     - Handshake. The domain-table bank of the request's domain is read.
+   * - L1
+     - The tail is resolved and checked, the entry is linked, and the
+       thread table, the domain table and the context RAM are written.
+   * - L2
+     - ``linked_valid_o`` pulses with the thread. The dispatcher presents
+       the dispatch from this cycle on.
+
+The RAM returns old data when it is read in the cycle it is written,
+and a write reaches the RAM one cycle after its decision. L1 therefore
+resolves the tail from the newest of four places: the side-write buffer
+(a re-tag or flush write that has not been decided yet), the write
+decided in the previous cycle (in the registered port now), the write
+that the port made in the previous cycle, and the RAM data. For example,
+dispatches into domain 7 in cycles 10 and 11 read the RAM in 10 and 11.
+The first links in cycle 11 and decides its write as tail, which the
+RAM takes in cycle 12. The second resolves in cycle 12, finds the first
+in the registered write port and links behind it.
+
+The tail found is checked against the thread table. It is valid when
+the thread is linked, belongs to the domain and has the tail flag, and
+when it is not being released or moved to the inserter in this very
+cycle. A tail that is not linked in the domain, or that leaves it now,
+has left the domain, so the new entry becomes the head of an empty
+domain. A tail that is linked in the domain but lacks the tail flag can
+only come from corruption. L1 then raises ``ERR_TAIL`` and asks for a
+flush, as it does on a parity error of the table entry
+(``ERR_PARITY_DOMAIN``). The corruption check does not look at the
+thread leaving in this cycle, so that the stall, and with it the write
+port and ``link_ready_o``, do not wait for the commit decision.
+
+The new entry is written as running and linked, with the tail flag, the
+head flag if the domain was empty, and the turn if the domain was empty
+or the old tail has the turn and has passed. The old tail gets the new
+entry as its successor and loses the tail flag.
+
+L1 stalls, and ``link_ready_o`` is low, in these cases:
+
+* The domain is held by the re-tag inserter or by a flush. L1 reads the
+  table again in every stalled cycle, so it sees the write made when the
+  hold ends.
+* The table entry failed parity or the tail check, until the flush of
+  the domain is over. The domain is empty then and the entry becomes its
+  head.
+
+``link_ready_o`` is also low before initialization is done, and for one
+cycle when the side-write buffer has waited a cycle for its bank (see
+below).
+
+Side writes
+~~~~~~~~~~~
+
+The re-tag inserter and the flush write the table through one side
+port, the inserter first. A side write always enters a one-entry
+buffer, which L1 reads as its newest source from the next cycle on. The
+buffer is written into its bank in the first cycle in which L1 does not
+write that bank. A link write to the same domain cancels the buffered
+write, because the link's tail is younger. A buffered write that has
+waited one cycle lowers ``link_ready_o`` for one cycle, so that L1 is
+idle in the next cycle and the buffer drains. A side write therefore
+reaches the RAM at most three cycles after it is made, and a second side
+write waits while the buffer is full.
+
+Completion intake
+-----------------
+
+Each port has its own intake (``adc_trk_cmp``). ``cmp0_ready_o`` and
+``cmp1_ready_o`` are high whenever initialization is done. Intake never
+stops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - C0
+     - Handshake. The completion is registered, together with the domain
+       of its thread, read from the table through the thread field.
+   * - C1
+     - Classification against the live thread table, outcome check,
+       record RAM write, table update, direct selection and its query.
+       The expiry registered in the previous cycle is applied in this
+       same stage.
+   * - C2
+     - ``thread_end_o`` and ``err_o`` for the completion are valid, and
+       the thread table shows the new state. A directly selected head is
+       released in this cycle.
+
+The classification follows the table in the specification. The port is
+checked first (port 0 carries threads 0 to 127), then the stamp and
+state. A completion of a quarantined thread with a matching stamp is
+late and sets the ``freed`` flag. Both ports can write the table in the
+same cycle without conflict, because each owns its half of the threads.
+
+The outcome check turns a malformed completion into a drop with status
+``REC_DROP_MALFORMED`` and the completion's handle and length, and the
+re-tag of a malformed completion is ignored. A well-formed outcome is
+stored as the status, copy count and queues that the enqueue arbiter
+needs. A drop (``OP_DROP``) is stored with queue 0.
+
+An accepted completion marks the thread done and passed, and stores the
+re-tag flag and target. ``thread_end_o`` slot 0 or 1 carries
+``END_COMPLETE`` in C2.
+
+Expiry against completion
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``expire_valid_i`` in cycle E is registered and applied in E + 1, which
+is C1 of a completion whose handshake was in E. The expiry is applied
+only if the thread is running with the expiry's stamp and neither C1
+accepts a completion of it in this cycle. A completion with its handshake
+before E has already made the thread done, and one with its handshake in
+E wins in the shared stage. A completion whose handshake is in E + 1 or
+later finds the thread quarantined and is late.
+
+An applied expiry makes the thread quarantined, passed and ``synth``,
+clears its quarantine flags, logs ``ERR_TIMEOUT`` and sends
+``END_EXPIRE`` in ``thread_end_o`` slot 2. The thread stays linked, and
+its drop is released in list order.
+
+Release engine
+--------------
+
+The releasable mask holds every head that is linked, done or
+quarantined with its drop still due, not parked and not already a
+candidate. The engine commits at most one slot per cycle, and a slot
+releases one packet, or two when an expired head is paired with its
+successor.
+
+Every release passes through three steps: a candidate is chosen, the
+query runs on it and its RAM data is read, and the slot is committed.
+The sources differ in when they know their candidate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Source
+     - Candidate known
+     - Query and read
+     - Commit
+   * - Direct
+     - C1 of its completion (head, or becoming head this cycle)
+     - C1, record from the completion
+     - C2
+   * - Chain
+     - Commit of its predecessor
+     - Same cycle, record RAM or context RAM
+     - Next cycle
+   * - Mask
+     - Round-robin pick
+     - Next cycle
+     - Cycle after
+   * - Expiry
+     - Cycle after the expiry input (stage C1)
+     - Next cycle, context RAM, successor from the record RAM
+     - Cycle after
+   * - Flush
+     - Flush engine, in list order
+     - Next cycle, record and context RAM
+     - Cycle after
+
+Mask, expiry and flush share one path through a candidate register and
+one query. The expiry has priority on that path, then the flush, then
+the mask.
+
+Commit
+~~~~~~
+
+In each cycle the engine commits the first candidate that is valid, not
+held back by its query, not in a held domain, and whose RAM data came
+without a parity error. The order is: an expiry pair, the chain, then
+the direct candidates of port 0 and port 1, and the mask or flush
+candidate, which goes ahead of the direct candidates when it lost in the
+previous cycle. A chain or shared-path candidate that loses is dropped
+from its register. Its thread is still a releasable head, so the mask
+picks it up again.
+
+A commit of head H:
+
+* presents the release on ``rel_o[0]`` (and the successor of a pair on
+  ``rel_o[1]``), with the class from the table and the record from the
+  completion register, the record RAM or the context RAM,
+* clears H's head flag and linked flag and moves the head flag and the
+  turn to H's successor,
+* or, for a re-tag that goes to the inserter, does all of this except
+  the release.
+
+When the release is handed over (in the commit cycle unless
+``rel_ready_i`` is low), H becomes free, or sets ``dropped`` if it is
+quarantined. Drop releases carry queue 0 and a copy count of 1. A
+record whose RAM read fails parity is not committed: the head stays in
+place and its domain is flushed.
+
+The successor S of the last packet of the slot is looked up in the same
+cycle. If S is done (or quarantined with its drop due), has no re-tag,
+passes the short query and the chain limit allows it, S becomes the
+chain candidate for the next cycle. The lookup starts from the
+candidate expected to commit, which is known from flops, and the chain
+is formed only when that candidate does commit. The chain limit ends a
+chain after 8 consecutive chained commits when any other head is
+releasable. A successor with a re-tag, or one held back by the limit,
+waits in the mask.
+
+Output skid
+~~~~~~~~~~~
+
+``rel_valid_o`` does not wait for ``rel_ready_i``. A slot committed while
+``rel_ready_i`` is low is kept in a two-release skid register, presented
+unchanged until it is taken, and no slot is committed while the skid is
+full. With ``rel_ready_i`` high the release leaves in its commit cycle.
+
+Latency
+~~~~~~~
+
+For a head P whose completion handshake is in cycle 0 and a finished
+successor S:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Event
+   * - 0
+     - P's completion handshake.
+   * - 1
+     - C1: P becomes done and is selected directly. Its query runs.
+   * - 2
+     - P is released from the completion register. S is found done and
+       its record RAM read and query start.
+   * - 3
+     - P's beat is on the stream. S is released.
+   * - 4
+     - S's beat is on the stream.
+
+A completion of a thread whose predecessor is committed in the same
+cycle is also taken directly, because its predecessor's successor is
+compared with it in C1.
+
+The query
+~~~~~~~~~
+
+A packet of domain B must not be released while an older packet with a
+re-tag to B is still on its way. The query answers this for a candidate
+C with stamp s and effective domain E (the re-tag target if C re-tags,
+its own domain otherwise). It returns two bits over every thread p in
+flight and older than s:
+
+* ``pending``: p is done with a re-tag to E that has not taken effect.
+* ``older``: p is linked in domain E and has no pending re-tag of its
+  own (used only when C re-tags).
+
+A candidate with ``pending`` set is held back. A re-tag candidate with
+only ``older`` set goes to the inserter, and one with neither is
+released at once. A candidate without a re-tag and with ``pending``
+clear is released. A re-tag to the packet's own domain is handled as a
+re-tag: its query finds no older packet, it is released at once and
+counted in ``retag_count_o``.
+
+The query is a compare of 12 and 18 bits in every entry and a 256-input
+OR. Its inputs come from flops and its result is registered, so it runs
+in the cycle before the commit. There are three full copies: one per
+direct source, whose inputs are the registered completion, and one for
+the shared path.
+
+The chain and the successor of an expiry pair use a short form of the
+query that drops the stamp compare: is any packet done with a re-tag to
+this domain that has not yet taken effect? Its input is the domain of
+the packet expected to commit next, which is known from flops, so the
+answer is ready when the successor is found. When the short form says
+yes, the successor is not chained and goes to the mask, where the full
+query decides. A successor with a re-tag of its own never chains either,
+because its effective domain is only known through its own entry.
+
+A candidate is dropped from its register when another commit releases
+its thread (a flush) or when an insertion is written into its domain.
+A direct candidate otherwise keeps its register until it commits,
+because its
+query result stays valid. Every packet that can hold it back completed
+before it did and was already pending when the query ran. Chain and
+shared-path candidates hold RAM data that the next read overwrites, so
+they are dropped when they lose.
+
+Parking
+~~~~~~~
+
+A head held back by ``pending`` is parked: its ``parked`` flag takes it
+out of the releasable mask so that the engine does not pick it again and
+again. Every parked flag is cleared when a pending re-tag goes away (it
+takes effect or is flushed). A head is not parked if such an event
+happened between its query and its commit, because the query may then
+be stale. It is dropped from its register instead and picked again.
+
+Re-tag
+------
+
+A re-tag takes effect when its packet X is committed as the head of its
+old domain A. Either X is released at once (no older packet of B in
+flight) or it is handed to the inserter, and in both cases A's head
+moves on. ``retag_count_o`` pulses once per re-tag that takes effect.
+
+Inserter and compare port
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The inserter takes one packet at a time and holds domain B for two
+cycles. It accepts a new packet only while idle, because the commit
+that hands it over is decided late in its cycle. Two insertions are
+therefore at least three cycles apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - I0
+     - Cycle after the commit. The compare port matches every linked
+       entry of B against X's stamp and encodes two one-hot vectors: the
+       predecessor (older than X, and its successor is not older or it
+       is the tail) and B's head.
+   * - I1
+     - X is written into the list and the hold is released. A side
+       write to the domain table is made when X becomes B's tail.
+
+Because the successor stamp is stored in every entry, the predecessor
+is found without reading through a next pointer. The three cases in I1
+are these:
+
+* A predecessor p is found. X takes p's successor and successor stamp,
+  p points to X, and X inherits the tail flag from p.
+* No predecessor, but B has a head h. X becomes B's head in front of h
+  and is releasable at once.
+* B is empty. X becomes head and tail of B.
+
+X then belongs to B, is linked, and has its re-tag cleared. It gets the
+turn if it becomes head or if p has the turn and has passed.
+
+While B is held, L1 stalls on links into B, commits of B's packets are
+refused, and no other insertion starts into B. Candidates of B that
+were chosen before the hold are dropped from their registers when the
+insertion is written. A re-tag into a domain that is being flushed is
+not handed to the inserter until the flush is over, so it stays at the
+head of its old domain meanwhile.
+
+Turn engine
+-----------
+
+A thread has its turn when every older thread of its domain has passed.
+The head always has the turn, a linked entry gets it as described in
+Dispatch link, and the turn engine moves it along the list.
+
+When a thread that holds the turn passes (skip on ``pass_valid_i``,
+accepted completion, expiry or revoke), its ``turn_pending`` flag is
+set. Whenever a commit, a link or an insertion gives the turn to a
+thread that has already passed, the flag is set too. The turn engine
+picks one pending thread per cycle, round-robin, and registers it with
+its stamp. In the next cycle it checks that the thread is still linked
+with that stamp and still has the turn, gives the turn to its successor,
+and sets the successor's ``turn_pending`` if that one has passed too.
+The flag of a thread is cleared when it is picked and when its entry
+leaves the list, so no step can act on a thread that was released and
+dispatched again.
+
+``thr_turn_o`` is the turn flag of running threads and ``thr_passed_o``
+the passed flag.
+
+Flush
+-----
+
+A flush is started by a parity error on a domain-table entry or an
+inconsistent tail (both seen in L1), or by a parity error on the record
+of a head that is being committed. One domain is flushed at a time, and
+a second request waits for the first to end. A commit refused because
+of a record parity error simply leaves its head in place, so it asks
+again later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Step
+     - Work
+   * - Hold
+     - The domain is held, exactly as the inserter holds B.
+   * - Find
+     - The compare port finds the domain's head.
+   * - Release
+     - The head is released through the shared path with status
+       ``REC_DROP_FLUSH``, then its successor, and so on until the tail.
+       A done entry takes its handle and length from its record, or
+       from the context RAM if the record fails parity. A running or
+       quarantined entry takes them from the context RAM.
+   * - End
+     - The table entry is written as empty through the side port, the
+       hold is released and ``ERR_FLUSH`` is logged.
+
+A running entry that the flush releases is revoked: it is quarantined
+and passed, ``END_REVOKE`` is sent in ``thread_end_o`` slot 3, and its
+drop sets ``dropped`` when it is handed over. Its late completion or a
+register release then returns it to the pool. Flush releases compete
+for slots like mask candidates, so other domains keep moving.
+
+Flush releases skip the query. A flush cannot wait for a pending re-tag
+into its domain, because that re-tag in turn waits for the flush to end.
+A packet re-tagged into a flushed domain can therefore leave after
+younger flush drops of that domain. This is the only case in which the
+re-tag hold does not apply, and it needs a parity error to happen.
+
+A record parity error seen by a flush release does not start a second
+flush. The release falls back to the context RAM and nothing more is
+logged.
+
+Quarantine
+----------
+
+A quarantined thread leaves for the pool only when both ``dropped`` and
+``freed`` are set. ``dropped`` is set when its drop is handed to the
+enqueue arbiter, which is later than the commit when ``rel_ready_i`` is
+low. ``freed`` is set by a completion with its stamp (late) or by
+``qrel_valid_i``. A register release is judged on the state at the start
+of its cycle, so it is ignored for a thread that is not yet quarantined.
+Either flag can come first, and both can come in one cycle. The state
+becomes free in the cycle the second flag is set, and the thread's
+``free_set_o`` bit is raised in the next cycle. The same one-cycle delay
+applies to every thread that returns to the pool.
+
+Error events
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Slot
+     - Events
+   * - 0
+     - Port 0 classification and ``ERR_MALFORMED``, in C2.
+   * - 1
+     - Port 1, the same.
+   * - 2, 3
+     - In this order: ``ERR_TIMEOUT`` in C2 of the expiry,
+       ``ERR_PARITY_CONTEXT`` in the cycle after the drop's commit, and
+       the flush events. Slot 2 takes the first and slot 3 the second.
+
+The flush logs the cause (``ERR_PARITY_DOMAIN``, ``ERR_TAIL`` or
+``ERR_PARITY_RECORD``) when it starts and ``ERR_FLUSH`` when the table
+entry has been cleared. Its events wait for a free slot, and a second
+flush cannot start before both are out. ``thread`` of both is the
+thread of the cause (the linking thread for a table parity error, the
+tail for a tail error, the head for a record error). A repeated parity
+error of a domain that is already being flushed is not logged again.
+``aux`` is the domain in every event.
+
+Status outputs
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Output
+     - Meaning
+   * - ``epoch_live_o``
+     - Bit e is set while a thread in flight has stamp bits [17:15]
+       equal to e. Registered.
+   * - ``inflight_count_o``
+     - Threads running or done. Counted in two pipelined stages, so it
+       lags the table by two cycles.
+   * - ``quar_count_o``, ``quar_mask_o``
+     - Quarantined threads, with the same lag for the count.
+   * - ``free_set_o``
+     - Threads returned to the pool in this cycle.
+   * - ``thr_running_o``, ``thr_stamp_o``
+     - Running flag and stamp of every thread, straight from the table.
+
+Assertions
+----------
+
+The tracker asserts the link, completion and release handshakes, the
+known values of every valid output, and these invariants:
+
+* No domain has two linked heads, and an entry has the tail flag exactly
+  when it has no successor.
+* Every linked entry is running, done or quarantined with its drop
+  due. Its successor is linked in the same domain, is not a head, is
+  younger, and carries the stamp stored as the successor stamp.
+* A head holds the turn.
+* Every commit is of a linked head that is done or quarantined (or an
+  entry of the domain being flushed). The successor of a pair is the
+  head's successor and is done. A committed thread is unlinked in the
+  same cycle, so it cannot be committed again until it is linked again.
+* ``free_set_o`` never returns a thread that is linked or not free.
+* The compare port finds at most one predecessor and one head, and an
+  inserted thread is not linked anywhere while it waits.
+* The completion classification picks exactly one result.

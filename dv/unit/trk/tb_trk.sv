@@ -1,0 +1,1758 @@
+// Unit testbench of the order tracker
+
+// The drivers and the model keep their bookkeeping in blocking assignments on purpose.
+/* verilator lint_off BLKSEQ */
+module tb_trk;
+  import adc_pkg::*;
+
+`ifdef ADC_EGRESS
+  localparam build_e BUILD = BUILD_EGRESS;
+`else
+  localparam build_e BUILD = BUILD_INGRESS;
+`endif
+  localparam bit EGRESS = (BUILD == BUILD_EGRESS);
+  localparam realtime HALF_PERIOD = 1.04ns;
+
+  // Figures taken from the specification
+  localparam int unsigned INIT_CYCLES = DOMAIN_BANK_DEPTH;
+  localparam int unsigned DIRECT_CYCLES = 2;
+  localparam int unsigned EXPIRY_CYCLES = 15;
+  localparam int unsigned DRAIN_LIMIT = 40000;
+
+  // Tests
+  typedef enum int {
+    T_INIT,
+    T_ONE_DOMAIN,
+    T_RANDOM,
+    T_LATENCY,
+    T_LINK_RACE,
+    T_EXPIRE_VS_COMPLETION,
+    T_EXPIRY_LATENCY,
+    T_QUARANTINE,
+    T_BAD_COMPLETIONS,
+    T_RETAG,
+    T_CHAIN_LIMIT,
+    T_PARITY_HEAD,
+    T_PARITY_DOMAIN,
+    T_PARITY_CONTEXT,
+    T_TURN,
+    T_RESET,
+    T_COUNT
+  } test_e;
+
+  string test_name[T_COUNT] = '{
+      "init",
+      "one_domain_256",
+      "random",
+      "latency",
+      "link_release_race",
+      "expire_vs_completion",
+      "expiry_latency",
+      "quarantine",
+      "bad_completions",
+      "retag",
+      "chain_limit",
+      "parity_head",
+      "parity_domain",
+      "parity_context",
+      "turn",
+      "reset_traffic"
+  };
+  int unsigned test_checks[T_COUNT];
+  int unsigned test_errors[T_COUNT];
+  bit test_run[T_COUNT];
+  test_e current = T_INIT;
+
+  function automatic void check(bit ok, string what);
+    test_checks[current]++;
+    if (!ok) begin
+      test_errors[current]++;
+      if (test_errors[current] <= 10) begin
+        $display("tb_trk: ERROR %s at %0t: %s", test_name[current], $time, what);
+      end
+    end
+  endfunction
+
+  // Random numbers, xorshift so that both simulators draw the same stream
+  logic [31:0] rng_state;
+
+  function automatic logic [31:0] rand32();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return (rand32() % 100) < percent;
+  endfunction
+
+  function automatic int unsigned between(int unsigned low, int unsigned high);
+    return low + (rand32() % (high - low + 1));
+  endfunction
+
+  // DUT
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  logic                      init_done;
+  logic                      link_valid = 1'b0;
+  logic                      link_ready;
+  link_req_t                 link_req = '0;
+  logic                      linked_valid;
+  thread_t                   linked_thread;
+  logic         [EPOCHS-1:0] epoch_live;
+  logic                      cmp_valid           [          2];
+  logic                      cmp_ready           [          2];
+  completion_t               cmp_data            [          2];
+  logic                      expire_valid = 1'b0;
+  thread_t                   expire_thread = '0;
+  stamp_t                    expire_stamp = '0;
+  logic         [       1:0] rel_valid;
+  logic                      rel_ready = 1'b0;
+  release_t                  rel                 [          2];
+  thread_mask_t              free_set;
+  thread_mask_t              thr_running;
+  thread_mask_t              thr_turn;
+  thread_mask_t              thr_passed;
+  stamp_t                    thr_stamp           [NUM_THREADS];
+  logic                      pass_valid = 1'b0;
+  thread_t                   pass_thread = '0;
+  thread_end_t               thread_end          [  END_SLOTS];
+  logic                      qrel_valid = 1'b0;
+  thread_t                   qrel_thread = '0;
+  err_event_t                trk_err             [          4];
+  logic         [THREAD_W:0] inflight_count;
+  logic         [THREAD_W:0] quar_count;
+  thread_mask_t              quar_mask;
+  logic                      retag_count;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  adc_trk #(
+      .BUILD(BUILD)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .init_done_o     (init_done),
+      .link_valid_i    (link_valid),
+      .link_ready_o    (link_ready),
+      .link_i          (link_req),
+      .linked_valid_o  (linked_valid),
+      .linked_thread_o (linked_thread),
+      .epoch_live_o    (epoch_live),
+      .cmp0_valid_i    (cmp_valid[0]),
+      .cmp0_ready_o    (cmp_ready[0]),
+      .cmp0_data_i     (cmp_data[0]),
+      .cmp1_valid_i    (cmp_valid[1]),
+      .cmp1_ready_o    (cmp_ready[1]),
+      .cmp1_data_i     (cmp_data[1]),
+      .expire_valid_i  (expire_valid),
+      .expire_thread_i (expire_thread),
+      .expire_stamp_i  (expire_stamp),
+      .rel_valid_o     (rel_valid),
+      .rel_ready_i     (rel_ready),
+      .rel_o           (rel),
+      .free_set_o      (free_set),
+      .thr_running_o   (thr_running),
+      .thr_turn_o      (thr_turn),
+      .thr_passed_o    (thr_passed),
+      .thr_stamp_o     (thr_stamp),
+      .pass_valid_i    (pass_valid),
+      .pass_thread_i   (pass_thread),
+      .thread_end_o    (thread_end),
+      .qrel_valid_i    (qrel_valid),
+      .qrel_thread_i   (qrel_thread),
+      .err_o           (trk_err),
+      .inflight_count_o(inflight_count),
+      .quar_count_o    (quar_count),
+      .quar_mask_o     (quar_mask),
+      .retag_count_o   (retag_count)
+  );
+
+  // ---------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------
+
+  typedef enum int {
+    M_FREE,
+    M_LINKING,
+    M_RUN,
+    M_DONE,
+    M_QUAR
+  } model_state_e;
+
+  typedef struct {
+    thread_t     thread;
+    domain_t     domain;
+    class_e      cls;
+    length_t     length;
+    int          link_cycle;
+    bit          completed;
+    int          cmp_cycle;
+    completion_t cmp;
+    bit          malformed;
+    bit          retag;
+    bit          retag_any;
+    domain_t     target;
+    bit          expired;
+    int          exp_cycle;
+    bit          passed;
+    bit          released;
+    int          rel_cycle;
+    bit          flush_ok;
+    bit          context_bad;
+    bit          auto_core;
+  } packet_t;
+
+  function automatic packet_t packet_blank();
+    packet_t p;
+    p.thread = '0;
+    p.domain = '0;
+    p.cls = CLASS_DATA;
+    p.length = '0;
+    p.link_cycle = 0;
+    p.completed = 1'b0;
+    p.cmp_cycle = 0;
+    p.cmp = '0;
+    p.malformed = 1'b0;
+    p.retag = 1'b0;
+    p.retag_any = 1'b0;
+    p.target = '0;
+    p.expired = 1'b0;
+    p.exp_cycle = 0;
+    p.passed = 1'b0;
+    p.released = 1'b0;
+    p.rel_cycle = 0;
+    p.flush_ok = 1'b0;
+    p.context_bad = 1'b0;
+    p.auto_core = 1'b0;
+    return p;
+  endfunction
+
+  packet_t      packets         [int unsigned];
+  int unsigned  next_seq;
+  int           thread_seq      [NUM_THREADS];
+  model_state_e thread_state    [NUM_THREADS];
+  bit           thread_dropped  [NUM_THREADS];
+  bit           thread_freed    [NUM_THREADS];
+  bit           pool            [NUM_THREADS];
+  int unsigned  domain_list     [NUM_DOMAINS]  [$];
+  int unsigned  retag_list      [NUM_DOMAINS]  [$];
+  thread_t      linking         [          $];
+  int           cycle = 0;
+  bit           verbose = 1'b0;
+
+  // Expected and seen event counts of the current test
+  int unsigned  err_expected    [  ERR_KINDS];
+  int unsigned  err_seen        [  ERR_KINDS];
+  int unsigned  end_expected    [          3];
+  int unsigned  end_seen        [          3];
+  int unsigned  retags_expected;
+  int unsigned  retags_seen;
+  int unsigned  released_total;
+
+  // Effective stamp of a sequence number
+  function automatic stamp_t stamp_of(int unsigned seq);
+    return stamp_t'(seq);
+  endfunction
+
+  function automatic handle_t dispatch_handle(int unsigned seq);
+    return {1'b0, seq[30:0]};
+  endfunction
+
+  function automatic handle_t completion_handle(int unsigned seq);
+    return {1'b1, seq[30:0]};
+  endfunction
+
+  function automatic bit outcome_malformed(completion_t c);
+    if (c.op == OP_RESERVED) return 1'b1;
+    if (c.op == OP_COPIES) begin
+      if (!EGRESS) return 1'b1;
+      if ((c.copies == 0) || (int'(c.copies) > int'(MAX_COPIES))) return 1'b1;
+    end
+    if (!EGRESS && (c.op == OP_ENQUEUE) && (c.queues[0] >= 64)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Records expected of a packet, compared field by field
+  function automatic void compare_release(int unsigned seq, release_t seen);
+    packet_t     p;
+    rec_status_e want_status;
+    handle_t     want_handle;
+    length_t     want_length;
+    int unsigned copies;
+    p = packets[seq];
+    if (p.flush_ok && (seen.status == REC_DROP_FLUSH)) begin
+      check(seen.handle == dispatch_handle(seq
+            ) || (p.completed && (seen.handle == completion_handle(seq))), $sformatf(
+            "flush drop of %0d with handle %h", seq, seen.handle));
+      check(seen.cls == p.cls, $sformatf("flush drop of %0d with class %0d", seq, seen.cls));
+      return;
+    end
+    if (p.completed) begin
+      want_handle = p.cmp.handle;
+      want_length = p.cmp.length;
+      if (p.malformed) want_status = REC_DROP_MALFORMED;
+      else if (p.cmp.op == OP_DROP) want_status = REC_DROP;
+      else want_status = REC_ENQUEUE;
+    end else if (p.expired) begin
+      want_handle = dispatch_handle(seq);
+      want_length = p.length;
+      want_status = p.context_bad ? REC_DROP_FLUSH : REC_DROP_TIMEOUT;
+    end else begin
+      check(1'b0, $sformatf("packet %0d released while running", seq));
+      return;
+    end
+    check(seen.status == want_status, $sformatf(
+          "packet %0d status %0d, expected %0d", seq, seen.status, want_status));
+    if (!p.context_bad || p.completed) begin
+      check(seen.handle == want_handle, $sformatf(
+            "packet %0d handle %h, expected %h", seq, seen.handle, want_handle));
+      check(seen.length == want_length, $sformatf("packet %0d length", seq));
+    end
+    check(seen.cls == p.cls, $sformatf("packet %0d class", seq));
+    if (want_status == REC_ENQUEUE) begin
+      copies = (p.cmp.op == OP_COPIES) ? int'(p.cmp.copies) : 1;
+      check(int'(seen.copies) == copies, $sformatf(
+            "packet %0d copies %0d, expected %0d", seq, seen.copies, copies));
+      for (int c = 0; c < copies; c++) begin
+        check(seen.queues[c] == p.cmp.queues[c], $sformatf("packet %0d queue of copy %0d", seq, c));
+      end
+    end
+  endfunction
+
+  function automatic void remove_seq(ref int unsigned list[$], input int unsigned seq);
+    for (int i = 0; i < list.size(); i++) begin
+      if (list[i] == seq) begin
+        list.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // Ordering rules of the specification, checked when packet seq leaves
+  function automatic void check_order(int unsigned seq);
+    packet_t p;
+    domain_t effective;
+    int since;
+    p = packets[seq];
+    effective = p.retag ? p.target : p.domain;
+
+    // Older packets of the old domain have left it, and one that moves
+    // to the same new domain moved first
+    for (int i = 0; i < domain_list[p.domain].size(); i++) begin
+      int unsigned other;
+      other = domain_list[p.domain][i];
+      if (other == seq) continue;
+      if (!stamp_older(stamp_of(other), stamp_of(seq))) continue;
+      check(
+          packets[other].retag && (packets[other].target != effective) && !packets[other].released,
+          $sformatf("packet %0d of domain %0d left before older packet %0d", seq, p.domain, other));
+    end
+
+    // A re-tagged packet comes after the older packets of its new domain
+    if (p.retag) begin
+      for (int i = 0; i < domain_list[effective].size(); i++) begin
+        int unsigned other;
+        other = domain_list[effective][i];
+        if (!stamp_older(stamp_of(other), stamp_of(seq))) continue;
+        check(packets[other].retag && (packets[other].target != effective), $sformatf(
+              "re-tagged packet %0d overtook packet %0d of domain %0d", seq, other, effective));
+      end
+    end
+
+    // Re-tag hold: older re-tags to this domain that completed earlier
+    since = p.completed ? p.cmp_cycle : p.exp_cycle;
+    for (int i = 0; i < retag_list[effective].size(); i++) begin
+      int unsigned other;
+      other = retag_list[effective][i];
+      if (other == seq) continue;
+      if (!stamp_older(stamp_of(other), stamp_of(seq))) continue;
+      check(packets[other].cmp_cycle >= since, $sformatf(
+            "packet %0d overtook pending re-tag %0d to domain %0d", seq, other, effective));
+    end
+  endfunction
+
+  // One release taken by the arbiter
+  function automatic void take_release(release_t seen, int slot);
+    int unsigned seq;
+    packet_t     p;
+    thread_t     t;
+    seq = {1'b0, seen.handle[30:0]};
+    if (verbose) begin
+      $display("tb_trk: cycle %0d release %0d of %0d, status %0d", cycle, slot, seq, seen.status);
+    end
+    if (!packets.exists(seq)) begin
+      check(1'b0, $sformatf("release %0d with unknown handle %h", slot, seen.handle));
+      return;
+    end
+    p = packets[seq];
+    check(!p.released, $sformatf("packet %0d released twice", seq));
+    if (p.released) return;
+    compare_release(seq, seen);
+    if (!(p.flush_ok && (seen.status == REC_DROP_FLUSH))) begin
+      check_order(seq);
+    end
+    if (p.retag_any && (seen.status != REC_DROP_FLUSH)) retags_expected++;
+    packets[seq].released  = 1'b1;
+    packets[seq].rel_cycle = cycle;
+    released_total++;
+    remove_seq(domain_list[p.domain], seq);
+    if (p.retag) remove_seq(retag_list[p.target], seq);
+    t = p.thread;
+    if (verbose) begin
+      $display("tb_trk: cycle %0d release of thread %0d seq %0d, state %0d of %0d", cycle, t, seq,
+               thread_state[t], thread_seq[t]);
+    end
+    if (thread_seq[t] == int'(seq)) begin
+      if (thread_state[t] == M_QUAR) begin
+        thread_dropped[t] = 1'b1;
+        if (thread_freed[t]) thread_state[t] = M_FREE;
+      end else if (thread_state[t] == M_RUN) begin
+        // A flush revokes the thread as it releases it
+        check(p.flush_ok, $sformatf("running thread %0d released", t));
+        thread_state[t] = M_QUAR;
+        thread_dropped[t] = 1'b1;
+        thread_freed[t] = 1'b0;
+        packets[seq].expired = 1'b1;
+        end_expected[END_REVOKE]++;
+      end else begin
+        thread_state[t] = M_FREE;
+      end
+    end
+  endfunction
+
+  // Completion classification, in the cycle after the handshake
+  function automatic void classify(completion_t c, int port, int handshake);
+    thread_t t;
+    int      seq;
+    t   = c.thread;
+    seq = thread_seq[t];
+    if (verbose) begin
+      $display("tb_trk: cycle %0d completion of thread %0d seq %0d on port %0d, state %0d of %0d",
+               handshake, t, c.seq, port, thread_state[t], seq);
+    end
+    if (int'(t[THREAD_W-1]) != port) begin
+      err_expected[ERR_WRONG_PORT]++;
+    end else if ((seq < 0) || (thread_state[t] == M_FREE) || (thread_state[t] == M_LINKING) ||
+                 (stamp_t'(c.seq) != stamp_of(
+            seq
+        ))) begin
+      err_expected[ERR_UNKNOWN]++;
+    end else if (thread_state[t] == M_DONE) begin
+      err_expected[ERR_DUPLICATE]++;
+    end else if (thread_state[t] == M_QUAR) begin
+      err_expected[ERR_LATE]++;
+      thread_freed[t] = 1'b1;
+      if (thread_dropped[t]) thread_state[t] = M_FREE;
+    end else begin
+      packet_t p;
+      p = packets[seq];
+      p.completed = 1'b1;
+      p.cmp_cycle = handshake;
+      p.cmp = c;
+      p.malformed = outcome_malformed(c);
+      p.retag = c.retag && !p.malformed && (c.retag_domain != p.domain);
+      p.retag_any = c.retag && !p.malformed;
+      p.target = c.retag_domain;
+      p.passed = 1'b1;
+      packets[seq] = p;
+      if (p.malformed) err_expected[ERR_MALFORMED]++;
+      if (p.retag) retag_list[p.target].push_back(seq);
+      thread_state[t] = M_DONE;
+      end_expected[END_COMPLETE]++;
+    end
+  endfunction
+
+  // Expiry, applied after the completions of the same cycle
+  function automatic void apply_expiry(thread_t t, stamp_t stamp, int expiry_cycle);
+    int seq;
+    seq = thread_seq[t];
+    if ((seq < 0) || (thread_state[t] != M_RUN) || (stamp_of(seq) != stamp)) return;
+    thread_state[t]   = M_QUAR;
+    thread_dropped[t] = 1'b0;
+    thread_freed[t]   = 1'b0;
+    packets[seq].expired   = 1'b1;
+    packets[seq].exp_cycle = expiry_cycle;
+    packets[seq].passed    = 1'b1;
+    err_expected[ERR_TIMEOUT]++;
+    end_expected[END_EXPIRE]++;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    domain_t domain;
+    class_e  cls;
+    bit      auto_core;
+  } link_item_t;
+
+  typedef struct {
+    completion_t data;
+    int          due;
+  } cmp_item_t;
+
+  typedef struct {
+    thread_t thread;
+    stamp_t stamp;
+    int due;
+  } expire_item_t;
+
+  typedef struct {
+    thread_t thread;
+    int due;
+  } thread_item_t;
+
+  link_item_t   link_queue                   [$];
+  cmp_item_t    cmp_queue                    [2]                 [$];
+  expire_item_t expire_queue                 [$];
+  thread_item_t pass_queue                   [$];
+  thread_item_t qrel_queue                   [$];
+
+  // Traffic settings
+  bit           auto_links = 1'b0;
+  int unsigned  link_percent = 100;
+  int unsigned  domain_count = 16;
+  domain_t      domain_base = '0;
+  int unsigned  ready_percent = 100;
+  bit           ready_low = 1'b0;
+  int unsigned  hang_percent = 0;
+  int unsigned  late_percent = 50;
+  int unsigned  qrel_percent = 50;
+  int unsigned  drop_percent = 10;
+  int unsigned  copies_percent = 0;
+  int unsigned  malformed_percent = 0;
+  int unsigned  retag_percent = 0;
+  int unsigned  duplicate_percent = 0;
+  int unsigned  skip_percent = 0;
+  int unsigned  run_min = 4;
+  int unsigned  run_max = 200;
+  int unsigned  wdog_limit = 400;
+  int unsigned  inflight_limit = NUM_THREADS;
+
+  bit           link_taken = 1'b0;
+  bit           cmp_taken                    [2] = '{1'b0, 1'b0};
+  int unsigned  link_seq_offered;
+
+  function automatic int unsigned count_pool();
+    int unsigned n = 0;
+    for (int t = 0; t < NUM_THREADS; t++) if (pool[t]) n++;
+    return n;
+  endfunction
+
+  function automatic int unsigned count_inflight();
+    int unsigned n = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if ((thread_state[t] == M_RUN) || (thread_state[t] == M_DONE) ||
+          (thread_state[t] == M_LINKING))
+        n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int pick_free_thread();
+    int unsigned n;
+    int unsigned k;
+    n = count_pool();
+    if (n == 0) return -1;
+    k = rand32() % n;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pool[t]) begin
+        if (k == 0) return t;
+        k--;
+      end
+    end
+    return -1;
+  endfunction
+
+  // The dispatcher holds the first stamp of an epoch while the epoch four behind is live
+  function automatic bit epoch_allows(int unsigned seq);
+    logic [EPOCH_W-1:0] epoch;
+    if (seq[14:0] != 0) return 1'b1;
+    epoch = seq[17:15];
+    return !epoch_live[EPOCH_W'(epoch+4)];
+  endfunction
+
+  function automatic completion_t random_outcome(thread_t t, int unsigned seq);
+    completion_t c;
+    c = '0;
+    c.thread = t;
+    c.seq = seq;
+    c.handle = completion_handle(seq);
+    c.length = LENGTH_W'(rand32());
+    for (int q = 0; q < MAX_COPIES; q++) c.queues[q] = QUEUE_W'(rand32() % build_queues(BUILD));
+    c.copies = NCOPIES_W'(1);
+    if (chance(drop_percent)) begin
+      c.op = OP_DROP;
+    end else if (EGRESS && chance(copies_percent)) begin
+      c.op = OP_COPIES;
+      c.copies = NCOPIES_W'(between(1, MAX_COPIES));
+    end else begin
+      c.op = OP_ENQUEUE;
+    end
+    if (chance(malformed_percent)) begin
+      case (rand32() % 3)
+        0: c.op = OP_RESERVED;
+        1: begin
+          c.op = OP_COPIES;
+          c.copies = EGRESS ? (((rand32() % 2) != 0) ? NCOPIES_W'(0) : NCOPIES_W'(9)) : NCOPIES_W'(2);
+        end
+        default: begin
+          c.op = OP_ENQUEUE;
+          c.queues[0] = EGRESS ? QUEUE_W'(rand32()) : QUEUE_W'(64 + (rand32() % 192));
+        end
+      endcase
+    end
+    if (chance(retag_percent)) begin
+      c.retag = 1'b1;
+      c.retag_domain = domain_base + DOMAIN_W'(rand32() % domain_count);
+    end
+    return c;
+  endfunction
+
+  function automatic void push_completion(completion_t c, int due);
+    cmp_item_t item;
+    item.data = c;
+    item.due  = due;
+    cmp_queue[c.thread[THREAD_W-1]].push_back(item);
+  endfunction
+
+  function automatic void push_expiry(thread_t t, int unsigned seq, int due);
+    expire_item_t item;
+    item.thread = t;
+    item.stamp  = stamp_of(seq);
+    item.due    = due;
+    expire_queue.push_back(item);
+  endfunction
+
+  // Random core: runs the packet, and sometimes hangs, skips or repeats itself
+  function automatic void start_core(thread_t t, int unsigned seq);
+    int done_at;
+    if (chance(skip_percent)) begin
+      thread_item_t item;
+      item.thread = t;
+      item.due = cycle + between(1, run_min + 2);
+      pass_queue.push_back(item);
+    end
+    if (chance(hang_percent)) begin
+      int expire_at;
+      expire_at = cycle + wdog_limit;
+      push_expiry(t, seq, expire_at);
+      if (chance(late_percent)) begin
+        push_completion(random_outcome(t, seq), expire_at + between(1, 60));
+      end else if (chance(qrel_percent)) begin
+        thread_item_t item;
+        item.thread = t;
+        item.due = expire_at + between(1, 60);
+        qrel_queue.push_back(item);
+      end
+      return;
+    end
+    done_at = cycle + between(run_min, run_max);
+    push_completion(random_outcome(t, seq), done_at);
+    if (chance(duplicate_percent)) begin
+      push_completion(random_outcome(t, seq), done_at + between(1, 6));
+    end
+  endfunction
+
+  function automatic domain_t random_domain();
+    return domain_base + DOMAIN_W'(rand32() % domain_count);
+  endfunction
+
+  // Inputs change at the falling edge, so that every handshake is seen at the next rising edge
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      link_valid   <= 1'b0;
+      cmp_valid[0] <= 1'b0;
+      cmp_valid[1] <= 1'b0;
+      expire_valid <= 1'b0;
+      pass_valid   <= 1'b0;
+      qrel_valid   <= 1'b0;
+      rel_ready    <= 1'b0;
+    end else begin
+      // Link requests
+      if (link_taken) link_valid = 1'b0;
+      if (!link_valid && auto_links && (link_queue.size() == 0) && chance(
+              link_percent
+          ) && (count_inflight() < inflight_limit)) begin
+        link_item_t item;
+        item.domain = random_domain();
+        item.cls = class_e'(rand32() % 3);
+        item.auto_core = 1'b1;
+        link_queue.push_back(item);
+      end
+      if (!link_valid && (link_queue.size() != 0) && epoch_allows(next_seq)) begin
+        int t;
+        t = pick_free_thread();
+        if (t >= 0) begin
+          link_item_t item;
+          item = link_queue.pop_front();
+          pool[t] = 1'b0;
+          link_req.thread = thread_t'(t);
+          link_req.domain = item.domain;
+          link_req.stamp = stamp_of(next_seq);
+          link_req.cls = item.cls;
+          link_req.handle = dispatch_handle(next_seq);
+          link_req.length = LENGTH_W'(rand32());
+          link_valid = 1'b1;
+          link_seq_offered = next_seq;
+          begin
+            packet_t p;
+            p = packet_blank();
+            p.thread = thread_t'(t);
+            p.domain = item.domain;
+            p.cls = item.cls;
+            p.length = link_req.length;
+            p.auto_core = item.auto_core;
+            packets[next_seq] = p;
+          end
+          next_seq++;
+        end
+      end
+
+      // Completions, the first one due on each port
+      for (int port = 0; port < 2; port++) begin
+        if (cmp_taken[port]) cmp_valid[port] = 1'b0;
+        if (!cmp_valid[port]) begin
+          for (int i = 0; i < cmp_queue[port].size(); i++) begin
+            if (cmp_queue[port][i].due <= cycle + 1) begin
+              cmp_data[port]  = cmp_queue[port][i].data;
+              cmp_valid[port] = 1'b1;
+              cmp_queue[port].delete(i);
+              break;
+            end
+          end
+        end
+      end
+
+      // Expiries, one per cycle
+      expire_valid = 1'b0;
+      for (int i = 0; i < expire_queue.size(); i++) begin
+        if (expire_queue[i].due <= cycle + 1) begin
+          expire_valid  = 1'b1;
+          expire_thread = expire_queue[i].thread;
+          expire_stamp  = expire_queue[i].stamp;
+          expire_queue.delete(i);
+          break;
+        end
+      end
+
+      // Skips and register releases
+      pass_valid = 1'b0;
+      for (int i = 0; i < pass_queue.size(); i++) begin
+        if (pass_queue[i].due <= cycle + 1) begin
+          pass_valid  = 1'b1;
+          pass_thread = pass_queue[i].thread;
+          pass_queue.delete(i);
+          break;
+        end
+      end
+      qrel_valid = 1'b0;
+      for (int i = 0; i < qrel_queue.size(); i++) begin
+        if (qrel_queue[i].due <= cycle + 1) begin
+          qrel_valid  = 1'b1;
+          qrel_thread = qrel_queue[i].thread;
+          qrel_queue.delete(i);
+          break;
+        end
+      end
+
+      rel_ready = !ready_low && chance(ready_percent);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Monitor, sampled at each rising edge
+  // ---------------------------------------------------------------------
+
+  completion_t        cmp_last              [2];
+  bit                 cmp_last_valid        [2];
+  bit                 expire_last_valid;
+  thread_t            expire_last_thread;
+  stamp_t             expire_last_stamp;
+  thread_mask_t       turn_prev;
+  bit                 rel_held;
+  bit                 pass_hit;
+  bit                 qrel_hit;
+  logic         [1:0] rel_valid_prev;
+  release_t           rel_prev              [2];
+  bit                 quiet_outputs_checked;
+  int                 latency_seen          [int unsigned];
+
+  always @(posedge clk) begin
+    cycle++;
+    link_taken   = 1'b0;
+    cmp_taken[0] = 1'b0;
+    cmp_taken[1] = 1'b0;
+    if (!rst_n || !init_done) begin
+      if (rst_n && !init_done && quiet_outputs_checked) begin
+        check(!link_ready && !cmp_ready[0] && !cmp_ready[1], "ready high during initialization");
+        check(rel_valid == 2'b00, "release valid during initialization");
+        check(!linked_valid, "linked valid during initialization");
+      end
+      cmp_last_valid[0] = 1'b0;
+      cmp_last_valid[1] = 1'b0;
+      expire_last_valid = 1'b0;
+      turn_prev = '0;
+      rel_held = 1'b0;
+    end else begin
+      // Links become running threads
+      if (linked_valid) begin
+        check(linking.size() != 0, $sformatf("linked %0d with no link pending", linked_thread));
+        if (linking.size() != 0) begin
+          thread_t want;
+          want = linking.pop_front();
+          check(linked_thread == want, $sformatf("linked %0d, expected %0d", linked_thread, want));
+          thread_state[want] = M_RUN;
+          if (packets[thread_seq[want]].auto_core) start_core(want, thread_seq[want]);
+        end
+      end
+
+      // Ordered turn never given ahead of an older thread that has not passed
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (thr_turn[t] && !turn_prev[t]) begin
+          int seq;
+          seq = thread_seq[t];
+          check((seq >= 0) && (thread_state[t] == M_RUN), $sformatf(
+                "turn of thread %0d that is not running", t));
+          if (seq >= 0) begin
+            for (int i = 0; i < domain_list[packets[seq].domain].size(); i++) begin
+              int unsigned other;
+              other = domain_list[packets[seq].domain][i];
+              if (!stamp_older(stamp_of(other), stamp_of(seq))) continue;
+              check(packets[other].passed || packets[other].flush_ok, $sformatf(
+                    "turn of thread %0d ahead of packet %0d", t, other));
+            end
+          end
+        end
+      end
+      turn_prev = thr_turn;
+
+      // Skips and register releases of this cycle, judged on the state before it like the
+      // completions of the previous cycle, which meet the expiry of the previous cycle
+      pass_hit  = pass_valid && (thread_state[pass_thread] == M_RUN);
+      qrel_hit  = qrel_valid && (thread_state[qrel_thread] == M_QUAR);
+      for (int port = 0; port < 2; port++) begin
+        if (cmp_last_valid[port]) classify(cmp_last[port], port, cycle - 1);
+      end
+      if (expire_last_valid) apply_expiry(expire_last_thread, expire_last_stamp, cycle - 1);
+      if (pass_hit) begin
+        packets[thread_seq[pass_thread]].passed = 1'b1;
+      end
+      if (qrel_hit && (thread_state[qrel_thread] == M_QUAR)) begin
+        thread_freed[qrel_thread] = 1'b1;
+        if (thread_dropped[qrel_thread]) thread_state[qrel_thread] = M_FREE;
+      end
+
+      // Releases, held unchanged while not taken
+      check(!(rel_valid[1] && !rel_valid[0]), "second release without the first");
+      if (rel_held) begin
+        check(
+            (rel_valid == rel_valid_prev) && (rel[0] == rel_prev[0]) &&
+              (!rel_valid[1] || (rel[1] == rel_prev[1])),
+            "release changed while not taken");
+      end
+      rel_held = (rel_valid != 2'b00) && !rel_ready;
+      rel_valid_prev = rel_valid;
+      rel_prev[0] = rel[0];
+      rel_prev[1] = rel[1];
+      if (rel_ready) begin
+        if (rel_valid[0]) take_release(rel[0], 0);
+        if (rel_valid[1]) take_release(rel[1], 1);
+      end
+
+      // Threads back to the pool
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (free_set[t]) begin
+          bit ok;
+          ok = (thread_seq[t] >= 0) && packets[thread_seq[t]].released &&
+               (thread_state[t] == M_FREE);
+          check(ok, $sformatf("thread %0d returned too early", t));
+          check(!pool[t], $sformatf("thread %0d returned twice", t));
+          pool[t] = 1'b1;
+          thread_state[t] = M_FREE;
+          thread_seq[t] = -1;
+        end
+      end
+
+      // Thread ends and errors
+      for (int s = 0; s < END_SLOTS; s++) begin
+        if (thread_end[s].valid) begin
+          end_seen[thread_end[s].kind]++;
+          check(
+              (s < 2) ? (thread_end[s].kind == END_COMPLETE) :
+                (s == 2) ? (thread_end[s].kind == END_EXPIRE) :
+                (thread_end[s].kind == END_REVOKE),
+              $sformatf("thread end in slot %0d", s));
+        end
+      end
+      for (int s = 0; s < 4; s++) begin
+        if (trk_err[s].valid) err_seen[trk_err[s].kind]++;
+      end
+      if (retag_count) retags_seen++;
+
+
+      // Handshakes of this cycle
+      if (link_valid && link_ready) begin
+        thread_t t;
+        int unsigned seq;
+        link_taken = 1'b1;
+        t = link_req.thread;
+        seq = link_seq_offered;
+        packets[seq].link_cycle = cycle;
+        thread_seq[t] = int'(seq);
+        thread_state[t] = M_LINKING;
+        thread_dropped[t] = 1'b0;
+        thread_freed[t] = 1'b0;
+        domain_list[link_req.domain].push_back(seq);
+        linking.push_back(t);
+      end
+      for (int port = 0; port < 2; port++) begin
+        cmp_last_valid[port] = cmp_valid[port] && cmp_ready[port];
+        cmp_last[port] = cmp_data[port];
+        cmp_taken[port] = cmp_last_valid[port];
+      end
+      expire_last_valid  = expire_valid;
+      expire_last_thread = expire_thread;
+      expire_last_stamp  = expire_stamp;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Sequencing helpers
+  // ---------------------------------------------------------------------
+
+  task automatic run_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+    #(HALF_PERIOD / 2);
+  endtask
+
+  function automatic void clear_model();
+    packets.delete();
+    next_seq = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      thread_seq[t] = -1;
+      thread_state[t] = M_FREE;
+      thread_dropped[t] = 1'b0;
+      thread_freed[t] = 1'b0;
+      pool[t] = 1'b1;
+    end
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      domain_list[d].delete();
+      retag_list[d].delete();
+    end
+    linking.delete();
+    link_queue.delete();
+    cmp_queue[0].delete();
+    cmp_queue[1].delete();
+    expire_queue.delete();
+    pass_queue.delete();
+    qrel_queue.delete();
+    for (int k = 0; k < ERR_KINDS; k++) begin
+      err_expected[k] = 0;
+      err_seen[k] = 0;
+    end
+    for (int k = 0; k < 3; k++) begin
+      end_expected[k] = 0;
+      end_seen[k] = 0;
+    end
+    retags_expected = 0;
+    retags_seen = 0;
+    released_total = 0;
+    latency_seen.delete();
+  endfunction
+
+  function automatic void quiet_traffic();
+    auto_links = 1'b0;
+    hang_percent = 0;
+    skip_percent = 0;
+    retag_percent = 0;
+    duplicate_percent = 0;
+    malformed_percent = 0;
+    copies_percent = 0;
+    drop_percent = 0;
+    ready_percent = 100;
+    ready_low = 1'b0;
+    domain_base = '0;
+    domain_count = 16;
+    inflight_limit = NUM_THREADS;
+    run_min = 4;
+    run_max = 200;
+    wdog_limit = 400;
+    late_percent = 50;
+    qrel_percent = 50;
+  endfunction
+
+  // Reset, then wait for the domain table to be initialized
+  task automatic reset_dut(bit check_init);
+    rst_n = 1'b0;
+    quiet_traffic();
+    run_cycles(4);
+    clear_model();
+    quiet_outputs_checked = check_init;
+    rst_n = 1'b1;
+    if (check_init) begin
+      int unsigned waited = 0;
+      while (!init_done && (waited < 3 * INIT_CYCLES)) begin
+        run_cycles(1);
+        waited++;
+      end
+      check(init_done, "initialization never finished");
+      check(waited >= INIT_CYCLES - 2, $sformatf("initialization took only %0d cycles", waited));
+      check(waited <= INIT_CYCLES + 8, $sformatf("initialization took %0d cycles", waited));
+    end else begin
+      wait (init_done);
+      run_cycles(1);
+    end
+    quiet_outputs_checked = 1'b0;
+  endtask
+
+  // Link one packet into a domain and wait until it runs
+  task automatic dispatch(input domain_t domain, output int unsigned seq);
+    link_item_t item;
+    item.domain = domain;
+    item.cls = class_e'(rand32() % 3);
+    item.auto_core = 1'b0;
+    seq = next_seq + link_queue.size();
+    link_queue.push_back(item);
+    while (!((packets.exists(
+        seq
+    )) && (thread_state[packets[seq].thread] == M_RUN) &&
+        (thread_seq[packets[seq].thread] == int'(seq))))
+      run_cycles(1);
+  endtask
+
+  function automatic completion_t simple_completion(int unsigned seq);
+    completion_t c;
+    c = '0;
+    c.thread = packets[seq].thread;
+    c.seq = seq;
+    c.op = OP_ENQUEUE;
+    c.copies = NCOPIES_W'(1);
+    c.queues[0] = QUEUE_W'(seq % 64);
+    c.handle = completion_handle(seq);
+    c.length = LENGTH_W'(seq);
+    return c;
+  endfunction
+
+  // Complete packet seq with its handshake in cycle due
+  function automatic void complete_at(int unsigned seq, int due);
+    push_completion(simple_completion(seq), due);
+  endfunction
+
+  function automatic void retag_at(int unsigned seq, domain_t target, int due);
+    completion_t c;
+    c = simple_completion(seq);
+    c.retag = 1'b1;
+    c.retag_domain = target;
+    push_completion(c, due);
+  endfunction
+
+  // Wait until every packet has left and every non-quarantined thread is back
+  task automatic drain(bit release_quarantine);
+    int unsigned waited = 0;
+    auto_links = 1'b0;
+    ready_low = 1'b0;
+    ready_percent = 100;
+    while (waited < DRAIN_LIMIT) begin
+      bit busy;
+      busy = (link_queue.size() != 0) || link_valid || (linking.size() != 0) ||
+             (cmp_queue[0].size() != 0) || (cmp_queue[1].size() != 0) ||
+             (expire_queue.size() != 0) || (qrel_queue.size() != 0);
+      foreach (packets[seq]) if (!packets[seq].released) busy = 1'b1;
+      if (!busy) break;
+      // Threads that never finish are timed out
+      if ((waited % 1000) == 999) begin
+        foreach (packets[seq]) begin
+          thread_t t;
+          t = packets[seq].thread;
+          if (!packets[seq].released && (thread_seq[t] == int'(seq)) &&
+              (thread_state[t] == M_RUN)) begin
+            push_expiry(t, seq, cycle + 2 + (expire_queue.size()));
+          end
+        end
+      end
+      run_cycles(1);
+      waited++;
+    end
+    foreach (packets[seq]) begin
+      check(packets[seq].released, $sformatf("packet %0d never released", seq));
+    end
+    if (release_quarantine) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (thread_state[t] == M_QUAR) begin
+          thread_item_t item;
+          item.thread = thread_t'(t);
+          item.due = cycle + 1 + qrel_queue.size();
+          qrel_queue.push_back(item);
+        end
+      end
+      while (qrel_queue.size() != 0) run_cycles(1);
+    end
+    run_cycles(12);
+  endtask
+
+  // Counts and status outputs once the tracker is quiet
+  task automatic check_quiet(bit all_home);
+    int unsigned quarantined = 0;
+    logic [EPOCHS-1:0] epochs = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (thread_state[t] == M_QUAR) quarantined++;
+      check(quar_mask[t] == (thread_state[t] == M_QUAR), $sformatf("quarantine flag of %0d", t));
+      check(!thr_running[t] || (thread_state[t] == M_RUN), $sformatf("running flag of %0d", t));
+    end
+    foreach (packets[seq]) begin
+      if (!packets[seq].released) epochs[stamp_of(seq) [STAMP_W-1-:EPOCH_W]] = 1'b1;
+    end
+    check(epoch_live == epochs, $sformatf("epochs %b, expected %b", epoch_live, epochs));
+    check(int'(inflight_count) == count_inflight(), $sformatf(
+          "in-flight count %0d, expected %0d", inflight_count, count_inflight()));
+    check(int'(quar_count) == quarantined, $sformatf(
+          "quarantine count %0d, expected %0d", quar_count, quarantined));
+    if (all_home) begin
+      check(count_pool() == NUM_THREADS - quarantined, $sformatf(
+            "%0d threads in the pool, %0d quarantined", count_pool(), quarantined));
+    end
+    for (int k = 0; k < ERR_KINDS; k++) begin
+      check(err_seen[k] == err_expected[k], $sformatf(
+            "error kind %0d seen %0d times, expected %0d", k, err_seen[k], err_expected[k]));
+    end
+    for (int k = 0; k < 3; k++) begin
+      check(end_seen[k] == end_expected[k], $sformatf(
+            "thread end %0d seen %0d times, expected %0d", k, end_seen[k], end_expected[k]));
+    end
+    check(retags_seen == retags_expected, $sformatf(
+          "%0d re-tags counted, expected %0d", retags_seen, retags_expected));
+  endtask
+
+  // Cycle in which packet seq was released, waiting for it
+  task automatic wait_release(int unsigned seq, int unsigned limit, output int when);
+    int unsigned waited = 0;
+    while (!packets[seq].released && (waited < limit)) begin
+      run_cycles(1);
+      waited++;
+    end
+    when = packets[seq].released ? packets[seq].rel_cycle : -1;
+  endtask
+
+  // Flip one stored bit of a RAM entry
+  task automatic corrupt_record(thread_t t);
+    if (t[THREAD_W-1]) u_dut.u_rec1_ram.mem[t[PORT_THREAD_W-1:0]][0] ^= 1'b1;
+    else u_dut.u_rec0_ram.mem[t[PORT_THREAD_W-1:0]][0] ^= 1'b1;
+  endtask
+
+  task automatic corrupt_context(thread_t t);
+    u_dut.u_ctx_ram.mem[t][HANDLE_W] ^= 1'b1;
+  endtask
+
+  task automatic corrupt_domain(domain_t d);
+    if (d[0]) u_dut.u_dom.u_odd_ram.mem[d[DOMAIN_W-1:1]][0] ^= 1'b1;
+    else u_dut.u_dom.u_even_ram.mem[d[DOMAIN_W-1:1]][0] ^= 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------
+
+  task automatic test_init();
+    reset_dut(1'b1);
+    run_cycles(20);
+    check_quiet(1'b1);
+  endtask
+
+  // Every thread in one domain, back-to-back links, random completion order
+  task automatic test_one_domain();
+    reset_dut(1'b0);
+    domain_base = DOMAIN_W'(12'h5a3);
+    domain_count = 1;
+    run_min = 1;
+    run_max = 400;
+    auto_links = 1'b1;
+    link_percent = 100;
+    run_cycles(3000);
+    drain(1'b0);
+    check_quiet(1'b1);
+    check(released_total > 1000, $sformatf("only %0d packets released", released_total));
+  endtask
+
+  // Many domains, every outcome, backpressure
+  task automatic test_random();
+    reset_dut(1'b0);
+    domain_count = 24;
+    auto_links = 1'b1;
+    link_percent = 90;
+    ready_percent = 90;
+    drop_percent = 10;
+    copies_percent = 30;
+    malformed_percent = 3;
+    retag_percent = 10;
+    duplicate_percent = 3;
+    skip_percent = 20;
+    hang_percent = 2;
+    wdog_limit = 300;
+    run_cycles(12000);
+    drain(1'b1);
+    check_quiet(1'b1);
+    check(released_total > 5000, $sformatf("only %0d packets released", released_total));
+  endtask
+
+  // Completion to release in two cycles, and one more per finished packet of a chain
+  task automatic test_latency();
+    int unsigned seq[6];
+    int when;
+    int start;
+    reset_dut(1'b0);
+    for (int i = 0; i < 6; i++) dispatch(DOMAIN_W'(40), seq[i]);
+    run_cycles(4);
+    complete_at(seq[1], cycle + 2);
+    complete_at(seq[2], cycle + 3);
+    complete_at(seq[3], cycle + 4);
+    run_cycles(10);
+    check(!packets[seq[1]].released, "packet released behind a running head");
+    start = cycle + 2;
+    complete_at(seq[0], start);
+    for (int i = 0; i < 4; i++) begin
+      wait_release(seq[i], 20, when);
+      check(when == start + DIRECT_CYCLES + i, $sformatf(
+            "packet %0d of the chain released in cycle %0d, completion in %0d", i, when, start));
+    end
+
+    // Head completing in the cycle its predecessor is released
+    start = cycle + 2;
+    complete_at(seq[4], start);
+    complete_at(seq[5], start + 1);
+    wait_release(seq[4], 20, when);
+    check(when == start + DIRECT_CYCLES, $sformatf("head released in %0d", when - start));
+    wait_release(seq[5], 20, when);
+    check(when == start + 1 + DIRECT_CYCLES, $sformatf(
+          "successor completing behind the release took %0d", when - start - 1));
+
+    // A re-tag to an empty domain leaves at once
+    dispatch(DOMAIN_W'(41), seq[0]);
+    run_cycles(4);
+    start = cycle + 2;
+    retag_at(seq[0], DOMAIN_W'(42), start);
+    wait_release(seq[0], 20, when);
+    check(when == start + DIRECT_CYCLES, $sformatf("re-tag released in %0d", when - start));
+    drain(1'b0);
+    check_quiet(1'b1);
+  endtask
+
+  // New entry linked while the only entry of its domain is released
+  task automatic test_link_race();
+    reset_dut(1'b0);
+    for (int offset = 0; offset < 8; offset++) begin
+      int unsigned first;
+      int unsigned second;
+      int start;
+      dispatch(DOMAIN_W'(77), first);
+      run_cycles(3);
+      start = cycle + 2;
+      complete_at(first, start);
+      run_cycles(offset);
+      dispatch(DOMAIN_W'(77), second);
+      run_cycles(3);
+      complete_at(second, cycle + 2);
+      begin
+        int when;
+        wait_release(second, 100, when);
+        check(when > 0, $sformatf("entry linked at offset %0d never released", offset));
+      end
+    end
+    drain(1'b0);
+    check_quiet(1'b1);
+  endtask
+
+  // Completion one cycle before, in and after the expiry cycle
+  task automatic test_expire_vs_completion();
+    reset_dut(1'b0);
+    for (int offset = -1; offset <= 1; offset++) begin
+      int unsigned seq;
+      int expiry;
+      int when;
+      dispatch(DOMAIN_W'(100 + offset), seq);
+      run_cycles(4);
+      expiry = cycle + 4;
+      push_expiry(packets[seq].thread, seq, expiry);
+      complete_at(seq, expiry + offset);
+      wait_release(seq, 50, when);
+      check(when > 0, $sformatf("offset %0d never released", offset));
+      if (offset <= 0) begin
+        check(packets[seq].completed && !packets[seq].expired, $sformatf(
+              "completion at offset %0d lost to the expiry", offset));
+      end else begin
+        check(packets[seq].expired, "late completion won over the expiry");
+      end
+      run_cycles(10);
+    end
+    drain(1'b1);
+    check_quiet(1'b1);
+  endtask
+
+  // Successors within the expiry budget: alone, during a chain, back to back
+  task automatic test_expiry_latency();
+    int unsigned head;
+    int unsigned next;
+    int unsigned chain[80];
+    int unsigned heads[4];
+    int unsigned nexts[4];
+    int expiry;
+    int when;
+    reset_dut(1'b0);
+
+    dispatch(DOMAIN_W'(200), head);
+    dispatch(DOMAIN_W'(200), next);
+    run_cycles(3);
+    complete_at(next, cycle + 2);
+    run_cycles(8);
+    expiry = cycle + 2;
+    push_expiry(packets[head].thread, head, expiry);
+    wait_release(next, 40, when);
+    check((when > 0) && (when <= expiry + EXPIRY_CYCLES), $sformatf(
+          "successor of a lone expiry after %0d cycles", when - expiry));
+
+    // Long chain in another domain
+    dispatch(DOMAIN_W'(201), head);
+    dispatch(DOMAIN_W'(201), next);
+    for (int i = 0; i < 80; i++) dispatch(DOMAIN_W'(202), chain[i]);
+    run_cycles(2);
+    for (int i = 1; i < 80; i++) complete_at(chain[i], cycle + 2 + i / 2);
+    complete_at(next, cycle + 2);
+    run_cycles(50);
+    complete_at(chain[0], cycle + 2);
+    expiry = cycle + 12;
+    push_expiry(packets[head].thread, head, expiry);
+    wait_release(next, 200, when);
+    check((when > 0) && (when <= expiry + EXPIRY_CYCLES), $sformatf(
+          "successor of an expiry during a chain after %0d cycles", when - expiry));
+
+    // Back-to-back expiries
+    for (int i = 0; i < 4; i++) begin
+      dispatch(DOMAIN_W'(210 + i), heads[i]);
+      dispatch(DOMAIN_W'(210 + i), nexts[i]);
+    end
+    run_cycles(2);
+    for (int i = 0; i < 4; i++) complete_at(nexts[i], cycle + 2 + i);
+    run_cycles(10);
+    expiry = cycle + 2;
+    for (int i = 0; i < 4; i++) push_expiry(packets[heads[i]].thread, heads[i], expiry + i);
+    for (int i = 0; i < 4; i++) begin
+      wait_release(nexts[i], 60, when);
+      check((when > 0) && (when <= expiry + i + EXPIRY_CYCLES), $sformatf(
+            "successor %0d of back-to-back expiries after %0d cycles", i, when - expiry - i));
+    end
+    drain(1'b1);
+    check_quiet(1'b1);
+  endtask
+
+  // A quarantined thread waits for its drop and for its late completion or register release
+  task automatic test_quarantine();
+    int unsigned seq;
+    thread_t t;
+    int expiry;
+    reset_dut(1'b0);
+
+    // Late completion while the drop is held by backpressure
+    dispatch(DOMAIN_W'(300), seq);
+    t = packets[seq].thread;
+    ready_low = 1'b1;
+    expiry = cycle + 3;
+    push_expiry(t, seq, expiry);
+    complete_at(seq, expiry + 4);
+    run_cycles(30);
+    check(!pool[t], "thread returned while its drop was held");
+    check(thread_state[t] == M_QUAR && thread_freed[t], "late completion not seen");
+    ready_low = 1'b0;
+    run_cycles(10);
+    check(packets[seq].released && pool[t], "thread not returned after its drop");
+
+    // Register release before the drop, then after it
+    for (int order = 0; order < 2; order++) begin
+      thread_item_t item;
+      dispatch(DOMAIN_W'(301 + order), seq);
+      t = packets[seq].thread;
+      if (order == 0) ready_low = 1'b1;
+      expiry = cycle + 3;
+      push_expiry(t, seq, expiry);
+      item.thread = t;
+      item.due = expiry + ((order == 0) ? 4 : 30);
+      qrel_queue.push_back(item);
+      run_cycles(20);
+      if (order == 0) begin
+        check(!pool[t], "register release returned a thread with its drop held");
+        ready_low = 1'b0;
+      end else begin
+        check(packets[seq].released && !pool[t], "thread returned before its register release");
+      end
+      run_cycles(20);
+      check(pool[t], $sformatf("thread not returned, order %0d", order));
+    end
+
+    // Register release of a thread that is not quarantined
+    begin
+      thread_item_t item;
+      dispatch(DOMAIN_W'(303), seq);
+      item.thread = packets[seq].thread;
+      item.due = cycle + 2;
+      qrel_queue.push_back(item);
+      run_cycles(10);
+      check(thread_state[packets[seq].thread] == M_RUN, "register release of a running thread");
+      complete_at(seq, cycle + 2);
+    end
+    drain(1'b1);
+    check_quiet(1'b1);
+  endtask
+
+  // Duplicate, unknown, wrong port, late and malformed completions
+  task automatic test_bad_completions();
+    int unsigned seq;
+    completion_t c;
+    reset_dut(1'b0);
+    for (int round = 0; round < 40; round++) begin
+      dispatch(DOMAIN_W'(400 + round % 5), seq);
+      c = simple_completion(seq);
+      case (round % 8)
+        0: begin
+          push_completion(c, cycle + 2);
+          push_completion(c, cycle + 3);
+        end
+        1: begin
+          c.seq = c.seq ^ 32'h100;
+          push_completion(c, cycle + 2);
+          complete_at(seq, cycle + 4);
+        end
+        2: begin
+          c.thread = c.thread ^ thread_t'(1 << (THREAD_W - 1));
+          cmp_queue[packets[seq].thread[THREAD_W-1]].push_back('{c, cycle + 2});
+          complete_at(seq, cycle + 4);
+        end
+        3: begin
+          c.op = OP_RESERVED;
+          push_completion(c, cycle + 2);
+        end
+        4: begin
+          c.op = OP_COPIES;
+          c.copies = EGRESS ? NCOPIES_W'(0) : NCOPIES_W'(2);
+          push_completion(c, cycle + 2);
+        end
+        5: begin
+          c.queues[0] = EGRESS ? QUEUE_W'(200) : QUEUE_W'(64);
+          c.retag = 1'b1;
+          c.retag_domain = DOMAIN_W'(999);
+          push_completion(c, cycle + 2);
+        end
+        6: begin
+          push_expiry(packets[seq].thread, seq, cycle + 2);
+          push_completion(c, cycle + 6);
+          push_completion(c, cycle + 9);
+        end
+        default: begin
+          // A free thread
+          for (int t = 0; t < PORT_THREADS; t++) begin
+            if (pool[t]) begin
+              c.thread = thread_t'(t);
+              break;
+            end
+          end
+          push_completion(c, cycle + 2);
+          complete_at(seq, cycle + 5);
+        end
+      endcase
+      run_cycles(12);
+    end
+    drain(1'b1);
+    check_quiet(1'b1);
+    check(
+        err_seen[ERR_DUPLICATE] != 0 && err_seen[ERR_UNKNOWN] != 0 &&
+          err_seen[ERR_WRONG_PORT] != 0 && err_seen[ERR_LATE] != 0 &&
+          err_seen[ERR_MALFORMED] != 0,
+        "an error kind was never raised");
+  endtask
+
+  // A whole flow moves from A to B while B receives dispatches
+  task automatic test_retag();
+    int unsigned seq[4];
+    int when;
+    reset_dut(1'b0);
+
+    // A re-tag held behind a running packet of its new domain: 11 and 14 in A, 10 and 15
+    // in B. 11 moves into B between 10 and 15 while 10 runs, and 15 waits for it.
+    dispatch(DOMAIN_W'(501), seq[0]);
+    dispatch(DOMAIN_W'(500), seq[1]);
+    dispatch(DOMAIN_W'(500), seq[2]);
+    dispatch(DOMAIN_W'(501), seq[3]);
+    run_cycles(2);
+    retag_at(seq[1], DOMAIN_W'(501), cycle + 4);
+    complete_at(seq[3], cycle + 8);
+    run_cycles(30);
+    check(!packets[seq[3]].released, "younger packet overtook a pending re-tag");
+    check(!packets[seq[1]].released, "re-tagged packet overtook an older running packet");
+    complete_at(seq[0], cycle + 2);
+    complete_at(seq[2], cycle + 3);
+    wait_release(seq[3], 40, when);
+    check(
+        packets[seq[0]].rel_cycle < packets[seq[1]].rel_cycle &&
+          packets[seq[1]].rel_cycle < packets[seq[3]].rel_cycle,
+        "records not in the order 10, 11, 15");
+
+    // Flow A re-tagged to B under load
+    domain_base = DOMAIN_W'(520);
+    domain_count = 2;
+    auto_links = 1'b1;
+    link_percent = 100;
+    retag_percent = 50;
+    run_min = 1;
+    run_max = 60;
+    run_cycles(4000);
+
+    // Many domains with random re-tags and hangs
+    domain_base = DOMAIN_W'(600);
+    domain_count = 8;
+    retag_percent = 30;
+    hang_percent = 2;
+    wdog_limit = 200;
+    ready_percent = 85;
+    run_max = 200;
+    run_cycles(6000);
+    drain(1'b1);
+    check_quiet(1'b1);
+  endtask
+
+  // A chain gives way to other heads after the chain limit
+  task automatic test_chain_limit();
+    int unsigned chain[60];
+    int unsigned other;
+    int start;
+    int when;
+    reset_dut(1'b0);
+    for (int i = 0; i < 60; i++) dispatch(DOMAIN_W'(700), chain[i]);
+    dispatch(DOMAIN_W'(701), other);
+    run_cycles(2);
+    for (int i = 1; i < 60; i++) complete_at(chain[i], cycle + 2 + i / 2);
+    run_cycles(40);
+    start = cycle + 2;
+    complete_at(chain[0], start);
+    complete_at(other, start + 3);
+    wait_release(other, 100, when);
+    check((when > 0) && (when <= start + 3 + DIRECT_CYCLES + CHAIN_LIMIT + 4), $sformatf(
+          "other head waited %0d cycles behind a chain", when - start - 3));
+    check(!packets[chain[59]].released || (packets[chain[59]].rel_cycle > when),
+          "chain was not interrupted");
+    drain(1'b0);
+    check_quiet(1'b1);
+  endtask
+
+  // Parity error on the record of a head found done by the chain, running entries behind it
+  task automatic test_parity_head();
+    int unsigned seq[6];
+    int when;
+    reset_dut(1'b0);
+    for (int i = 0; i < 6; i++) dispatch(DOMAIN_W'(800), seq[i]);
+    for (int i = 1; i < 6; i++) packets[seq[i]].flush_ok = 1'b1;
+    run_cycles(2);
+    complete_at(seq[1], cycle + 2);
+    complete_at(seq[3], cycle + 3);
+    run_cycles(10);
+    corrupt_record(packets[seq[1]].thread);
+    err_expected[ERR_PARITY_RECORD]++;
+    err_expected[ERR_FLUSH]++;
+    complete_at(seq[0], cycle + 2);
+    wait_release(seq[0], 20, when);
+    check(when > 0, "head in front of the bad record not released");
+    run_cycles(60);
+    for (int i = 1; i < 6; i++) begin
+      check(packets[seq[i]].released, $sformatf("entry %0d of the flushed domain left", i));
+    end
+    // The revoked entries complete late
+    for (int i = 1; i < 6; i++) begin
+      if (!packets[seq[i]].completed) complete_at(seq[i], cycle + 2 + i);
+    end
+    run_cycles(20);
+    // The domain works again
+    dispatch(DOMAIN_W'(800), seq[0]);
+    complete_at(seq[0], cycle + 2);
+    drain(1'b1);
+    check_quiet(1'b1);
+  endtask
+
+  // Parity error on a domain-table entry, found by the next link
+  task automatic test_parity_domain();
+    int unsigned seq[4];
+    reset_dut(1'b0);
+    for (int i = 0; i < 3; i++) dispatch(DOMAIN_W'(901), seq[i]);
+    for (int i = 0; i < 3; i++) packets[seq[i]].flush_ok = 1'b1;
+    complete_at(seq[1], cycle + 2);
+    run_cycles(6);
+    corrupt_domain(DOMAIN_W'(901));
+    err_expected[ERR_PARITY_DOMAIN]++;
+    err_expected[ERR_FLUSH]++;
+    dispatch(DOMAIN_W'(901), seq[3]);
+    run_cycles(40);
+    for (int i = 0; i < 3; i++) begin
+      check(packets[seq[i]].released, $sformatf("entry %0d of the flushed domain left", i));
+    end
+    complete_at(seq[3], cycle + 2);
+    complete_at(seq[0], cycle + 3);
+    complete_at(seq[2], cycle + 4);
+    drain(1'b1);
+    check_quiet(1'b1);
+  endtask
+
+  // Parity error on the context RAM during a synthesized drop
+  task automatic test_parity_context();
+    int unsigned seq[2];
+    int when;
+    reset_dut(1'b0);
+    dispatch(DOMAIN_W'(950), seq[0]);
+    dispatch(DOMAIN_W'(950), seq[1]);
+    complete_at(seq[1], cycle + 2);
+    run_cycles(6);
+    corrupt_context(packets[seq[0]].thread);
+    packets[seq[0]].context_bad = 1'b1;
+    err_expected[ERR_PARITY_CONTEXT]++;
+    push_expiry(packets[seq[0]].thread, seq[0], cycle + 2);
+    wait_release(seq[1], 40, when);
+    check(when > 0, "successor of a drop with a bad context not released");
+    drain(1'b1);
+    check_quiet(1'b1);
+  endtask
+
+  // Skips move the ordered turn along each domain
+  task automatic test_turn();
+    reset_dut(1'b0);
+    domain_count = 4;
+    auto_links = 1'b1;
+    link_percent = 60;
+    skip_percent = 60;
+    run_min = 20;
+    run_max = 300;
+    inflight_limit = 200;
+    run_cycles(5000);
+    // Let the turn settle, then every running thread must hold it exactly when due
+    auto_links = 1'b0;
+    run_cycles(400);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (thread_state[t] == M_RUN) begin
+        bit due = 1'b1;
+        int seq;
+        seq = thread_seq[t];
+        for (int i = 0; i < domain_list[packets[seq].domain].size(); i++) begin
+          int unsigned other;
+          other = domain_list[packets[seq].domain][i];
+          if (stamp_older(stamp_of(other), stamp_of(seq)) && !packets[other].passed) due = 1'b0;
+        end
+        check(thr_turn[t] == due, $sformatf(
+              "turn of thread %0d is %0b, expected %0b", t, thr_turn[t], due));
+        check(thr_passed[t] == packets[seq].passed, $sformatf("passed flag of thread %0d", t));
+      end
+    end
+    drain(1'b0);
+    check_quiet(1'b1);
+  endtask
+
+  // Reset under traffic, with offers in the first cycle after it
+  task automatic test_reset();
+    reset_dut(1'b0);
+    domain_count = 8;
+    auto_links = 1'b1;
+    retag_percent = 10;
+    hang_percent = 2;
+    ready_percent = 80;
+    run_cycles(1500);
+    // Offers are held through reset and initialization
+    rst_n = 1'b0;
+    run_cycles(3);
+    clear_model();
+    quiet_traffic();
+    begin
+      completion_t c;
+      c = '0;
+      c.thread = thread_t'(5);
+      c.seq = 32'd77;
+      push_completion(c, cycle + 1);
+    end
+    quiet_outputs_checked = 1'b1;
+    rst_n = 1'b1;
+    run_cycles(2);
+    check(cmp_valid[0] && !cmp_ready[0], "completion not held during initialization");
+    wait (init_done);
+    run_cycles(3);
+    quiet_outputs_checked = 1'b0;
+    auto_links = 1'b1;
+    domain_count = 8;
+    run_cycles(2000);
+    drain(1'b1);
+    check_quiet(1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------
+
+  initial begin
+    int unsigned passed;
+    int unsigned failed;
+    int unsigned seed;
+    string       only;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", only)) only = "all";
+    verbose   = $test$plusargs("VERBOSE");
+    rng_state = 32'h1d2c_3b4a ^ seed;
+    if (rng_state == 0) rng_state = 1;
+    $display("tb_trk: build %s, seed %0d", EGRESS ? "egress" : "ingress", seed);
+    clear_model();
+    cmp_valid[0] = 1'b0;
+    cmp_valid[1] = 1'b0;
+    cmp_data[0] = '0;
+    cmp_data[1] = '0;
+    quiet_outputs_checked = 1'b0;
+
+    for (int k = 0; k < T_COUNT; k++) begin
+      test_e test;
+      test = test_e'(k);
+      if ((only != "all") && (only != "unit") && (only != test_name[k])) continue;
+      current = test;
+      test_run[k] = 1'b1;
+      case (test)
+        T_INIT: test_init();
+        T_ONE_DOMAIN: test_one_domain();
+        T_RANDOM: test_random();
+        T_LATENCY: test_latency();
+        T_LINK_RACE: test_link_race();
+        T_EXPIRE_VS_COMPLETION: test_expire_vs_completion();
+        T_EXPIRY_LATENCY: test_expiry_latency();
+        T_QUARANTINE: test_quarantine();
+        T_BAD_COMPLETIONS: test_bad_completions();
+        T_RETAG: test_retag();
+        T_CHAIN_LIMIT: test_chain_limit();
+        T_PARITY_HEAD: test_parity_head();
+        T_PARITY_DOMAIN: test_parity_domain();
+        T_PARITY_CONTEXT: test_parity_context();
+        T_TURN: test_turn();
+        default: test_reset();
+      endcase
+      $display("tb_trk: %s done, %0d checks, %0d errors, %0d packets", test_name[k],
+               test_checks[k], test_errors[k], released_total);
+    end
+
+    passed = 0;
+    failed = 0;
+    for (int k = 0; k < T_COUNT; k++) begin
+      if (!test_run[k]) continue;
+      if ((test_errors[k] != 0) || (test_checks[k] == 0)) begin
+        failed++;
+        $display("tb_trk: FAIL %s (%0d of %0d checks)", test_name[k], test_errors[k],
+                 test_checks[k]);
+      end else begin
+        passed++;
+      end
+    end
+    $display("tb_trk: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_trk: failed");
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on BLKSEQ */

@@ -1,0 +1,164 @@
+// Completion intake of one port of the order tracker. C0 registers the completion with the
+// domain of its thread, and C1 classifies it against the live thread table, resolves its
+// outcome, writes the record RAM and offers it to the release engine. The table, the log
+// and the thread end see the result one cycle later.
+module adc_trk_cmp
+  import adc_pkg::*;
+  import adc_trk_pkg::*;
+#(
+    parameter  build_e      BUILD = BUILD_INGRESS,
+    parameter  int unsigned PORT  = 0,
+    localparam int unsigned REC_W = record_width(BUILD)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic accept_i,
+
+    input  logic        valid_i,
+    output logic        ready_o,
+    input  completion_t data_i,
+
+    input entry_t table_i[NUM_THREADS],
+
+    output cmp_event_t event_o,
+    output outcome_t   outcome_o,
+    output domain_t    domain_o,
+    output domain_t    query_domain_o,
+    output stamp_t     query_stamp_o,
+
+    output logic                     record_we_o,
+    output logic [PORT_THREAD_W-1:0] record_waddr_o,
+    output logic [        REC_W-1:0] record_wdata_o,
+
+    output thread_end_t thread_end_o,
+    output err_event_t  err_o
+);
+
+  `include "adc_assert.svh"
+
+  logic        valid_q;
+  completion_t data_q;
+  domain_t     domain_q;
+
+  assign ready_o = accept_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= 1'b0;
+      data_q   <= '0;
+      domain_q <= '0;
+    end else begin
+      valid_q <= valid_i && ready_o;
+      if (valid_i && ready_o) begin
+        data_q   <= data_i;
+        domain_q <= table_i[data_i.thread].domain;
+      end
+    end
+  end
+
+  // Classification
+  // Only some fields of this entry are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   wrong_port;
+  logic   stamp_match;
+  logic   accept;
+  logic   duplicate;
+  logic   late;
+  logic   unknown;
+  logic   malformed;
+
+  assign entry       = table_i[data_q.thread];
+  assign wrong_port  = int'(data_q.thread[THREAD_W-1]) != PORT;
+  assign stamp_match = entry.stamp == data_q.seq[STAMP_W-1:0];
+  assign accept      = valid_q && !wrong_port && stamp_match && (entry.state == THR_RUNNING);
+  assign duplicate   = valid_q && !wrong_port && stamp_match && (entry.state == THR_DONE);
+  assign late        = valid_q && !wrong_port && stamp_match && (entry.state == THR_QUAR);
+  assign unknown     = valid_q && !wrong_port && (!stamp_match || (entry.state == THR_FREE));
+
+  always_comb begin
+    unique case (data_q.op)
+      OP_ENQUEUE: malformed = 32'(data_q.queues[0]) >= build_queues(BUILD);
+      OP_COPIES:
+      malformed = (BUILD != BUILD_EGRESS) || (data_q.copies == '0) ||
+                  (32'(data_q.copies) > MAX_COPIES);
+      OP_DROP: malformed = 1'b0;
+      default: malformed = 1'b1;
+    endcase
+  end
+
+  // Outcome as released
+  always_comb begin
+    outcome_o        = '0;
+    outcome_o.handle = data_q.handle;
+    outcome_o.length = data_q.length;
+    outcome_o.copies = NCOPIES_W'(1);
+    if (malformed) begin
+      outcome_o.status = REC_DROP_MALFORMED;
+    end else if (data_q.op == OP_DROP) begin
+      outcome_o.status = REC_DROP;
+    end else if (data_q.op == OP_COPIES) begin
+      outcome_o.status = REC_ENQUEUE;
+      outcome_o.copies = data_q.copies;
+      outcome_o.queues = data_q.queues;
+    end else begin
+      outcome_o.status    = REC_ENQUEUE;
+      outcome_o.queues[0] = data_q.queues[0];
+    end
+  end
+
+  always_comb begin
+    event_o              = '0;
+    event_o.accept       = accept;
+    event_o.late         = late;
+    event_o.thread       = data_q.thread;
+    event_o.retag        = data_q.retag && !malformed;
+    event_o.retag_domain = data_q.retag_domain;
+  end
+
+  assign domain_o       = domain_q;
+  assign query_domain_o = (data_q.retag && !malformed) ? data_q.retag_domain : domain_q;
+  assign query_stamp_o  = data_q.seq[STAMP_W-1:0];
+
+  assign record_we_o    = accept;
+  assign record_waddr_o = data_q.thread[PORT_THREAD_W-1:0];
+  assign record_wdata_o = REC_W'(outcome_pack(BUILD, outcome_o));
+
+  // Thread end and error event, registered
+  thread_end_t thread_end_q;
+  err_event_t  err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      thread_end_q <= '0;
+      err_q        <= '0;
+    end else begin
+      thread_end_q.valid <= accept;
+      thread_end_q.kind <= END_COMPLETE;
+      thread_end_q.thread <= data_q.thread;
+      err_q.valid <= wrong_port ? valid_q : (duplicate || late || unknown || (accept && malformed));
+      err_q.thread <= data_q.thread;
+      err_q.aux <= 16'(domain_q);
+      if (wrong_port) begin
+        err_q.kind <= ERR_WRONG_PORT;
+      end else if (duplicate) begin
+        err_q.kind <= ERR_DUPLICATE;
+      end else if (late) begin
+        err_q.kind <= ERR_LATE;
+      end else if (unknown) begin
+        err_q.kind <= ERR_UNKNOWN;
+      end else begin
+        err_q.kind <= ERR_MALFORMED;
+      end
+    end
+  end
+
+  assign thread_end_o = thread_end_q;
+  assign err_o        = err_q;
+
+  `ADC_KNOWN(CompletionKnown, valid_i && ready_o, data_i)
+  `ADC_HANDSHAKE(CompletionHold, valid_i, ready_o, data_i)
+  `ADC_ASSERT(OneClass, !valid_q || wrong_port || $onehot({accept, duplicate, late, unknown}))
+
+endmodule

@@ -1,0 +1,306 @@
+// Domain table and dispatch link of the order tracker. The tail of each domain is kept in
+// two RAM banks split by the low domain bit and cleared after reset. A link request reads
+// its bank in L0 and links in L1, where the tail is taken from the side-write buffer, the
+// write of the previous cycle or the RAM, in that order, and checked against the table.
+module adc_trk_dom
+  import adc_pkg::*;
+  import adc_trk_pkg::*;
+(
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic init_done_o,
+
+    input  logic      link_valid_i,
+    output logic      link_ready_o,
+    input  link_req_t link_i,
+    output logic      linked_valid_o,
+    output thread_t   linked_thread_o,
+
+    input entry_t  table_i      [NUM_THREADS],
+    input unlink_t unlink_i     [          2],
+    input hold_t   hold_insert_i,
+    input hold_t   hold_flush_i,
+
+    input  side_write_t side_i,
+    output logic        side_ready_o,
+
+    output link_event_t link_o,
+    output logic        context_we_o,
+    output thread_t     context_waddr_o,
+    output context_t    context_wdata_o,
+    output flush_req_t  flush_req_o
+);
+
+  `include "adc_assert.svh"
+
+  localparam int unsigned BANK_AW = $clog2(DOMAIN_BANK_DEPTH);
+
+  typedef logic [BANK_AW-1:0] bank_addr_t;
+
+  // Initialization. The last clearing write leaves the registered write port one cycle
+  // after its count and a read in that cycle still sees the old entry, so ready waits two
+  // cycles more.
+  logic [BANK_AW:0] init_count_q;
+  logic             init_writing;
+  logic [      1:0] init_wait_q;
+  logic             init_done;
+
+  assign init_writing = !init_count_q[BANK_AW];
+  assign init_done    = init_wait_q[1];
+  assign init_done_o  = init_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_count_q <= '0;
+      init_wait_q  <= '0;
+    end else begin
+      if (init_writing) begin
+        init_count_q <= init_count_q + 1'b1;
+      end
+      init_wait_q <= {init_wait_q[0], !init_writing};
+    end
+  end
+
+  // Banks, with the write port registered
+  logic                     write_q     [2];
+  bank_addr_t               write_addr_q[2];
+  tail_entry_t              write_data_q[2];
+  logic                     bank_we     [2];
+  bank_addr_t               bank_waddr  [2];
+  tail_entry_t              bank_wdata  [2];
+  logic                     bank_re     [2];
+  bank_addr_t               bank_raddr  [2];
+  logic        [TAIL_W-1:0] bank_rdata  [2];
+  logic                     bank_perr   [2];
+
+  adc_ram_1r1w #(
+      .DEPTH(DOMAIN_BANK_DEPTH),
+      .WIDTH(TAIL_W)
+  ) u_even_ram (
+      .clk_i        (clk_i),
+      .we_i         (write_q[0]),
+      .waddr_i      (write_addr_q[0]),
+      .wdata_i      (write_data_q[0]),
+      .re_i         (bank_re[0]),
+      .raddr_i      (bank_raddr[0]),
+      .rdata_o      (bank_rdata[0]),
+      .rparity_err_o(bank_perr[0])
+  );
+
+  adc_ram_1r1w #(
+      .DEPTH(DOMAIN_BANK_DEPTH),
+      .WIDTH(TAIL_W)
+  ) u_odd_ram (
+      .clk_i        (clk_i),
+      .we_i         (write_q[1]),
+      .waddr_i      (write_addr_q[1]),
+      .wdata_i      (write_data_q[1]),
+      .re_i         (bank_re[1]),
+      .raddr_i      (bank_raddr[1]),
+      .rdata_o      (bank_rdata[1]),
+      .rparity_err_o(bank_perr[1])
+  );
+
+  // Link stage registers
+  logic        l1_valid_q;
+  link_req_t   l1_q;
+  logic        linked_valid_q;
+  thread_t     linked_thread_q;
+
+  // Write made to each bank in the previous cycle, which the read of that cycle missed
+  logic        fwd_valid_q     [2];
+  bank_addr_t  fwd_index_q     [2];
+  tail_entry_t fwd_entry_q     [2];
+
+  // Side-write buffer
+  logic        buf_valid_q;
+  logic        buf_waited_q;
+  domain_t     buf_domain_q;
+  tail_entry_t buf_entry_q;
+
+  logic        l1_bank;
+  bank_addr_t  l1_index;
+  tail_entry_t tail;
+  logic        tail_from_ram;
+  logic        parity_bad;
+  // Only some fields of this entry are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t      tail_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        tail_leaving;
+  logic        tail_in_domain;
+  logic        has_tail;
+  logic        corrupt;
+  logic        held;
+  logic        l1_stall;
+  logic        l1_fire;
+  logic        link_fire;
+  logic        force_drain;
+  logic        buf_cancel;
+
+  assign l1_bank  = l1_q.domain[0];
+  assign l1_index = l1_q.domain[DOMAIN_W-1:1];
+
+  // Newest tail of the linking domain. A write leaves the registered port one cycle after
+  // its decision, so the two writes that the read of the previous cycle missed are forwarded.
+  always_comb begin
+    tail_from_ram = 1'b0;
+    if (buf_valid_q && (buf_domain_q == l1_q.domain)) begin
+      tail = buf_entry_q;
+    end else if (write_q[l1_bank] && (write_addr_q[l1_bank] == l1_index)) begin
+      tail = write_data_q[l1_bank];
+    end else if (fwd_valid_q[l1_bank] && (fwd_index_q[l1_bank] == l1_index)) begin
+      tail = fwd_entry_q[l1_bank];
+    end else begin
+      tail          = tail_entry_t'(bank_rdata[l1_bank]);
+      tail_from_ram = 1'b1;
+    end
+  end
+
+  assign parity_bad = tail_from_ram && bank_perr[l1_bank];
+  assign tail_entry = table_i[tail.tail];
+
+  // A tail released or moved in this very cycle has left the domain
+  assign tail_leaving = (unlink_i[0].valid && (unlink_i[0].thread == tail.tail)) ||
+                        (unlink_i[1].valid && (unlink_i[1].thread == tail.tail));
+  assign tail_in_domain = tail.valid && tail_entry.linked && (tail_entry.domain == l1_q.domain);
+  assign corrupt = tail_in_domain && !tail_entry.tail;
+  assign has_tail = tail_in_domain && !tail_leaving;
+
+  assign held = (hold_insert_i.valid && (hold_insert_i.domain == l1_q.domain)) ||
+                (hold_flush_i.valid && (hold_flush_i.domain == l1_q.domain));
+  assign l1_stall = l1_valid_q && (held || parity_bad || corrupt);
+  assign l1_fire = l1_valid_q && !l1_stall;
+
+  // The buffer drains when L1 leaves its bank alone. Once it has waited, L0 takes nothing
+  // for a cycle so that L1 is idle in the next one.
+  assign force_drain = buf_valid_q && buf_waited_q;
+  assign link_ready_o = init_done && (!l1_valid_q || l1_fire) && !force_drain;
+  assign link_fire = link_valid_i && link_ready_o;
+  assign buf_cancel = l1_fire && buf_valid_q && (buf_domain_q == l1_q.domain);
+  assign side_ready_o = !buf_valid_q;
+
+  // Flush of a corrupt entry, asked for until the flush holds the domain
+  always_comb begin
+    flush_req_o        = '0;
+    flush_req_o.valid  = l1_valid_q && !held && (parity_bad || corrupt);
+    flush_req_o.domain = l1_q.domain;
+    flush_req_o.kind   = parity_bad ? ERR_PARITY_DOMAIN : ERR_TAIL;
+    flush_req_o.thread = parity_bad ? l1_q.thread : tail.tail;
+  end
+
+  // New entry
+  always_comb begin
+    link_o          = '0;
+    link_o.valid    = l1_fire;
+    link_o.thread   = l1_q.thread;
+    link_o.domain   = l1_q.domain;
+    link_o.stamp    = l1_q.stamp;
+    link_o.cls      = l1_q.cls;
+    link_o.head     = !has_tail;
+    link_o.turn     = !has_tail || (tail_entry.turn && tail_entry.passed);
+    link_o.has_tail = has_tail;
+    link_o.tail     = tail.tail;
+  end
+
+  assign context_we_o           = l1_fire;
+  assign context_waddr_o        = l1_q.thread;
+  assign context_wdata_o.length = l1_q.length;
+  assign context_wdata_o.handle = l1_q.handle;
+
+  // Bank ports
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_re[b]    = 1'b0;
+      bank_raddr[b] = l1_index;
+      bank_we[b]    = 1'b0;
+      bank_waddr[b] = l1_index;
+      bank_wdata[b] = '0;
+
+      if (link_fire && (int'(link_i.domain[0]) == b)) begin
+        bank_re[b]    = 1'b1;
+        bank_raddr[b] = link_i.domain[DOMAIN_W-1:1];
+      end else if (l1_stall && (int'(l1_bank) == b)) begin
+        bank_re[b] = 1'b1;
+      end
+
+      if (init_writing) begin
+        bank_we[b]    = 1'b1;
+        bank_waddr[b] = init_count_q[BANK_AW-1:0];
+      end else if (l1_fire && (int'(l1_bank) == b)) begin
+        bank_we[b]          = 1'b1;
+        bank_wdata[b].valid = 1'b1;
+        bank_wdata[b].tail  = l1_q.thread;
+      end else if (buf_valid_q && !buf_cancel && (int'(buf_domain_q[0]) == b)) begin
+        bank_we[b]    = 1'b1;
+        bank_waddr[b] = buf_domain_q[DOMAIN_W-1:1];
+        bank_wdata[b] = buf_entry_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_valid_q      <= 1'b0;
+      l1_q            <= '0;
+      linked_valid_q  <= 1'b0;
+      linked_thread_q <= '0;
+      buf_valid_q     <= 1'b0;
+      buf_waited_q    <= 1'b0;
+      buf_domain_q    <= '0;
+      buf_entry_q     <= '0;
+      for (int b = 0; b < 2; b++) begin
+        fwd_valid_q[b] <= 1'b0;
+        write_q[b] <= 1'b0;
+        write_addr_q[b] <= '0;
+        write_data_q[b] <= '0;
+        fwd_index_q[b] <= '0;
+        fwd_entry_q[b] <= '0;
+      end
+    end else begin
+      if (link_fire) begin
+        l1_valid_q <= 1'b1;
+        l1_q       <= link_i;
+      end else if (l1_fire) begin
+        l1_valid_q <= 1'b0;
+      end
+      linked_valid_q  <= l1_fire;
+      linked_thread_q <= l1_q.thread;
+
+      for (int b = 0; b < 2; b++) begin
+        write_q[b] <= bank_we[b];
+        write_addr_q[b] <= bank_waddr[b];
+        write_data_q[b] <= bank_wdata[b];
+        fwd_valid_q[b] <= write_q[b];
+        fwd_index_q[b] <= write_addr_q[b];
+        fwd_entry_q[b] <= write_data_q[b];
+      end
+
+      if (side_i.valid && side_ready_o) begin
+        buf_valid_q  <= 1'b1;
+        buf_waited_q <= 1'b0;
+        buf_domain_q <= side_i.domain;
+        buf_entry_q  <= side_i.entry;
+      end else if (buf_valid_q) begin
+        if (buf_cancel || (bank_we[buf_domain_q[0]] && !(l1_fire && (l1_bank == buf_domain_q[0]))))
+        begin
+          buf_valid_q <= 1'b0;
+        end else begin
+          buf_waited_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign linked_valid_o  = linked_valid_q;
+  assign linked_thread_o = linked_thread_q;
+
+  `ADC_HANDSHAKE(LinkHold, link_valid_i, link_ready_o, link_i)
+  `ADC_KNOWN(LinkKnown, link_valid_i, link_i)
+  `ADC_NEVER(LinkBeforeInit, link_ready_o && !init_done)
+  `ADC_NEVER(SideWhileFull, side_i.valid && !side_ready_o)
+  `ADC_NEVER(LinkedNotFree, link_o.valid && (table_i[link_o.thread].state != THR_FREE))
+  `ADC_COVER(CoverTailLeaving, l1_fire && tail_in_domain && tail_leaving)
+  `ADC_COVER(CoverForward, l1_fire && !tail_from_ram)
+
+endmodule

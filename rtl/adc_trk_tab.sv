@@ -1,0 +1,275 @@
+// Thread table of the order tracker. Each thread's entry lives in flops and is updated
+// from the events of the link, completion, release, insertion and turn pipelines, which
+// never touch the same field of one thread in one cycle. A thread returns to the pool in
+// the cycle after its state becomes free.
+module adc_trk_tab
+  import adc_pkg::*;
+  import adc_trk_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  link_event_t   link_i,
+    input  cmp_event_t    cmp_i       [          2],
+    input  thread_ref_t   expire_i,
+    input  thread_ref_t   pass_i,
+    input  thread_ref_t   qrel_i,
+    input  unlink_t       unlink_i    [          2],
+    input  thread_ref_t   head_i,
+    input  thread_ref_t   revoke_i,
+    input  thread_ref_t   retire_i    [          2],
+    input  insert_event_t insert_i,
+    input  thread_ref_t   turn_set_i,
+    input  thread_ref_t   turn_taken_i,
+    input  thread_mask_t  park_i,
+    input  logic          unpark_i,
+    output entry_t        table_o     [NUM_THREADS],
+    output thread_mask_t  free_set_o
+);
+
+  `include "adc_assert.svh"
+
+  entry_t       table_q    [NUM_THREADS];
+  entry_t       table_d    [NUM_THREADS];
+  thread_mask_t free_set_d;
+  thread_mask_t free_set_q;
+
+  always_comb begin
+    for (int i = 0; i < NUM_THREADS; i++) begin
+      thread_t t;
+      entry_t  old_entry;
+      entry_t  entry;
+      logic    old_ready;
+      t         = thread_t'(i);
+      old_entry = table_q[i];
+      entry     = old_entry;
+
+      // Completions
+      for (int port = 0; port < 2; port++) begin
+        if (cmp_i[port].accept && (cmp_i[port].thread == t)) begin
+          entry.state        = THR_DONE;
+          entry.passed       = 1'b1;
+          entry.retag        = cmp_i[port].retag;
+          entry.retag_domain = cmp_i[port].retag_domain;
+        end
+        if (cmp_i[port].late && (cmp_i[port].thread == t)) begin
+          entry.freed = 1'b1;
+        end
+      end
+
+      // Expiry, skip and register release
+      if (expire_i.valid && (expire_i.thread == t)) begin
+        entry.state   = THR_QUAR;
+        entry.passed  = 1'b1;
+        entry.synth   = 1'b1;
+        entry.dropped = 1'b0;
+        entry.freed   = 1'b0;
+      end
+      if (pass_i.valid && (pass_i.thread == t) && (old_entry.state == THR_RUNNING)) begin
+        entry.passed = 1'b1;
+      end
+      if (qrel_i.valid && (qrel_i.thread == t) && (old_entry.state == THR_QUAR)) begin
+        entry.freed = 1'b1;
+      end
+
+      // Commit of a release or a move to the inserter
+      for (int slot = 0; slot < 2; slot++) begin
+        if (unlink_i[slot].valid && (unlink_i[slot].thread == t)) begin
+          entry.linked = 1'b0;
+          entry.head   = 1'b0;
+          entry.tail   = 1'b0;
+          entry.turn   = 1'b0;
+          entry.parked = 1'b0;
+          if (!unlink_i[slot].keep_retag) begin
+            entry.retag = 1'b0;
+          end
+        end
+      end
+      if (head_i.valid && (head_i.thread == t)) begin
+        entry.head = 1'b1;
+        entry.turn = 1'b1;
+      end
+      if (revoke_i.valid && (revoke_i.thread == t)) begin
+        entry.state   = THR_QUAR;
+        entry.passed  = 1'b1;
+        entry.synth   = 1'b1;
+        entry.dropped = 1'b0;
+        entry.freed   = 1'b0;
+        entry.retag   = 1'b0;
+      end
+
+      // Release handed over
+      for (int slot = 0; slot < 2; slot++) begin
+        if (retire_i[slot].valid && (retire_i[slot].thread == t)) begin
+          if (entry.state == THR_QUAR) begin
+            entry.dropped = 1'b1;
+          end else begin
+            entry.state = THR_FREE;
+          end
+        end
+      end
+      if ((entry.state == THR_QUAR) && entry.dropped && entry.freed) begin
+        entry.state = THR_FREE;
+      end
+
+      // Re-tag insertion, the entry and its neighbours
+      if (insert_i.valid && (insert_i.thread == t)) begin
+        entry.domain     = insert_i.domain;
+        entry.linked     = 1'b1;
+        entry.next       = insert_i.next;
+        entry.next_valid = insert_i.next_valid;
+        entry.succ_stamp = insert_i.succ_stamp;
+        entry.head       = insert_i.head;
+        entry.tail       = insert_i.tail;
+        entry.turn       = insert_i.turn;
+        entry.retag      = 1'b0;
+      end
+      if (insert_i.valid && insert_i.has_pred && (insert_i.pred == t)) begin
+        entry.next       = insert_i.thread;
+        entry.next_valid = 1'b1;
+        entry.succ_stamp = insert_i.stamp;
+        entry.tail       = 1'b0;
+      end
+      if (insert_i.valid && insert_i.has_old_head && (insert_i.old_head == t)) begin
+        entry.head = 1'b0;
+      end
+
+      // Turn engine and parking
+      if (turn_set_i.valid && (turn_set_i.thread == t) && entry.linked) begin
+        entry.turn = 1'b1;
+      end
+      if (park_i[i] && entry.linked) begin
+        entry.parked = 1'b1;
+      end
+      if (unpark_i) begin
+        entry.parked = 1'b0;
+      end
+
+      // Link of a new entry, and its predecessor. It comes last because the link decision
+      // is late in its cycle, and no other event touches these fields of these threads.
+      if (link_i.valid && (link_i.thread == t)) begin
+        entry.state        = THR_RUNNING;
+        entry.linked       = 1'b1;
+        entry.domain       = link_i.domain;
+        entry.stamp        = link_i.stamp;
+        entry.cls          = link_i.cls;
+        entry.next_valid   = 1'b0;
+        entry.head         = link_i.head;
+        entry.tail         = 1'b1;
+        entry.passed       = 1'b0;
+        entry.turn         = link_i.turn;
+        entry.turn_pending = 1'b0;
+        entry.retag        = 1'b0;
+        entry.synth        = 1'b0;
+        entry.dropped      = 1'b0;
+        entry.freed        = 1'b0;
+        entry.parked       = 1'b0;
+      end
+      if (link_i.valid && link_i.has_tail && (link_i.tail == t)) begin
+        entry.next       = link_i.thread;
+        entry.next_valid = 1'b1;
+        entry.succ_stamp = link_i.stamp;
+        entry.tail       = 1'b0;
+      end
+
+      // A turn step is owed whenever a listed entry newly holds the turn and has passed
+      old_ready = old_entry.linked && old_entry.turn && old_entry.passed;
+      entry.turn_pending = entry.linked &&
+          ((old_entry.turn_pending && !(turn_taken_i.valid && (turn_taken_i.thread == t))) ||
+           (entry.turn && entry.passed && !old_ready));
+
+      table_d[i] = entry;
+      free_set_d[i] = (old_entry.state != THR_FREE) && (entry.state == THR_FREE);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NUM_THREADS; i++) begin
+        table_q[i] <= '0;
+      end
+      free_set_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_THREADS; i++) begin
+        table_q[i] <= table_d[i];
+      end
+      free_set_q <= free_set_d;
+    end
+  end
+
+  assign table_o    = table_q;
+  assign free_set_o = free_set_q;
+
+`ifndef SYNTHESIS
+  // List integrity, checked on every linked entry
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      logic seen_head[NUM_DOMAINS];
+      int predecessors[NUM_THREADS];
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        seen_head[d] = 1'b0;
+      end
+      for (int i = 0; i < NUM_THREADS; i++) begin
+        predecessors[i] = 0;
+      end
+      for (int i = 0; i < NUM_THREADS; i++) begin
+        if (table_q[i].linked && table_q[i].next_valid) begin
+          predecessors[table_q[i].next]++;
+        end
+      end
+      for (int i = 0; i < NUM_THREADS; i++) begin
+        // Only some fields of this entry are read here.
+        /* verilator lint_off UNUSEDSIGNAL */
+        entry_t entry;
+        /* verilator lint_on UNUSEDSIGNAL */
+        entry = table_q[i];
+        if (entry.linked) begin
+          a_linked_state :
+          assert (entry.state != THR_FREE && !(entry.state == THR_QUAR && entry.dropped))
+          else $error("%m: thread %0d linked in state %0d", i, entry.state);
+          if (entry.head) begin
+            a_one_head :
+            assert (!seen_head[entry.domain])
+            else $error("%m: second head %0d in domain %0d", i, entry.domain);
+            seen_head[entry.domain] = 1'b1;
+          end
+          if (entry.next_valid && !entry.tail) begin
+            // Only some fields of this entry are read here.
+            /* verilator lint_off UNUSEDSIGNAL */
+            entry_t next_entry;
+            /* verilator lint_on UNUSEDSIGNAL */
+            next_entry = table_q[entry.next];
+            a_next_linked :
+            assert (next_entry.linked && !next_entry.head &&
+                    (next_entry.domain == entry.domain) &&
+                    (next_entry.stamp == entry.succ_stamp) &&
+                    stamp_older(
+                entry.stamp, next_entry.stamp
+            ))
+            else $error("%m: thread %0d has a bad successor %0d", i, entry.next);
+          end
+          a_tail_last :
+          assert (entry.tail == !entry.next_valid)
+          else $error("%m: thread %0d tail flag disagrees with its successor", i);
+          a_one_predecessor :
+          assert (predecessors[i] == (entry.head ? 0 : 1))
+          else $error("%m: thread %0d has %0d predecessors", i, predecessors[i]);
+          a_head_turn :
+          assert (!entry.head || entry.turn)
+          else $error("%m: head %0d without the turn", i);
+        end
+      end
+    end
+  end
+`endif
+
+  thread_mask_t linked_mask;
+
+  always_comb begin
+    for (int i = 0; i < NUM_THREADS; i++) begin
+      linked_mask[i] = table_q[i].linked || (table_q[i].state != THR_FREE);
+    end
+  end
+
+  `ADC_NEVER(FreeSetBusy, (free_set_q & linked_mask) != '0)
+
+endmodule
