@@ -40,10 +40,12 @@ module adc_rr_arb #(
   assign plain_grant  = lowest_one(req_i);
   assign grant_o      = (|masked_req) ? masked_grant : plain_grant;
 
+  // The prefix OR of the lowest request equals the prefix OR of all requests, so the pointer is
+  // taken from the requests in parallel with the grant rather than behind it.
   always_comb begin
     above_d = above_q;
-    if (accept_i && (|grant_o)) begin
-      above_d = prefix_or(grant_o) << 1;
+    if (accept_i && (|req_i)) begin
+      above_d = ((|masked_req) ? prefix_or(masked_req) : prefix_or(req_i)) << 1;
     end
   end
 
