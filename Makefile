@@ -20,7 +20,7 @@ VL_RUN := {work}/obj/sim +TEST={test} +SEED={seed} +PACKETS={packets} \
 
 KNOWN_FAILS := dv/known_fails.txt
 
-.PHONY: all lint test test-one test-long elab model mutants clean
+.PHONY: all lint test header-check test-one test-long elab model mutants clean
 
 all: lint test elab
 
@@ -42,6 +42,21 @@ test:
 	  --list verilator dv/unit/tests.txt --list verilator dv/tb/tests_verilator.txt \
 	  --list $(SIM_TEAM) dv/unit/tests.txt --list $(SIM_TEAM) dv/tb/tests.txt
 
+# The C register header against the offsets and reset values the register test printed
+HEADER_LOGS ?= $(OUT)/test/logs
+header-check:
+	@mkdir -p $(OUT)/header
+	gcc -std=c99 -Wall -Wextra -Werror -O2 -Isw dv/unit/regs/header_check.c -o $(OUT)/header/check
+	@set -e; for build in ingress egress; do \
+	  log=$$(ls $(HEADER_LOGS)/*tb_regs.unit.$$build.*.log 2>/dev/null | head -1); \
+	  if [ -z "$$log" ]; then echo "no register test log for $$build"; exit 1; fi; \
+	  grep '^reg ' "$$log" > $(OUT)/header/bench_$$build.txt || true; \
+	  if [ ! -s $(OUT)/header/bench_$$build.txt ]; then echo "no register list in $$log"; exit 1; fi; \
+	  $(OUT)/header/check $$build > $(OUT)/header/c_$$build.txt; \
+	  diff $(OUT)/header/bench_$$build.txt $(OUT)/header/c_$$build.txt; \
+	  echo "register header matches the $$build register test ($$(wc -l < $(OUT)/header/c_$$build.txt) registers)"; \
+	done
+
 # One list on one simulator, for example make test-one LIST=dv/tb/tests.txt SIM=verilator
 test-one:
 	python3 dv/run_tests.py --out $(OUT)/one --jobs $(JOBS) $(SIM_ARGS) --list $(SIM) $(LIST)
@@ -61,7 +76,7 @@ elab-%:
 # Planted RTL faults, each run against the unit test that must catch it
 mutants:
 	python3 dv/mutants/run.py dv/mutants/mutants.tsv --out $(OUT)/mutants --jobs $(JOBS) \
-	  --build-cmd '$(VL_BUILD)' --run-cmd '$(VL_RUN)'
+	  --build-cmd '$(SIM_BUILD_$(SIM_TEAM))' --run-cmd '$(SIM_RUN_$(SIM_TEAM))'
 
 # Murphi models of the ordering protocol, outside CI
 model:
