@@ -1,0 +1,215 @@
+// Testbench environment: one sample and one drive step per clock
+
+class adc_tb_env;
+  adc_tb_cfg        cfg;
+  adc_vif_t         vif;
+  adc_ref_model     model;
+  adc_sem_checker   semchk;
+  adc_source        source;
+  adc_cluster       cluster;
+  adc_queue_manager qm;
+  adc_apb_master    apb;
+
+  cycle_t now;
+  bit     in_reset;
+  cycle_t ready_allowed_cycle;
+  cycle_t reset_release_cycle;
+  cycle_t reset_start_cycle;
+  cycle_t last_progress;
+  bit     stalled;
+  bit     gnt_noted;
+
+  // Domain table initialization, in cycles after the reset input rises
+  int unsigned init_cycles = 2048;
+
+  // Software release of threads that hang for good
+  cycle_t release_due[NUM_THREADS];
+
+  // Throughput window
+  bit          window_on;
+  cycle_t      window_start;
+  cycle_t      window_cycles;
+  int unsigned window_records;
+
+  // Dispatch enable as last written
+  bit     dispatch_enabled = 1;
+  cycle_t disable_cycle;
+  int unsigned dispatches_after_disable;
+
+  function new(adc_tb_cfg cfg, adc_vif_t vif);
+    this.cfg = cfg;
+    this.vif = vif;
+    model = new(cfg);
+    semchk = new(cfg, model);
+    source = new(cfg, vif, model);
+    cluster = new(cfg, vif, model);
+    qm = new(cfg, vif, model);
+    apb = new(vif);
+    foreach (release_due[t]) release_due[t] = -1;
+  endfunction
+
+  // Models forget everything the engine held when its reset was asserted
+  function void reset_models();
+    model.reset();
+    semchk.reset();
+    cluster.reset();
+    apb.reset();
+    foreach (release_due[t]) release_due[t] = -1;
+    gnt_noted = 0;
+    dispatch_enabled = 1;
+  endfunction
+
+  function void reset_released(cycle_t cycle);
+    in_reset = 0;
+    reset_release_cycle = cycle;
+    ready_allowed_cycle = cycle + init_cycles;
+    last_progress = cycle;
+  endfunction
+
+  function void progress();
+    last_progress = now;
+  endfunction
+
+  function void check_quiet_in_reset();
+    bit any_ready;
+    bit any_valid;
+    any_ready = vif.s_data_tready || vif.s_ctrl_tready || vif.s_tmr_tready || vif.cmp0_ready || vif.cmp1_ready ||
+                vif.sem_req_ready || vif.sem_rel_ready;
+    any_valid = vif.dsp_valid || vif.m_enq_tvalid || vif.sem_gnt_valid;
+    if ((in_reset && now > reset_start_cycle + 1) || (!in_reset && now < ready_allowed_cycle)) begin
+      if (any_ready) adc_tb_report::error("an input port is ready during reset or domain table initialization");
+      if (any_valid) adc_tb_report::error("an output is valid during reset or domain table initialization");
+    end
+  endfunction
+
+  function void on_apb_done(adc_apb_txn txn);
+    if (txn.wait_states != 0 && txn.start_cycle > reset_release_cycle + 4)
+      adc_tb_report::error($sformatf("APB access to %h took %0d wait states", txn.addr, txn.wait_states));
+    if (!txn.write || txn.slverr) return;
+    case (txn.addr)
+      REG_WDOG_LIMIT: model.set_limit(txn.data & 32'hF_FFFF, txn.done_cycle);
+      REG_QUAR_RELEASE: model.on_quar_release(thread_t'(txn.data));
+      REG_CTRL: begin
+        if (dispatch_enabled && !txn.data[0]) begin
+          disable_cycle = txn.done_cycle;
+          dispatches_after_disable = 0;
+        end
+        dispatch_enabled = txn.data[0];
+      end
+      default:
+        if (txn.addr >= REG_THREAD_EN && txn.addr < REG_THREAD_EN + 32) begin
+          int unsigned word;
+          word = (txn.addr - REG_THREAD_EN) / 4;
+          for (int i = 0; i < 32; i++) model.thread_enable[word * 32 + i] = txn.data[i];
+          model.enable_change_cycle = txn.done_cycle;
+        end
+    endcase
+  endfunction
+
+  function void sample(cycle_t cycle);
+    adc_apb_txn txn;
+    int unsigned records;
+    now = cycle;
+    adc_tb_report::now = cycle;
+    model.now = cycle;
+    check_quiet_in_reset();
+
+    source.sample(cycle);
+    if (vif.dsp_valid && vif.dsp_ready) begin
+      adc_packet packet;
+      packet = model.on_dispatch(vif.dsp_data, cycle);
+      cluster.on_dispatch(vif.dsp_data, cycle);
+      if (!dispatch_enabled && ++dispatches_after_disable > 8)
+        adc_tb_report::error("dispatch continues after DISPATCH_EN was cleared");
+      progress();
+    end
+    if (vif.cmp0_valid && vif.cmp0_ready) begin
+      adc_packet packet;
+      packet = model.on_completion(0, vif.cmp0_data, cycle);
+      if (packet != null) semchk.on_completion(packet, cycle);
+      progress();
+    end
+    if (vif.cmp1_valid && vif.cmp1_ready) begin
+      adc_packet packet;
+      packet = model.on_completion(1, vif.cmp1_data, cycle);
+      if (packet != null) semchk.on_completion(packet, cycle);
+      progress();
+    end
+    if (vif.sem_req_valid && vif.sem_req_ready) begin
+      semchk.on_request(vif.sem_req_data, cycle);
+      progress();
+    end
+    if (vif.sem_rel_valid && vif.sem_rel_ready) begin
+      semchk.on_release(vif.sem_rel_data, cycle);
+      progress();
+    end
+    if (vif.sem_gnt_valid && !gnt_noted) begin
+      semchk.on_grant(vif.sem_gnt_data, cycle);
+      gnt_noted = 1;
+    end
+    if (vif.sem_gnt_valid && !vif.sem_gnt_ready) semchk.last_stall = cycle;
+    if (vif.sem_gnt_valid && vif.sem_gnt_ready) begin
+      gnt_noted = 0;
+      progress();
+    end
+    records = qm.sample(cycle);
+    if (records != 0) progress();
+    if (window_on) begin
+      window_cycles++;
+      window_records += records;
+    end
+    txn = apb.sample(cycle);
+    if (txn != null) on_apb_done(txn);
+    model.tick(cycle);
+    cluster.sample(cycle);
+    release_hung(cycle);
+
+    if (!in_reset && !stalled && cycle - last_progress > cfg.stall_limit && (model.open_packets != 0 || source.pending() != 0)) begin
+      stalled = 1;
+      adc_tb_report::error($sformatf("no progress for %0d cycles with %0d packets open", cfg.stall_limit, model.open_packets));
+    end
+  endfunction
+
+  function void drive();
+    source.drive();
+    cluster.drive();
+    qm.drive();
+    apb.drive();
+  endfunction
+
+  // Threads that never complete are handed back through QUAR_RELEASE
+  function void release_hung(cycle_t cycle);
+    if (!cfg.auto_quar_release) return;
+    foreach (cluster.ctx[t]) begin
+      adc_thread_ctx thread_ctx;
+      adc_packet packet;
+      thread_ctx = cluster.ctx[t];
+      if (!thread_ctx.busy || !(thread_ctx.hangs_for_good || (thread_ctx.block == BLOCK_HUNG && thread_ctx.giveup < 0))) continue;
+      packet = model.by_thread[t];
+      if (packet == null || packet.seq != thread_ctx.seq || packet.state != PKT_TIMEOUT) continue;
+      if (release_due[t] < 0) begin
+        release_due[t] = cycle + $urandom_range(cfg.quar_release_delay_max, 0);
+      end else if (cycle >= release_due[t]) begin
+        void'(apb.post(1, REG_QUAR_RELEASE, 32'(t)));
+        thread_ctx.busy = 0;
+        release_due[t] = -1;
+      end
+    end
+  endfunction
+
+  // Traffic has stopped and every packet has left
+  function bit drained();
+    return source.done() && model.open_packets == 0 && cluster.idle() && apb.idle();
+  endfunction
+
+  function void start_window();
+    window_on = 1;
+    window_cycles = 0;
+    window_records = 0;
+  endfunction
+
+  function real stop_window();
+    window_on = 0;
+    return (window_cycles == 0) ? 0.0 : real'(window_records) / real'(window_cycles);
+  endfunction
+endclass

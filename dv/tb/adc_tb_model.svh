@@ -1,0 +1,701 @@
+// Reference model and record scoreboard
+
+class adc_tb_report;
+  static int unsigned errors;
+  static string first_error = "";
+  static cycle_t now;
+  static int unsigned max_errors = 10;
+  static bit verbose;
+
+  static function void error(string message);
+    errors++;
+    if (errors == 1) first_error = message;
+    if (errors <= max_errors) $display("ERROR cycle %0d: %s", now, message);
+  endfunction
+
+  static function void note(string message);
+    $display("NOTE  cycle %0d: %s", now, message);
+  endfunction
+
+  static function void trace(string message);
+    if (verbose) $display("TRACE cycle %0d: %s", now, message);
+  endfunction
+endclass
+
+typedef enum {
+  PKT_QUEUED,
+  PKT_RUNNING,
+  PKT_DONE,
+  PKT_AMBIGUOUS,
+  PKT_TIMEOUT
+} pkt_state_e;
+
+typedef enum {
+  FATE_RUNNING,
+  FATE_COMPLETED,
+  FATE_TIMEOUT
+} pkt_fate_e;
+
+class adc_packet;
+  int unsigned id;
+  class_e      cls;
+  desc_t       desc;
+  cycle_t      accept_cycle;
+  longint      order;
+  pkt_state_e  state = PKT_QUEUED;
+
+  // Dispatch
+  bit      dispatched;
+  seq_t    seq;
+  thread_t thread;
+  cycle_t  dispatch_cycle;
+
+  // Watchdog: due from due_cycle, expiry issued somewhere in [expiry_lo, expiry_hi]
+  bit     wdog_on;
+  bit     due;
+  cycle_t due_cycle = -1;
+  bit     due_taken;
+  cycle_t expiry_lo = -1;
+  cycle_t expiry_hi = -1;
+
+  // First completion handshake with the right stamp, accepted or late
+  cycle_t      handshake_cycle = -1;
+
+  // Accepted or possibly accepted completion
+  bit          cmp_seen;
+  cycle_t      cmp_cycle;
+  completion_t cmp;
+  rec_status_e cmp_status;
+  int unsigned copies;
+  bit          retag;
+  domain_t     retag_domain;
+  bit          late_seen;
+  bit          held_semaphore;
+
+  // Ordered turn
+  cycle_t pass_cycle = -1;
+
+  // Records
+  bit          released;
+  bit          finished;
+  bit          timed_out;
+  bit          flushed;
+  int unsigned records_seen;
+  int unsigned records_expected;
+  cycle_t      first_record_cycle = -1;
+  cycle_t      last_record_cycle = -1;
+  adc_packet   released_before[$];
+
+  function domain_t domain();
+    return desc.domain;
+  endfunction
+
+  function domain_t final_domain(pkt_fate_e fate);
+    if (fate == FATE_COMPLETED && retag) return retag_domain;
+    return desc.domain;
+  endfunction
+
+  function string name();
+    return $sformatf("packet %0d (thread %0d seq %0d domain %0d)", id, thread, seq, desc.domain);
+  endfunction
+endclass
+
+class adc_ref_model;
+  adc_tb_cfg cfg;
+  cycle_t now;
+
+  // Packets
+  adc_packet by_id[int unsigned];
+  adc_packet by_thread[NUM_THREADS];
+  adc_packet waiting[3][$];
+  adc_packet domain_open[int unsigned][$];
+  adc_packet retag_open[int unsigned][$];
+  seq_t next_seq;
+  longint next_order;
+  int unsigned open_packets;
+  int unsigned inflight;
+  int unsigned inflight_max;
+  bit keep_history;
+  adc_packet history[$];
+
+  // Copy run in progress on the stream
+  adc_packet copy_packet;
+
+  // Expiry slots that a completed thread may have taken in the current backlog
+  int unsigned unsure_slots;
+
+  // WDOG_LIMIT as seen by the watchdog: value from each change cycle on
+  cycle_t      limit_change[$];
+  int unsigned limit_value[$];
+
+  // Thread enables as written by software
+  thread_mask_t thread_enable = '1;
+  cycle_t enable_change_cycle;
+
+  // Domains where a flush may drop packets
+  bit flush_domain[int unsigned];
+
+  // Counts for the register check
+  int unsigned dispatch_count[3];
+  int unsigned record_count[REC_STATUS_KINDS];
+  int unsigned retag_count;
+  int unsigned auto_release_count;
+  int unsigned error_exact[ERR_KINDS];
+  int unsigned error_either[$];
+  int unsigned records_total;
+
+  function new(adc_tb_cfg cfg);
+    this.cfg = cfg;
+  endfunction
+
+  function void reset();
+    by_id.delete();
+    foreach (by_thread[t]) by_thread[t] = null;
+    foreach (waiting[c]) waiting[c].delete();
+    domain_open.delete();
+    retag_open.delete();
+    next_seq = '0;
+    open_packets = 0;
+    inflight = 0;
+    inflight_max = 0;
+    copy_packet = null;
+    thread_enable = '1;
+    flush_domain.delete();
+    dispatch_count = '{default: 0};
+    record_count = '{default: 0};
+    retag_count = 0;
+    auto_release_count = 0;
+    error_exact = '{default: 0};
+    error_either.delete();
+    records_total = 0;
+    history.delete();
+    limit_change.delete();
+    limit_value.delete();
+    limit_change.push_back(0);
+    limit_value.push_back(32'h10000);
+    unsure_slots = 0;
+  endfunction
+
+  function void error(string message);
+    adc_tb_report::error(message);
+  endfunction
+
+  // Errors whose kind depends on internal timing count against a set of kinds
+  function void log_either(int unsigned kinds);
+    error_either.push_back(kinds);
+  endfunction
+
+  function void log_exact(err_kind_e kind);
+    error_exact[kind]++;
+  endfunction
+
+  // Descriptor accepted on a stream
+  function adc_packet on_desc(class_e cls, desc_t desc, cycle_t cycle);
+    adc_packet packet;
+    int unsigned id;
+    id = packet_id(desc.handle);
+    if (desc.handle & HANDLE_REWRITE) error($sformatf("source sent handle %h with the rewrite bit", desc.handle));
+    if (by_id.exists(id)) error($sformatf("source reused packet id %0d", id));
+    packet = new();
+    packet.id = id;
+    packet.cls = cls;
+    packet.desc = desc;
+    packet.accept_cycle = cycle;
+    by_id[id] = packet;
+    waiting[cls].push_back(packet);
+    open_packets++;
+    if (keep_history) history.push_back(packet);
+    return packet;
+  endfunction
+
+  function bit thread_reusable(thread_t thread);
+    adc_packet old;
+    old = by_thread[thread];
+    if (old == null) return 1;
+    case (old.state)
+      PKT_RUNNING: return 0;
+      PKT_TIMEOUT: return old.late_seen;
+      default: return 1;
+    endcase
+  endfunction
+
+  // Dispatch handshake
+  function adc_packet on_dispatch(dispatch_t dispatch, cycle_t cycle);
+    adc_packet packet;
+    adc_packet head;
+    int unsigned id;
+    int unsigned cls;
+    cls = int'(dispatch.cls);
+    id = packet_id(dispatch.desc.handle);
+    if (cls > 2) begin
+      error($sformatf("dispatch with class %0d", cls));
+      return null;
+    end
+    if (!by_id.exists(id)) begin
+      error($sformatf("dispatch of descriptor %h that was never accepted", dispatch.desc));
+      return null;
+    end
+    packet = by_id[id];
+    if (packet.dispatched) begin
+      error($sformatf("%s dispatched twice", packet.name()));
+      return null;
+    end
+    if (waiting[cls].size() == 0) begin
+      error($sformatf("dispatch of packet %0d with no descriptor of class %0d waiting", id, cls));
+    end else begin
+      head = waiting[cls][0];
+      if (head != packet) begin
+        error($sformatf("class %0d dispatched packet %0d ahead of packet %0d", cls, id, head.id));
+        for (int i = 0; i < waiting[cls].size(); i++) if (waiting[cls][i] == packet) begin
+          waiting[cls].delete(i);
+          break;
+        end
+      end else begin
+        void'(waiting[cls].pop_front());
+      end
+    end
+    if (packet.desc != dispatch.desc) error($sformatf("dispatch of packet %0d changed the descriptor: %h, sent %h", id, dispatch.desc, packet.desc));
+    if (packet.cls != dispatch.cls) error($sformatf("packet %0d sent as class %0d, dispatched as %0d", id, packet.cls, dispatch.cls));
+    if (dispatch.seq != next_seq) error($sformatf("dispatch sequence %0d, expected %0d", dispatch.seq, next_seq));
+    next_seq = dispatch.seq + 1;
+    if (!thread_reusable(dispatch.thread)) error($sformatf("thread %0d dispatched while it still holds %s", dispatch.thread, by_thread[dispatch.thread].name()));
+    if (!thread_enable[dispatch.thread] && cycle > enable_change_cycle + 8) error($sformatf("disabled thread %0d dispatched", dispatch.thread));
+
+    packet.dispatched = 1;
+    packet.seq = dispatch.seq;
+    packet.thread = dispatch.thread;
+    packet.dispatch_cycle = cycle;
+    packet.order = next_order++;
+    packet.state = PKT_RUNNING;
+    by_thread[dispatch.thread] = packet;
+    domain_open[packet.domain()].push_back(packet);
+    dispatch_count[cls]++;
+    adc_tb_report::trace($sformatf("dispatch %s", packet.name()));
+    inflight++;
+    if (inflight > inflight_max) inflight_max = inflight;
+    return packet;
+  endfunction
+
+  // Outcome decode of an accepted completion
+  function void decode(adc_packet packet, completion_t cmp);
+    bit bad;
+    bad = 0;
+    case (cmp.op)
+      OP_ENQUEUE: bad = (cmp.queues[0] >= cfg.num_queues());
+      OP_DROP: bad = 0;
+      OP_COPIES: begin
+        if (cfg.build == BUILD_INGRESS || cmp.copies == 0 || cmp.copies > MAX_COPIES) bad = 1;
+        else for (int i = 0; i < int'(cmp.copies); i++) if (cmp.queues[i] >= cfg.num_queues()) bad = 1;
+      end
+      default: bad = 1;
+    endcase
+    packet.cmp = cmp;
+    packet.retag = cmp.retag;
+    packet.retag_domain = cmp.retag_domain;
+    if (bad) begin
+      packet.cmp_status = REC_DROP_MALFORMED;
+      packet.copies = 1;
+    end else if (cmp.op == OP_DROP) begin
+      packet.cmp_status = REC_DROP;
+      packet.copies = 1;
+    end else begin
+      packet.cmp_status = REC_ENQUEUE;
+      packet.copies = (cmp.op == OP_COPIES) ? int'(cmp.copies) : 1;
+    end
+  endfunction
+
+  function void open_retag(adc_packet packet);
+    if (packet.retag) retag_open[packet.retag_domain].push_back(packet);
+  endfunction
+
+  function void close_retag(adc_packet packet);
+    if (!retag_open.exists(packet.retag_domain)) return;
+    for (int i = 0; i < retag_open[packet.retag_domain].size(); i++) if (retag_open[packet.retag_domain][i] == packet) begin
+      retag_open[packet.retag_domain].delete(i);
+      break;
+    end
+  endfunction
+
+  function void mark_passed(adc_packet packet, cycle_t cycle);
+    if (packet.pass_cycle < 0 || cycle < packet.pass_cycle) packet.pass_cycle = cycle;
+  endfunction
+
+  // Completion handshake on port 0 or 1; returns the packet if it was or may have been accepted
+  function adc_packet on_completion(int port, completion_t cmp, cycle_t cycle);
+    adc_packet packet;
+    int unsigned wrong_port;
+    wrong_port = (int'(cmp.thread[THREAD_W-1]) != port);
+    packet = by_thread[cmp.thread];
+    adc_tb_report::trace($sformatf("completion port %0d thread %0d seq %0d op %s retag %0d/%0d", port, cmp.thread, cmp.seq, cmp.op.name(), cmp.retag, cmp.retag_domain));
+    if (wrong_port) begin
+      log_either((1 << ERR_WRONG_PORT) | (1 << ERR_UNKNOWN));
+      return null;
+    end
+    if (packet == null || packet.seq[STAMP_W-1:0] != cmp.seq[STAMP_W-1:0]) begin
+      log_exact(ERR_UNKNOWN);
+      return null;
+    end
+    if (packet.handshake_cycle < 0) packet.handshake_cycle = cycle;
+    case (packet.state)
+      PKT_RUNNING: begin
+        packet.cmp_seen = 1;
+        packet.cmp_cycle = cycle;
+        decode(packet, cmp);
+        mark_passed(packet, cycle);
+        if (packet.expiry_lo < 0 || cycle <= packet.expiry_lo) begin
+          packet.state = PKT_DONE;
+          if (packet.cmp_status == REC_DROP_MALFORMED) log_exact(ERR_MALFORMED);
+          if (packet.cmp_status != REC_DROP_MALFORMED && packet.retag) retag_count++;
+        end else begin
+          packet.state = PKT_AMBIGUOUS;
+        end
+        if (packet.cmp_status != REC_DROP_MALFORMED) open_retag(packet);
+        else packet.retag = 0;
+        return packet;
+      end
+      PKT_DONE: log_either((1 << ERR_DUPLICATE) | (1 << ERR_UNKNOWN));
+      PKT_AMBIGUOUS: log_either((1 << ERR_DUPLICATE) | (1 << ERR_LATE) | (1 << ERR_UNKNOWN));
+      PKT_TIMEOUT: begin
+        if (!packet.late_seen) begin
+          packet.late_seen = 1;
+          log_exact(ERR_LATE);
+        end else begin
+          log_either((1 << ERR_LATE) | (1 << ERR_UNKNOWN));
+        end
+      end
+      default: error($sformatf("completion for %s in state %s", packet.name(), packet.state.name()));
+    endcase
+    return null;
+  endfunction
+
+  // Software release through QUAR_RELEASE
+  function void on_quar_release(thread_t thread);
+    adc_packet packet;
+    packet = by_thread[thread];
+    if (packet != null && packet.state == PKT_TIMEOUT) packet.late_seen = 1;
+  endfunction
+
+  function void expire(adc_packet packet, cycle_t cycle);
+    packet.state = PKT_TIMEOUT;
+    packet.timed_out = 1;
+    if (packet.expiry_lo < 0) packet.expiry_lo = cycle;
+    packet.expiry_hi = cycle;
+    packet.wdog_on = 1;
+    mark_passed(packet, packet.expiry_lo);
+    log_exact(ERR_TIMEOUT);
+  endfunction
+
+  function int unsigned limit_at(cycle_t cycle);
+    for (int i = limit_change.size() - 1; i >= 0; i--) if (limit_change[i] <= cycle) return limit_value[i];
+    return limit_value[0];
+  endfunction
+
+  // Register write in cycle `cycle`; the watchdog sees the new value from the next cycle
+  function void set_limit(int unsigned limit, cycle_t cycle);
+    limit_change.push_back(cycle + 1);
+    limit_value.push_back(limit);
+    adc_tb_report::trace($sformatf("watchdog limit %0d from cycle %0d", limit, cycle + 1));
+  endfunction
+
+  // A completed thread stays armed until its thread end reaches the watchdog
+  function bit maybe_armed(adc_packet packet, cycle_t cycle);
+    if (packet.state == PKT_RUNNING) return 1;
+    if (packet.state == PKT_DONE || packet.state == PKT_AMBIGUOUS)
+      return packet.cmp_seen && cycle - packet.cmp_cycle <= cycle_t'(cfg.thread_end_delay);
+    return 0;
+  endfunction
+
+  // End of cycle: the watchdog rule, one expiry per cycle, lowest due thread first.
+  // A due thread that completed a few cycles ago may still take a slot, because
+  // its thread end has not reached the watchdog yet. We let it take the slot and
+  // widen the expiry window of every thread issued after it, until the backlog
+  // of due threads is gone.
+  function void tick(cycle_t cycle);
+    int unsigned limit;
+    bit issued;
+    now = cycle;
+    limit = limit_at(cycle - 3);
+    foreach (by_thread[t]) begin
+      adc_packet packet;
+      packet = by_thread[t];
+      if (packet == null || packet.due || !maybe_armed(packet, cycle)) continue;
+      if (limit != 0 && cycle >= packet.dispatch_cycle + 3 && cycle - packet.dispatch_cycle >= cycle_t'(limit)) begin
+        packet.due = 1;
+        packet.due_cycle = cycle;
+      end
+    end
+    issued = 0;
+    foreach (by_thread[t]) begin
+      adc_packet packet;
+      packet = by_thread[t];
+      if (packet == null || !packet.due || packet.due_taken || !maybe_armed(packet, cycle)) continue;
+      if (issued) begin
+        if (packet.state == PKT_RUNNING && packet.expiry_lo < 0) packet.expiry_lo = packet.due_cycle;
+        continue;
+      end
+      issued = 1;
+      packet.due_taken = 1;
+      if (packet.state == PKT_RUNNING) begin
+        if (packet.expiry_lo < 0) packet.expiry_lo = (cycle - unsure_slots > packet.due_cycle) ? cycle - unsure_slots : packet.due_cycle;
+        expire(packet, cycle);
+      end else begin
+        unsure_slots++;
+      end
+    end
+    if (!issued) unsure_slots = 0;
+  endfunction
+
+  // Ordering rule between a released packet and an older one still open
+  function bit must_follow(adc_packet younger, pkt_fate_e younger_fate, adc_packet older, pkt_fate_e older_fate);
+    domain_t dispatch_domain;
+    domain_t final_domain;
+    cycle_t younger_event;
+    dispatch_domain = younger.domain();
+    final_domain = younger.final_domain(younger_fate);
+    if (older_fate == FATE_COMPLETED && older.retag) begin
+      if (final_domain != older.retag_domain) return 0;
+      if (older.domain() == dispatch_domain) return 1;
+      younger_event = (younger_fate == FATE_COMPLETED) ? younger.cmp_cycle : younger.expiry_lo;
+      return older.cmp_cycle < younger_event;
+    end
+    return older.domain() == dispatch_domain || older.domain() == final_domain;
+  endfunction
+
+  function void check_pair(adc_packet younger, pkt_fate_e younger_fate, adc_packet older);
+    bit as_completed;
+    bit as_timeout;
+    if (flush_domain.exists(older.domain()) || flush_domain.exists(younger.domain())) return;
+    case (older.state)
+      PKT_RUNNING: begin
+        if (must_follow(younger, younger_fate, older, FATE_RUNNING))
+          error($sformatf("%s released while older %s is still running", younger.name(), older.name()));
+      end
+      PKT_DONE, PKT_TIMEOUT: begin
+        if (must_follow(younger, younger_fate, older, older.state == PKT_DONE ? FATE_COMPLETED : FATE_TIMEOUT))
+          error($sformatf("%s released ahead of older %s", younger.name(), older.name()));
+      end
+      PKT_AMBIGUOUS: begin
+        as_completed = must_follow(younger, younger_fate, older, FATE_COMPLETED);
+        as_timeout = must_follow(younger, younger_fate, older, FATE_TIMEOUT);
+        if (as_completed && as_timeout)
+          error($sformatf("%s released ahead of older %s", younger.name(), older.name()));
+        else if (as_completed || as_timeout)
+          older.released_before.push_back(younger);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void check_order(adc_packet packet, pkt_fate_e fate);
+    domain_t dispatch_domain;
+    domain_t final_domain;
+    dispatch_domain = packet.domain();
+    final_domain = packet.final_domain(fate);
+    if (domain_open.exists(dispatch_domain))
+      for (int i = 0; i < domain_open[dispatch_domain].size(); i++) begin
+        adc_packet older;
+        older = domain_open[dispatch_domain][i];
+        if (older.order >= packet.order) break;
+        check_pair(packet, fate, older);
+      end
+    if (final_domain != dispatch_domain && domain_open.exists(final_domain))
+      for (int i = 0; i < domain_open[final_domain].size(); i++) begin
+        adc_packet older;
+        older = domain_open[final_domain][i];
+        if (older.order >= packet.order) break;
+        check_pair(packet, fate, older);
+      end
+    if (retag_open.exists(final_domain))
+      for (int i = 0; i < retag_open[final_domain].size(); i++) begin
+        adc_packet older;
+        older = retag_open[final_domain][i];
+        if (older != packet && older.order < packet.order && older.domain() != dispatch_domain && older.domain() != final_domain)
+          check_pair(packet, fate, older);
+      end
+  endfunction
+
+  function void close_domain(adc_packet packet);
+    domain_t domain;
+    domain = packet.domain();
+    for (int i = 0; i < domain_open[domain].size(); i++) if (domain_open[domain][i] == packet) begin
+      domain_open[domain].delete(i);
+      break;
+    end
+    if (domain_open[domain].size() == 0) domain_open.delete(domain);
+    close_retag(packet);
+  endfunction
+
+  // First record of a packet settles its fate
+  function pkt_fate_e settle(adc_packet packet, record_t record);
+    bit flush_ok;
+    flush_ok = flush_domain.exists(packet.domain()) || (packet.retag && flush_domain.exists(packet.retag_domain));
+    if (record.status == REC_DROP_FLUSH && flush_ok) begin
+      packet.flushed = 1;
+      if (packet.state == PKT_RUNNING) packet.state = PKT_TIMEOUT;
+      return (packet.state == PKT_DONE) ? FATE_COMPLETED : FATE_TIMEOUT;
+    end
+    case (packet.state)
+      PKT_RUNNING: begin
+        if (record.status == REC_DROP_TIMEOUT && (packet.due || packet.expiry_lo >= 0)) begin
+          if (packet.expiry_lo < 0) packet.expiry_lo = packet.due_cycle;
+          packet.due_taken = 1;
+          expire(packet, now);
+          return FATE_TIMEOUT;
+        end
+        error($sformatf("record %s for %s, which has not completed", record.status.name(), packet.name()));
+        return FATE_RUNNING;
+      end
+      PKT_AMBIGUOUS: begin
+        if (record.status == REC_DROP_TIMEOUT) begin
+          packet.state = PKT_TIMEOUT;
+          packet.timed_out = 1;
+          packet.late_seen = 1;
+          log_exact(ERR_TIMEOUT);
+          log_exact(ERR_LATE);
+          return FATE_TIMEOUT;
+        end
+        packet.state = PKT_DONE;
+        if (packet.cmp_status == REC_DROP_MALFORMED) log_exact(ERR_MALFORMED);
+        if (packet.retag) retag_count++;
+        return FATE_COMPLETED;
+      end
+      PKT_TIMEOUT: return FATE_TIMEOUT;
+      default: return FATE_COMPLETED;
+    endcase
+  endfunction
+
+  function void check_record(adc_packet packet, pkt_fate_e fate, record_t record);
+    int unsigned index;
+    handle_t handle;
+    length_t length;
+    queue_t queue;
+    rec_status_e status;
+    bit last;
+    bit either_handle;
+    index = packet.records_seen;
+    either_handle = 0;
+    if (packet.flushed) begin
+      status = REC_DROP_FLUSH;
+      either_handle = packet.cmp_seen;
+      handle = packet.desc.handle;
+      length = packet.desc.length;
+      queue = '0;
+      last = 1;
+    end else if (fate == FATE_TIMEOUT) begin
+      status = REC_DROP_TIMEOUT;
+      handle = packet.desc.handle;
+      length = packet.desc.length;
+      queue = '0;
+      last = 1;
+    end else begin
+      status = packet.cmp_status;
+      handle = packet.cmp.handle;
+      length = packet.cmp.length;
+      either_handle = 0;
+      queue = (status == REC_ENQUEUE) ? packet.cmp.queues[index] : '0;
+      last = (index == packet.copies - 1);
+    end
+    if (record.status != status) error($sformatf("%s record %0d status %s, expected %s", packet.name(), index, record.status.name(), status.name()));
+    if (either_handle) begin
+      if (!((record.handle == packet.desc.handle && record.length == packet.desc.length) ||
+            (packet.cmp_seen && record.handle == packet.cmp.handle && record.length == packet.cmp.length)))
+        error($sformatf("%s record handle %h length %0d matches neither the descriptor nor the completion", packet.name(), record.handle, record.length));
+    end else begin
+      if (record.handle != handle) error($sformatf("%s record handle %h, expected %h", packet.name(), record.handle, handle));
+      if (record.length != length) error($sformatf("%s record length %0d, expected %0d", packet.name(), record.length, length));
+    end
+    if (record.queue != queue) error($sformatf("%s record %0d queue %0d, expected %0d", packet.name(), index, record.queue, queue));
+    if (record.cls != packet.cls) error($sformatf("%s record class %0d, expected %0d", packet.name(), record.cls, packet.cls));
+    if (int'(record.copy) != index) error($sformatf("%s record copy %0d, expected %0d", packet.name(), record.copy, index));
+    if (record.last != last) error($sformatf("%s record %0d last %0d, expected %0d", packet.name(), index, record.last, last));
+    if (record.reserved != 1'b0) error($sformatf("%s record reserved bit set", packet.name()));
+  endfunction
+
+  // Record taken by the queue manager
+  function void on_record(record_t record, cycle_t cycle);
+    adc_packet packet;
+    int unsigned id;
+    pkt_fate_e fate;
+    now = cycle;
+    records_total++;
+    adc_tb_report::trace($sformatf("record handle %h status %s queue %0d copy %0d last %0d", record.handle, record.status.name(), record.queue, record.copy, record.last));
+    if (int'(record.status) < REC_STATUS_KINDS) record_count[record.status]++;
+    else error($sformatf("record with status %0d", record.status));
+    id = packet_id(record.handle);
+    if (copy_packet != null && copy_packet.id != id) begin
+      error($sformatf("record of packet %0d inside the copies of %s", id, copy_packet.name()));
+      copy_packet = null;
+    end
+    if (!by_id.exists(id) || !by_id[id].dispatched) begin
+      error($sformatf("record %h for no open packet (handle %h)", record, record.handle));
+      return;
+    end
+    packet = by_id[id];
+    if (packet.records_seen == 0) begin
+      fate = settle(packet, record);
+      packet.records_expected = (fate == FATE_COMPLETED && !packet.flushed) ? packet.copies : 1;
+      packet.first_record_cycle = cycle;
+      check_order(packet, fate);
+      packet.released = 1;
+      close_domain(packet);
+      foreach (packet.released_before[i]) begin
+        adc_packet younger;
+        younger = packet.released_before[i];
+        if (must_follow(younger, younger.state == PKT_DONE ? FATE_COMPLETED : FATE_TIMEOUT, packet, fate))
+          error($sformatf("%s was released ahead of older %s", younger.name(), packet.name()));
+      end
+      packet.released_before.delete();
+    end else begin
+      fate = (packet.state == PKT_DONE) ? FATE_COMPLETED : FATE_TIMEOUT;
+    end
+    check_record(packet, fate, record);
+    packet.records_seen++;
+    packet.last_record_cycle = cycle;
+    if (packet.records_seen >= packet.records_expected) begin
+      packet.finished = 1;
+      copy_packet = null;
+      open_packets--;
+      inflight--;
+      by_id.delete(id);
+    end else begin
+      copy_packet = packet;
+    end
+  endfunction
+
+  // Everything dispatched has left, and nothing is left half done
+  function void check_drained();
+    int unsigned shown;
+    shown = 0;
+    foreach (by_id[id]) begin
+      adc_packet packet;
+      packet = by_id[id];
+      if (shown < 8) begin
+        if (!packet.dispatched) error($sformatf("packet %0d accepted but never dispatched", id));
+        else error($sformatf("%s lost: %0d of its records seen, state %s", packet.name(), packet.records_seen, packet.state.name()));
+      end
+      shown++;
+    end
+    if (copy_packet != null) error($sformatf("copies of %s cut short", copy_packet.name()));
+  endfunction
+
+  // Error counters against the events the model saw
+  function void check_error_counts(int unsigned counts[ERR_KINDS], int unsigned checked_kinds);
+    int unsigned either_of[ERR_KINDS];
+    int unsigned total_counted;
+    int unsigned total_expected;
+    either_of = '{default: 0};
+    total_counted = 0;
+    total_expected = error_either.size();
+    foreach (error_either[i])
+      for (int k = 0; k < ERR_KINDS; k++) if (error_either[i][k]) either_of[k]++;
+    for (int k = 0; k < ERR_KINDS; k++) begin
+      if (!checked_kinds[k]) continue;
+      total_counted += counts[k];
+      total_expected += error_exact[k];
+      if (counts[k] < error_exact[k] || counts[k] > error_exact[k] + either_of[k])
+        error($sformatf("error counter %s is %0d, expected %0d to %0d", err_kind_e'(k), counts[k], error_exact[k], error_exact[k] + either_of[k]));
+    end
+    if (total_counted != total_expected)
+      error($sformatf("error counters add up to %0d, expected %0d", total_counted, total_expected));
+  endfunction
+endclass

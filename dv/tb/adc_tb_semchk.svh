@@ -1,0 +1,244 @@
+// Semaphore checker: exclusion, ordered turns and error grants
+
+typedef enum {
+  EXPECT_OK,
+  EXPECT_ERR_THREAD,
+  EXPECT_ERR_REQUEST,
+  EXPECT_ANY
+} grant_expect_e;
+
+class adc_sem_request;
+  adc_packet     packet;
+  sem_req_t      req;
+  cycle_t        req_cycle;
+  grant_expect_e outcome;
+  bit            granted;
+  cycle_t        cancel_cycle = -1;
+endclass
+
+class adc_sem_owner;
+  adc_packet packet;
+  bit        ordered;
+  cycle_t    grant_cycle;
+  cycle_t    release_cycle = -1;
+endclass
+
+class adc_sem_checker;
+  adc_tb_cfg    cfg;
+  adc_ref_model model;
+
+  // Cycles that the engine may take to see a thread's state change
+  int unsigned margin = 4;
+
+  adc_sem_request pending[$];
+  adc_sem_owner   owner[NUM_SEMS];
+  bit             parity_injected;
+
+  cycle_t      last_stall = -1;
+  cycle_t      grant_cycle[NUM_THREADS];
+  int unsigned grants_ok;
+  int unsigned grants_error[4];
+  int unsigned ordered_grants;
+  int unsigned auto_release_exact;
+  int unsigned auto_release_either;
+
+  function new(adc_tb_cfg cfg, adc_ref_model model);
+    this.cfg = cfg;
+    this.model = model;
+  endfunction
+
+  function void reset();
+    pending.delete();
+    foreach (owner[s]) owner[s] = null;
+    parity_injected = 0;
+    grants_ok = 0;
+    grants_error = '{default: 0};
+    ordered_grants = 0;
+    auto_release_exact = 0;
+    auto_release_either = 0;
+  endfunction
+
+  function void error(string message);
+    adc_tb_report::error(message);
+  endfunction
+
+  function adc_packet match(thread_t thread, seq_t seq);
+    adc_packet packet;
+    packet = model.by_thread[thread];
+    if (packet == null || packet.seq[STAMP_W-1:0] != seq[STAMP_W-1:0]) return null;
+    return packet;
+  endfunction
+
+  // End of the packet's run as seen at a port, or -1 while it runs
+  function cycle_t end_cycle(adc_packet packet);
+    if (packet.cmp_seen) return packet.cmp_cycle;
+    if (packet.state == PKT_TIMEOUT || packet.flushed) return packet.expiry_hi;
+    return -1;
+  endfunction
+
+  function bit may_have_expired(adc_packet packet, cycle_t cycle);
+    return packet.expiry_lo >= 0 && packet.expiry_lo <= cycle;
+  endfunction
+
+  function bit has_pending(adc_packet packet, cycle_t cycle);
+    foreach (pending[i])
+      if (pending[i].packet == packet && !pending[i].granted && pending[i].cancel_cycle < 0) return 1;
+    return 0;
+  endfunction
+
+  function void on_request(sem_req_t req, cycle_t cycle);
+    adc_sem_request entry;
+    adc_packet packet;
+    cycle_t ended;
+    entry = new();
+    entry.req = req;
+    entry.req_cycle = cycle;
+    packet = match(req.thread, req.seq);
+    entry.packet = packet;
+    if (packet == null) begin
+      entry.outcome = EXPECT_ERR_THREAD;
+    end else begin
+      ended = end_cycle(packet);
+      if (ended >= 0) entry.outcome = (ended + margin < cycle) ? EXPECT_ERR_THREAD : EXPECT_ANY;
+      else if (may_have_expired(packet, cycle + margin)) entry.outcome = EXPECT_ANY;
+      else if (has_pending(packet, cycle)) entry.outcome = EXPECT_ERR_REQUEST;
+      else if (owner[req.sem] != null && owner[req.sem].packet == packet && owner[req.sem].release_cycle < 0)
+        entry.outcome = EXPECT_ERR_REQUEST;
+      else if (req.mode == SEM_ORDERED && packet.pass_cycle >= 0)
+        entry.outcome = (packet.pass_cycle + margin < cycle) ? EXPECT_ERR_REQUEST : EXPECT_ANY;
+      else entry.outcome = EXPECT_OK;
+    end
+    pending.push_back(entry);
+  endfunction
+
+  function bit owner_gone(adc_sem_owner held, cycle_t cycle);
+    cycle_t ended;
+    if (held.release_cycle >= 0 && held.release_cycle < cycle) return 1;
+    ended = end_cycle(held.packet);
+    if (ended >= 0 && ended < cycle) return 1;
+    if (may_have_expired(held.packet, cycle - 1)) return 1;
+    return 0;
+  endfunction
+
+  function void check_turn(adc_packet packet, cycle_t cycle);
+    domain_t domain;
+    domain = packet.domain();
+    if (!model.domain_open.exists(domain)) return;
+    for (int i = 0; i < model.domain_open[domain].size(); i++) begin
+      adc_packet older;
+      older = model.domain_open[domain][i];
+      if (older.order >= packet.order) break;
+      if (older.pass_cycle >= 0 && older.pass_cycle < cycle) continue;
+      if (may_have_expired(older, cycle - 1)) continue;
+      error($sformatf("ordered grant to %s overtakes %s, which has not passed", packet.name(), older.name()));
+    end
+  endfunction
+
+  // First cycle a grant is shown
+  function void on_grant(sem_gnt_t gnt, cycle_t cycle);
+    adc_sem_request entry;
+    int index;
+    cycle_t ended;
+    index = -1;
+    foreach (pending[i])
+      if (!pending[i].granted && pending[i].req.thread == gnt.thread && pending[i].req.seq == gnt.seq &&
+          pending[i].req.sem == gnt.sem) begin
+        index = i;
+        break;
+      end
+    if (index < 0) begin
+      error($sformatf("grant %s to thread %0d seq %0d semaphore %0d without a request", gnt.status.name(), gnt.thread, gnt.seq, gnt.sem));
+      return;
+    end
+    entry = pending[index];
+    entry.granted = 1;
+    pending.delete(index);
+
+    if (gnt.status == GNT_OK) grants_ok++;
+    else grants_error[gnt.status]++;
+
+    if (gnt.status == GNT_ERR_PARITY) begin
+      if (!parity_injected) error($sformatf("parity error grant to thread %0d with no parity fault", gnt.thread));
+      return;
+    end
+    if (entry.cancel_cycle >= 0 && entry.cancel_cycle + margin < cycle && last_stall < entry.cancel_cycle) begin
+      error($sformatf("grant %s to thread %0d semaphore %0d after its request was cancelled at cycle %0d", gnt.status.name(), gnt.thread, gnt.sem, entry.cancel_cycle));
+      return;
+    end
+    case (entry.outcome)
+      EXPECT_OK:
+        if (gnt.status != GNT_OK && entry.cancel_cycle < 0)
+          error($sformatf("unjustified error grant %s to %s for semaphore %0d", gnt.status.name(), entry.packet.name(), gnt.sem));
+      EXPECT_ERR_THREAD:
+        if (gnt.status != GNT_ERR_THREAD)
+          error($sformatf("grant %s to thread %0d seq %0d, which is not running that packet", gnt.status.name(), gnt.thread, gnt.seq));
+      EXPECT_ERR_REQUEST:
+        if (gnt.status != GNT_ERR_REQUEST)
+          error($sformatf("grant %s to %s, expected GNT_ERR_REQUEST", gnt.status.name(), entry.packet.name()));
+      default: ;
+    endcase
+    if (gnt.status != GNT_OK) return;
+
+    if (entry.packet == null) begin
+      error($sformatf("grant GNT_OK to thread %0d seq %0d, which is not running", gnt.thread, gnt.seq));
+      return;
+    end
+    ended = end_cycle(entry.packet);
+    if (ended >= 0 && ended + margin < cycle && last_stall < ended)
+      error($sformatf("grant GNT_OK to %s after its end at cycle %0d", entry.packet.name(), ended));
+    if (owner[gnt.sem] != null && !owner_gone(owner[gnt.sem], cycle))
+      error($sformatf("semaphore %0d granted to %s while %s holds it", gnt.sem, entry.packet.name(), owner[gnt.sem].packet.name()));
+    if (entry.req.mode == SEM_ORDERED) begin
+      ordered_grants++;
+      check_turn(entry.packet, cycle);
+    end
+    grant_cycle[gnt.thread] = cycle;
+    owner[gnt.sem] = new();
+    owner[gnt.sem].packet = entry.packet;
+    owner[gnt.sem].ordered = (entry.req.mode == SEM_ORDERED);
+    owner[gnt.sem].grant_cycle = cycle;
+    if (ended >= 0) owner[gnt.sem].release_cycle = cycle;
+  endfunction
+
+  function void on_release(sem_rel_t rel, cycle_t cycle);
+    adc_packet packet;
+    packet = match(rel.thread, rel.seq);
+    if (packet == null || packet.state != PKT_RUNNING) return;
+    if (rel.op == SEM_SKIP) begin
+      model.mark_passed(packet, cycle);
+      return;
+    end
+    if (owner[rel.sem] != null && owner[rel.sem].packet == packet && owner[rel.sem].release_cycle < 0)
+      owner[rel.sem].release_cycle = cycle;
+  endfunction
+
+  // A completion handshake that was, or may have been, accepted
+  function void on_completion(adc_packet packet, cycle_t cycle);
+    bit held;
+    held = 0;
+    foreach (owner[s])
+      if (owner[s] != null && owner[s].packet == packet && owner[s].release_cycle < 0) begin
+        owner[s].release_cycle = cycle;
+        held = 1;
+        if (packet.state == PKT_DONE) auto_release_exact++;
+        else auto_release_either++;
+      end
+    if (held) begin
+      packet.held_semaphore = 1;
+    end else if (has_pending(packet, cycle)) begin
+      auto_release_either++;
+    end
+    foreach (pending[i]) if (pending[i].packet == packet && pending[i].cancel_cycle < 0) pending[i].cancel_cycle = cycle;
+  endfunction
+
+  // Requests that are still owed a grant when traffic has stopped
+  function void check_drained();
+    foreach (pending[i]) begin
+      adc_sem_request entry;
+      entry = pending[i];
+      if (entry.cancel_cycle >= 0) continue;
+      if (entry.packet != null && (entry.packet.state == PKT_TIMEOUT || entry.packet.flushed)) continue;
+      error($sformatf("request of thread %0d for semaphore %0d at cycle %0d was never answered", entry.req.thread, entry.req.sem, entry.req_cycle));
+    end
+  endfunction
+endclass

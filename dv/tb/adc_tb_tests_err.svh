@@ -1,0 +1,912 @@
+// Error, watchdog, semaphore, re-tag and reset tests
+
+function automatic void hang_plan(int unsigned id);
+  action_t steps[$];
+  steps.push_back(env.cluster.simple(ACT_HANG));
+  env.cluster.plan(id, steps);
+endfunction
+
+function automatic void quick_plan(int unsigned id, int unsigned wait_cycles);
+  action_t steps[$];
+  steps.push_back(env.cluster.wait_action(wait_cycles));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+endfunction
+
+function automatic int unsigned effective_limit(int unsigned limit);
+  return (limit < 3) ? 3 : limit;
+endfunction
+
+// Completion one cycle before, in and one cycle after the expiry cycle
+task automatic test_expire_vs_completion();
+  int unsigned limits[3] = '{200, 37, 2};
+  directed_mode();
+  cfg.auto_quar_release = 0;
+  bring_up();
+  foreach (limits[l]) begin
+    set_limit(limits[l]);
+    step(8);
+    for (int round = 0; round < 2; round++)
+      for (int offset = -1; offset <= 1; offset++) begin
+        int unsigned domain;
+        int unsigned head_id;
+        int unsigned next_id;
+        adc_packet head;
+        adc_packet next;
+        action_t steps[$];
+        domain = 40 + l * 8 + round * 3 + (offset + 1);
+        head_id = env.source.push(CLASS_DATA, domain);
+        next_id = env.source.push(CLASS_DATA, domain);
+        steps.push_back(env.cluster.complete_after(int'(effective_limit(limits[l])) + offset));
+        env.cluster.plan(head_id, steps);
+        quick_plan(next_id, 1);
+        wait_dispatch(head_id, head);
+        wait_dispatch(next_id, next);
+        wait_released(next);
+        if (head.handshake_cycle != head.dispatch_cycle + int'(effective_limit(limits[l])) + offset)
+          adc_tb_report::error($sformatf("completion of %s came at %0d, planned %0d", head.name(), head.handshake_cycle,
+                                         head.dispatch_cycle + int'(effective_limit(limits[l])) + offset));
+        if (head.timed_out != (offset > 0))
+          adc_tb_report::error($sformatf("limit %0d, completion at expiry %0d: %s %s", limits[l], offset, head.name(),
+                                         head.timed_out ? "timed out" : "completed"));
+      end
+  end
+  finish_traffic();
+endtask
+
+// Successors of an expired head leave within 16 cycles of the expiry
+task automatic test_expiry_latency();
+  int unsigned worst;
+  int unsigned limit;
+  directed_mode();
+  limit = 300;
+  cfg.wdog_limit = limit;
+  bring_up();
+  worst = 0;
+
+  // Single expiries
+  for (int i = 0; i < 6; i++) begin
+    int unsigned head_id;
+    int unsigned next_id;
+    adc_packet head;
+    adc_packet next;
+    head_id = env.source.push(CLASS_DATA, 600 + i);
+    next_id = env.source.push(CLASS_DATA, 600 + i);
+    hang_plan(head_id);
+    quick_plan(next_id, $urandom_range(20, 0));
+    wait_dispatch(head_id, head);
+    wait_dispatch(next_id, next);
+    wait_released(next, limit + 500);
+    worst = note_expiry(head, next, worst, "single");
+  end
+
+  // Expiry while a long chain drains in another domain
+  for (int trial = 0; trial < 3; trial++) begin
+    adc_packet chain[$];
+    int unsigned head_id;
+    int unsigned next_id;
+    adc_packet head;
+    adc_packet next;
+    fill_domain(700 + trial, 120, chain);
+    head_id = env.source.push(CLASS_DATA, 710 + trial);
+    next_id = env.source.push(CLASS_DATA, 710 + trial);
+    hang_plan(head_id);
+    quick_plan(next_id, 2);
+    wait_dispatch(head_id, head);
+    wait_dispatch(next_id, next);
+    for (int i = 1; i < chain.size(); i++) finish_after(chain[i], $urandom_range(30, 0), plain_completion(chain[i], OP_ENQUEUE, 1));
+    finish_at(chain[0], head.dispatch_cycle + limit - 20 - trial * 30, plain_completion(chain[0], OP_ENQUEUE, 1));
+    wait_released(next, limit + 800);
+    foreach (chain[i]) wait_released(chain[i]);
+    worst = note_expiry(head, next, worst, "during a chain");
+  end
+
+  // Back-to-back expiries
+  begin
+    int unsigned head_ids[8];
+    int unsigned next_ids[8];
+    adc_packet heads[8];
+    adc_packet nexts[8];
+    foreach (head_ids[i]) begin
+      head_ids[i] = env.source.push(CLASS_DATA, 800 + i);
+      hang_plan(head_ids[i]);
+    end
+    foreach (next_ids[i]) begin
+      next_ids[i] = env.source.push(CLASS_DATA, 800 + i);
+      quick_plan(next_ids[i], 1);
+    end
+    foreach (heads[i]) wait_dispatch(head_ids[i], heads[i]);
+    foreach (nexts[i]) wait_dispatch(next_ids[i], nexts[i]);
+    for (int i = 1; i < 8; i++)
+      if (heads[i].dispatch_cycle != heads[i-1].dispatch_cycle + 1)
+        adc_tb_report::note("heads of the back-to-back case were not dispatched in consecutive cycles");
+    foreach (nexts[i]) wait_released(nexts[i], limit + 500);
+    foreach (heads[i]) worst = note_expiry(heads[i], nexts[i], worst, "back to back");
+  end
+  measure("expiry_release_max", $sformatf("%0d", worst));
+  if (worst > 16) adc_tb_report::error($sformatf("successor released %0d cycles after an expiry, above 16", worst));
+  finish_traffic();
+endtask
+
+function automatic int unsigned note_expiry(adc_packet head, adc_packet next, int unsigned worst, string label);
+  int gap;
+  if (!head.timed_out) begin
+    adc_tb_report::error($sformatf("%s did not time out (%s)", head.name(), label));
+    return worst;
+  end
+  if (head.expiry_lo != head.expiry_hi || head.expiry_hi != head.dispatch_cycle + effective_limit(cfg.wdog_limit))
+    adc_tb_report::error($sformatf("%s expiry window %0d..%0d, expected %0d", head.name(), head.expiry_lo, head.expiry_hi,
+                                   head.dispatch_cycle + effective_limit(cfg.wdog_limit)));
+  gap = int'(next.first_record_cycle - head.expiry_hi);
+  if (gap > int'(worst)) worst = gap;
+  if (gap > 16) adc_tb_report::error($sformatf("%s released %0d cycles after its head expired (%s)", next.name(), gap, label));
+  return worst;
+endfunction
+
+// Random hangs, late completions and register releases
+task automatic test_hang_random();
+  cfg.packets = 3000;
+  cfg.domain_hi = 63;
+  cfg.retag_pct = 10;
+  cfg.retag_domain_hi = 63;
+  cfg.copies_pct = 20;
+  cfg.run_min = 1;
+  cfg.run_max = 200;
+  cfg.hang_pct = 10;
+  cfg.hang_forever_pct = 40;
+  cfg.late_delay_max = 300;
+  cfg.wdog_limit = 1200;
+  cfg.tready_pct = 85;
+  cfg.sem_pct = 20;
+  bring_up();
+  finish_traffic();
+endtask
+
+// Duplicate, unknown, stale, late and wrong-port completions
+task automatic test_bad_completions();
+  logic [APB_DATA_W-1:0] data;
+  adc_packet first;
+  adc_packet second;
+  adc_packet third;
+  int unsigned id;
+  completion_t cmp;
+  cfg.packets = 2500;
+  cfg.domain_hi = 63;
+  cfg.run_min = 1;
+  cfg.run_max = 60;
+  cfg.duplicate_pct = 10;
+  cfg.unknown_pct = 5;
+  cfg.stale_pct = 15;
+  cfg.wrong_port_pct = 5;
+  cfg.malformed_pct = 5;
+  cfg.hang_pct = 5;
+  cfg.wdog_limit = 800;
+  cfg.tready_pct = 90;
+  bring_up();
+  drain();
+
+  // Reuse of one thread, with its old completions coming back
+  cfg.auto_cluster = 0;
+  cfg.auto_source = 0;
+  cfg.duplicate_pct = 0;
+  cfg.unknown_pct = 0;
+  cfg.stale_pct = 0;
+  cfg.wrong_port_pct = 0;
+  cfg.auto_quar_release = 0;
+  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, (w == 0) ? 32'h0000_0020 : 32'h0);
+  step(10);
+  id = env.source.push(CLASS_DATA, 900);
+  wait_dispatch(id, first);
+  finish_after(first, 3, plain_completion(first, OP_ENQUEUE, 4));
+  wait_released(first);
+  id = env.source.push(CLASS_DATA, 900);
+  wait_dispatch(id, second);
+  if (second.thread != first.thread) adc_tb_report::error("thread enable did not force reuse of thread 5");
+  env.cluster.send_completion(first.thread[THREAD_W-1], first.cmp, cycle + 2);
+  cmp = plain_completion(second, OP_ENQUEUE, 9);
+  env.cluster.send_completion(!second.thread[THREAD_W-1], cmp, cycle + 4);
+  step(20);
+  if (second.state != PKT_RUNNING) adc_tb_report::error("a stale or wrong-port completion ended a running thread");
+  finish_after(second, 0, plain_completion(second, OP_DROP, 0));
+  wait_released(second);
+
+  // A hang, a register release, reuse, then the late completion
+  set_limit(100);
+  id = env.source.push(CLASS_DATA, 901);
+  wait_dispatch(id, third);
+  step(150);
+  if (!third.timed_out) adc_tb_report::error($sformatf("%s did not time out", third.name()));
+  wait_released(third);
+  reg_write(REG_QUAR_RELEASE, third.thread);
+  id = env.source.push(CLASS_DATA, 902);
+  wait_dispatch(id, second);
+  cmp = plain_completion(third, OP_ENQUEUE, 2);
+  env.cluster.send_completion(third.thread[THREAD_W-1], cmp, cycle + 2);
+  step(10);
+  if (second.state != PKT_RUNNING) adc_tb_report::error("a late completion after reuse ended the new packet");
+  finish_after(second, 0, plain_completion(second, OP_ENQUEUE, 3));
+  wait_released(second);
+  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
+  reg_read(REG_ERRLOG_STATUS, data);
+  if (data[5:0] == 0) adc_tb_report::error("error log is empty after bad completions");
+  finish_traffic();
+endtask
+
+// A late completion or register release while the drop waits behind backpressure
+task automatic quarantine_held(int unsigned mode);
+  adc_packet head;
+  adc_packet next;
+  adc_packet fillers[$];
+  adc_packet after;
+  int unsigned head_id;
+  int unsigned next_id;
+  int unsigned after_id;
+  int unsigned limit;
+  directed_mode();
+  cfg.auto_quar_release = 0;
+  limit = 400;
+  cfg.wdog_limit = limit;
+  bring_up();
+  cfg.tready_pct = 0;
+
+  head_id = env.source.push(CLASS_DATA, 50);
+  next_id = env.source.push(CLASS_DATA, 50);
+  hang_plan(head_id);
+  quick_plan(next_id, 1);
+  wait_dispatch(head_id, head);
+  wait_dispatch(next_id, next);
+
+  // Enough finished packets to fill the release queue while TREADY is low
+  for (int i = 0; i < 160; i++) begin
+    int unsigned id;
+    id = env.source.push(CLASS_DATA, 1000 + i);
+    quick_plan(id, 2);
+  end
+  while (env.model.dispatch_count[0] < 162) step();
+  step(limit);
+  if (!head.timed_out) adc_tb_report::error($sformatf("%s did not time out", head.name()));
+
+  // Only the hung thread may take the next packet
+  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, (w == head.thread / 32) ? (32'h1 << (head.thread % 32)) : 32'h0);
+  after_id = env.source.push(CLASS_DATA, 51);
+  quick_plan(after_id, 1);
+  step(20);
+  if (mode != 0) reg_write(REG_QUAR_RELEASE, head.thread);
+  if (mode != 1) begin
+    step(mode == 2 ? 10 : 0);
+    env.cluster.send_completion(head.thread[THREAD_W-1], plain_completion(head, OP_ENQUEUE, 1), cycle + 2);
+  end
+  step(300);
+  measure("dispatched_during_backpressure", $sformatf("%0d", env.model.by_id.exists(after_id) && env.model.by_id[after_id].dispatched));
+  cfg.tready_pct = 100;
+  wait_dispatch(after_id, after, 5000);
+  wait_released(after);
+  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
+  if (head.records_seen != 1 || !head.timed_out) adc_tb_report::error($sformatf("%s: expected exactly one timeout drop", head.name()));
+  finish_traffic();
+endtask
+
+// Murphi C1: a request for a semaphore the thread already holds
+task automatic test_murphi_c1();
+  adc_packet owner_packet;
+  adc_packet other;
+  action_t steps[$];
+  int unsigned id;
+  directed_mode();
+  bring_up();
+  for (int round = 0; round < 2; round++) begin
+    steps.delete();
+    id = env.source.push(CLASS_DATA, 110 + round);
+    steps.push_back(env.cluster.sem_action(ACT_REQUEST_NOWAIT, 40, round ? SEM_ORDERED : SEM_UNORDERED));
+    steps.push_back(env.cluster.sem_action(ACT_REQUEST_NOWAIT, 40, round ? SEM_ORDERED : SEM_UNORDERED));
+    steps.push_back(env.cluster.wait_action(60));
+    steps.push_back(env.cluster.sem_action(ACT_RELEASE, 40, SEM_UNORDERED));
+    steps.push_back(env.cluster.simple(ACT_COMPLETE));
+    env.cluster.plan(id, steps);
+    wait_dispatch(id, owner_packet);
+    step(20);
+    steps.delete();
+    id = env.source.push(CLASS_DATA, 120 + round);
+    steps.push_back(env.cluster.sem_action(ACT_REQUEST, 40, SEM_UNORDERED));
+    steps.push_back(env.cluster.sem_action(ACT_RELEASE, 40, SEM_UNORDERED));
+    steps.push_back(env.cluster.simple(ACT_COMPLETE));
+    env.cluster.plan(id, steps);
+    wait_dispatch(id, other);
+    wait_released(other, 2000);
+    wait_released(owner_packet, 2000);
+  end
+  finish_traffic();
+  if (env.semchk.grants_error[GNT_ERR_REQUEST] != 2 || env.semchk.grants_ok != 4)
+    adc_tb_report::error($sformatf("double requests gave %0d GNT_OK and %0d GNT_ERR_REQUEST grants, expected 4 and 2",
+                                   env.semchk.grants_ok, env.semchk.grants_error[GNT_ERR_REQUEST]));
+endtask
+
+// Semaphores at random, ordered and unordered, with fast thread reuse
+task automatic test_sem_ordered(bit reuse);
+  cfg.packets = reuse ? 5000 : 4000;
+  cfg.domain_hi = reuse ? 3 : 15;
+  cfg.run_min = 1;
+  cfg.run_max = reuse ? 12 : 60;
+  cfg.sem_pct = 70;
+  cfg.sem_ordered_pct = 60;
+  cfg.sem_skip_pct = 50;
+  cfg.sem_count = 8;
+  cfg.sem_second_pct = 30;
+  cfg.sem_keep_pct = 10;
+  cfg.retag_pct = 10;
+  cfg.retag_domain_hi = cfg.domain_hi;
+  cfg.gnt_ready_pct = 70;
+  cfg.sem_idle_pct = 20;
+  cfg.hang_pct = 2;
+  cfg.wdog_limit = 3000;
+  bring_up();
+  finish_traffic();
+  measure("ordered_grants", $sformatf("%0d", env.semchk.ordered_grants));
+  if (env.semchk.ordered_grants == 0) adc_tb_report::error("no ordered grant was seen");
+endtask
+
+// Several ordered semaphores in turn, then an ordered request after passing
+task automatic test_sem_ordered_multi();
+  adc_packet first;
+  adc_packet second;
+  action_t steps[$];
+  int unsigned id;
+  directed_mode();
+  bring_up();
+  id = env.source.push(CLASS_DATA, 60);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 1, SEM_ORDERED));
+  steps.push_back(env.cluster.wait_action(3));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, 1, SEM_ORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 2, SEM_ORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, 2, SEM_ORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 3, SEM_UNORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, 3, SEM_UNORDERED));
+  steps.push_back(env.cluster.simple(ACT_SKIP));
+  steps.push_back(env.cluster.wait_action(10));
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 4, SEM_ORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 5, SEM_UNORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, 5, SEM_UNORDERED));
+  steps.push_back(env.cluster.wait_action(5));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 60);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 1, SEM_ORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, 1, SEM_ORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, second);
+  wait_released(second, 2000);
+  finish_traffic();
+  if (env.semchk.grants_error[GNT_ERR_REQUEST] != 1)
+    adc_tb_report::error($sformatf("%0d GNT_ERR_REQUEST grants, expected one", env.semchk.grants_error[GNT_ERR_REQUEST]));
+  if (env.semchk.ordered_grants != 3) adc_tb_report::error($sformatf("%0d ordered grants, expected 3", env.semchk.ordered_grants));
+endtask
+
+// A second pending request, and messages with a stale sequence number
+task automatic test_sem_protocol();
+  adc_packet holder;
+  adc_packet waiter;
+  adc_packet old;
+  action_t steps[$];
+  int unsigned id;
+  logic [APB_DATA_W-1:0] stale_before;
+  logic [APB_DATA_W-1:0] stale_after;
+  directed_mode();
+  bring_up();
+
+  // The holder keeps semaphore 9 while the waiter asks twice
+  id = env.source.push(CLASS_DATA, 70);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 9, SEM_UNORDERED));
+  steps.push_back(env.cluster.wait_action(60));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, 9, SEM_UNORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, holder);
+  step(10);
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 71);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST_NOWAIT, 9, SEM_UNORDERED));
+  steps.push_back(env.cluster.wait_action(8));
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST_NOWAIT, 10, SEM_UNORDERED));
+  steps.push_back(env.cluster.wait_action(80));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, 9, SEM_UNORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, waiter);
+  wait_released(waiter, 2000);
+  wait_released(holder, 2000);
+  if (env.semchk.grants_error[GNT_ERR_REQUEST] != 1)
+    adc_tb_report::error($sformatf("second pending request: %0d GNT_ERR_REQUEST grants, expected one", env.semchk.grants_error[GNT_ERR_REQUEST]));
+
+  // Old sequence numbers after the thread is reused
+  reg_read(REG_CNT_ERR + 4 * ERR_SEM_STALE, stale_before);
+  old = waiter;
+  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, (w == old.thread / 32) ? (32'h1 << (old.thread % 32)) : 32'h0);
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 72);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 11, SEM_ORDERED));
+  steps.push_back(env.cluster.wait_action(200));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, 11, SEM_ORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, waiter);
+  if (waiter.thread != old.thread) adc_tb_report::error("thread enable did not force reuse");
+  step(20);
+  env.cluster.raw_request(old.thread, old.seq, 12, SEM_UNORDERED);
+  env.cluster.raw_release(old.thread, old.seq, 11, SEM_RELEASE);
+  env.cluster.raw_release(old.thread, old.seq, 0, SEM_SKIP);
+  step(30);
+  if (waiter.pass_cycle >= 0) adc_tb_report::error("a stale skip passed the new packet's turn");
+  wait_released(waiter, 2000);
+  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
+  finish_traffic();
+  reg_read(REG_CNT_ERR + 4 * ERR_SEM_STALE, stale_after);
+  if (stale_after - stale_before != 2)
+    adc_tb_report::error($sformatf("ERR_SEM_STALE counted %0d stale release and skip messages, expected 2", stale_after - stale_before));
+endtask
+
+// Requests and releases from a thread that has already expired
+task automatic test_sem_after_expiry();
+  adc_packet hung;
+  adc_packet other;
+  action_t steps[$];
+  int unsigned id;
+  directed_mode();
+  cfg.auto_quar_release = 0;
+  cfg.wdog_limit = 150;
+  bring_up();
+  id = env.source.push(CLASS_DATA, 80);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 20, SEM_ORDERED));
+  steps.push_back(env.cluster.simple(ACT_HANG));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, hung);
+  step(200);
+  if (!hung.timed_out) adc_tb_report::error($sformatf("%s did not time out", hung.name()));
+  env.cluster.raw_request(hung.thread, hung.seq, 21, SEM_UNORDERED);
+  step(10);
+  env.cluster.raw_request(hung.thread, hung.seq, 20, SEM_ORDERED);
+  step(10);
+  env.cluster.raw_release(hung.thread, hung.seq, 20, SEM_RELEASE);
+  step(10);
+
+  // Semaphore 20 must be free for another thread
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 81);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 20, SEM_UNORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, 20, SEM_UNORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, other);
+  wait_released(other, 1000);
+  env.cluster.send_completion(hung.thread[THREAD_W-1], plain_completion(hung, OP_ENQUEUE, 1), cycle + 2);
+  finish_traffic();
+  if (env.semchk.grants_error[GNT_ERR_THREAD] != 2)
+    adc_tb_report::error($sformatf("%0d GNT_ERR_THREAD grants after expiry, expected 2", env.semchk.grants_error[GNT_ERR_THREAD]));
+endtask
+
+// Expiry while holding an ordered semaphore, and while waiting for one
+task automatic test_sem_timeout_holding();
+  adc_packet holder;
+  adc_packet younger;
+  adc_packet stranger;
+  adc_packet waiter;
+  adc_packet blocker;
+  adc_packet late;
+  action_t steps[$];
+  int unsigned id;
+  directed_mode();
+  cfg.auto_quar_release = 1;
+  cfg.wdog_limit = 200;
+  bring_up();
+
+  // Holder takes 30 in order and hangs; a younger thread of its domain and a stranger wait
+  id = env.source.push(CLASS_DATA, 90);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 30, SEM_ORDERED));
+  steps.push_back(env.cluster.simple(ACT_HANG));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, holder);
+  step(20);
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 90);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 30, SEM_ORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, 30, SEM_ORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, younger);
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 91);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 30, SEM_UNORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, 30, SEM_UNORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, stranger);
+  wait_released(younger, 1000);
+  wait_released(stranger, 1000);
+  if (!holder.timed_out) adc_tb_report::error($sformatf("%s did not time out", holder.name()));
+
+  // A waiter expires in the queue of 31, which a younger thread holds and never returns
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 92);
+  steps.push_back(env.cluster.wait_action(40));
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 31, SEM_ORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, waiter);
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 93);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 31, SEM_UNORDERED));
+  steps.push_back(env.cluster.simple(ACT_HANG));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, blocker);
+  step(450);
+  if (!waiter.timed_out || !blocker.timed_out) adc_tb_report::error("the waiter or the blocker did not time out");
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 94);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, 31, SEM_ORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, 31, SEM_ORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, late);
+  wait_released(late, 1000);
+  finish_traffic();
+endtask
+
+// A whole flow moves from A to B while B takes its own dispatches
+task automatic test_retag_flow_busy();
+  int unsigned pushed;
+  cfg.auto_source = 0;
+  cfg.run_min = 1;
+  cfg.run_max = 80;
+  cfg.retag_pct = 0;
+  cfg.copies_pct = 20;
+  cfg.drop_pct = 10;
+  cfg.tready_pct = 85;
+  cfg.sem_pct = 20;
+  cfg.sem_ordered_pct = 80;
+  bring_up();
+  pushed = 0;
+  while (pushed < ((packets != 0) ? packets : 1500)) begin
+    if (env.source.queued[0].size() < 4) begin
+      int unsigned id;
+      bit to_a;
+      to_a = chance(50);
+      id = env.source.push(CLASS_DATA, to_a ? 20 : 21);
+      if (to_a) begin
+        completion_t cmp;
+        cmp = '0;
+        cmp.op = chance(10) ? OP_DROP : OP_ENQUEUE;
+        cmp.copies = 1;
+        cmp.queues[0] = queue_t'($urandom_range(cfg.num_queues() - 1, 0));
+        cmp.handle = handle_t'(id);
+        cmp.length = length_t'(id);
+        cmp.retag = 1;
+        cmp.retag_domain = 21;
+        env.cluster.planned_cmp[id] = cmp;
+      end
+      pushed++;
+    end
+    step();
+  end
+  finish_traffic();
+endtask
+
+// An older packet re-tagged into B holds back a younger packet of B
+task automatic test_retag_hold();
+  directed_mode();
+  bring_up();
+  for (int variant = 0; variant < 4; variant++) begin
+    adc_packet head;
+    adc_packet moving;
+    adc_packet resident;
+    adc_packet resident_head;
+    int unsigned a;
+    int unsigned b;
+    int unsigned ids[4];
+    completion_t cmp;
+    cycle_t start;
+    a = 30 + 2 * variant;
+    b = 31 + 2 * variant;
+    ids[0] = env.source.push(CLASS_DATA, a);
+    ids[1] = env.source.push(CLASS_DATA, b);
+    ids[2] = env.source.push(CLASS_DATA, a);
+    ids[3] = env.source.push(CLASS_DATA, b);
+    wait_dispatch(ids[0], head);
+    wait_dispatch(ids[1], resident_head);
+    wait_dispatch(ids[2], moving);
+    wait_dispatch(ids[3], resident);
+    start = cycle + 4;
+    cmp = plain_completion(moving, OP_ENQUEUE, 1);
+    cmp.retag = 1;
+    cmp.retag_domain = domain_t'(b);
+    finish_at(moving, start, cmp);
+    finish_at(resident_head, start + ((variant == 1) ? 40 : 1), plain_completion(resident_head, OP_ENQUEUE, 2));
+    finish_at(resident, (variant == 2) ? start - 1 : start + 3, plain_completion(resident, OP_ENQUEUE, 3));
+    finish_at(head, start + ((variant == 3) ? 2 : 60), plain_completion(head, OP_ENQUEUE, 4));
+    wait_released(resident, 2000);
+    wait_released(moving, 2000);
+    wait_released(head, 2000);
+    if (variant != 2 && resident.first_record_cycle <= moving.first_record_cycle)
+      adc_tb_report::error($sformatf("variant %0d: %s left before the older re-tagged %s", variant, resident.name(), moving.name()));
+    if (moving.first_record_cycle <= resident_head.first_record_cycle)
+      adc_tb_report::error($sformatf("variant %0d: re-tagged %s overtook older %s of its new domain", variant, moving.name(), resident_head.name()));
+  end
+  finish_traffic();
+endtask
+
+// A long chain yields to another releasable head
+task automatic test_chain_limit();
+  int unsigned worst;
+  directed_mode();
+  bring_up();
+  worst = 0;
+  for (int trial = 0; trial < 6; trial++) begin
+    adc_packet chain[$];
+    adc_packet lone[$];
+    int gap;
+    fill_domain(1100 + trial, 48, chain);
+    fill_domain(1200 + trial, 1, lone);
+    for (int i = 1; i < chain.size(); i++) finish_after(chain[i], $urandom_range(10, 0), plain_completion(chain[i], OP_ENQUEUE, 1));
+    step(30);
+    finish_after(chain[0], 0, plain_completion(chain[0], OP_ENQUEUE, 2));
+    step(6 + trial * 3);
+    finish_after(lone[0], 0, plain_completion(lone[0], OP_ENQUEUE, 3));
+    wait_released(lone[0]);
+    foreach (chain[i]) wait_released(chain[i]);
+    gap = int'(lone[0].first_record_cycle - lone[0].cmp_cycle);
+    if (gap > int'(worst)) worst = gap;
+    if (lone[0].first_record_cycle > chain[chain.size() - 1].first_record_cycle)
+      adc_tb_report::error($sformatf("%s waited for the whole chain of 48", lone[0].name()));
+    if (gap > 4 + CHAIN_LIMIT + 2)
+      adc_tb_report::error($sformatf("%s waited %0d cycles beside a chain, above %0d", lone[0].name(), gap, 4 + CHAIN_LIMIT + 2));
+  end
+  measure("chain_limit_wait_max", $sformatf("%0d", worst));
+  finish_traffic();
+endtask
+
+// Limit lowered, raised, disabled and restored in mid-traffic
+task automatic test_wdog_limit_lower();
+  cfg.packets = 4000;
+  cfg.domain_hi = 63;
+  cfg.run_min = 1;
+  cfg.run_max = 400;
+  cfg.hang_pct = 6;
+  cfg.hang_forever_pct = 50;
+  cfg.wdog_limit = 3000;
+  cfg.sem_pct = 20;
+  cfg.tready_pct = 90;
+  cfg.retag_pct = 10;
+  cfg.retag_domain_hi = 63;
+  bring_up();
+  while (env.model.dispatch_count[0] < 800) step();
+  cfg.wdog_limit = 120;
+  set_limit(120);
+  step(1500);
+  cfg.wdog_limit = 2500;
+  set_limit(2500);
+  step(1500);
+  cfg.wdog_limit = 0;
+  set_limit(0);
+  step(1500);
+  cfg.wdog_limit = 400;
+  set_limit(400);
+  finish_traffic();
+endtask
+
+// Reset under full traffic, then a register access, a descriptor and a completion in the first cycle
+task automatic test_reset_traffic();
+  cfg.packets = 6000;
+  cfg.domain_hi = 63;
+  cfg.run_min = 20;
+  cfg.run_max = 400;
+  cfg.retag_pct = 10;
+  cfg.retag_domain_hi = 63;
+  cfg.copies_pct = 20;
+  cfg.sem_pct = 30;
+  cfg.tready_pct = 80;
+  cfg.hang_pct = 2;
+  cfg.wdog_limit = 2000;
+  bring_up();
+  for (int round = 0; round < 2; round++) begin
+    adc_apb_txn access;
+    completion_t cmp;
+    logic [APB_DATA_W-1:0] data;
+    while (running_threads() < 200) step();
+    step($urandom_range(50, 0));
+    measure($sformatf("reset%0d_running_threads", round), $sformatf("%0d", running_threads()));
+    reset_dut($urandom_range(6, 1));
+    cmp = '0;
+    cmp.thread = thread_t'($urandom_range(NUM_THREADS - 1, 0));
+    cmp.seq = 32'h1234;
+    cmp.op = OP_ENQUEUE;
+    cmp.copies = 1;
+    env.cluster.cmp_current[cmp.thread[THREAD_W-1]] = '{thread: cmp.thread, generation: 0, real_one: 0, at: 0, cmp: cmp};
+    env.cluster.cmp_shown[cmp.thread[THREAD_W-1]] = 1;
+    if (!env.source.shown[0]) begin
+      desc_t desc;
+      void'(env.source.make(CLASS_DATA, 5, desc));
+      env.source.current[0] = desc;
+      env.source.shown[0] = 1;
+    end
+    access = env.apb.post_now(1, REG_WDOG_LIMIT, 32'd2000, cycle);
+    while (!access.done) step();
+    measure($sformatf("reset%0d_first_access_wait_states", round), $sformatf("%0d", access.wait_states));
+    reg_read(REG_WDOG_LIMIT, data);
+    if (data != 2000) adc_tb_report::error($sformatf("WDOG_LIMIT written in the first cycle after reset reads %0d", data));
+    env.model.set_limit(2000, access.done_cycle);
+    wait_init();
+  end
+  finish_traffic();
+endtask
+
+// Every outcome, hangs, bad completions, semaphores and backpressure
+task automatic test_long();
+  cfg.packets = 20000;
+  cfg.domain_hi = 255;
+  cfg.hot_domain = 7;
+  cfg.hot_pct = 10;
+  cfg.run_min = 1;
+  cfg.run_max = 300;
+  cfg.retag_pct = 10;
+  cfg.retag_domain_hi = 255;
+  cfg.copies_pct = 20;
+  cfg.drop_pct = 10;
+  cfg.malformed_pct = 2;
+  cfg.junk_field_pct = 5;
+  cfg.hang_pct = 2;
+  cfg.wdog_limit = 2500;
+  cfg.duplicate_pct = 2;
+  cfg.unknown_pct = 1;
+  cfg.stale_pct = 2;
+  cfg.wrong_port_pct = 1;
+  cfg.sem_pct = 30;
+  cfg.sem_count = 16;
+  cfg.tready_pct = 85;
+  cfg.dsp_ready_pct = 95;
+  cfg.gnt_ready_pct = 90;
+  cfg.source_valid_pct = 95;
+  cfg.stall_limit = 40000;
+  bring_up();
+  finish_traffic();
+endtask
+
+// Register map, counters, interrupt and error log
+task automatic test_regs();
+  logic [APB_DATA_W-1:0] data;
+  bit slverr;
+  completion_t cmp;
+  directed_mode();
+  bring_up();
+
+  reg_expect(REG_CTRL, 32'h1, "CTRL");
+  reg_expect(REG_QUAR_COUNT, 0, "QUAR_COUNT");
+  reg_expect(REG_STARVE_LIMIT, 32'h8, "STARVE_LIMIT");
+  reg_expect(REG_WDOG_LIMIT, 32'h10000, "WDOG_LIMIT");
+  reg_expect(REG_IRQ_STATUS, 0, "IRQ_STATUS");
+  reg_expect(REG_IRQ_ENABLE, 0, "IRQ_ENABLE");
+  reg_expect(REG_ERRLOG_DATA, 0, "ERRLOG_DATA");
+  reg_expect(REG_ERRLOG_STATUS, 0, "ERRLOG_STATUS");
+  reg_expect(REG_QUAR_RELEASE, 0, "QUAR_RELEASE");
+  for (int w = 0; w < 8; w++) begin
+    reg_expect(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF, $sformatf("THREAD_EN%0d", w));
+    reg_expect(REG_QUAR_STATUS + 4 * w, 0, $sformatf("QUAR_STATUS%0d", w));
+  end
+
+  // Widths, byte strobes and read-only registers
+  reg_write(REG_STARVE_LIMIT, 32'hFFFF_FF3C);
+  reg_expect(REG_STARVE_LIMIT, 32'h3C, "STARVE_LIMIT after a wide write");
+  reg_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+  reg_expect(REG_IRQ_ENABLE, 32'h1_FFFF, "IRQ_ENABLE after a wide write");
+  reg_write(REG_IRQ_ENABLE, 0);
+  begin
+    adc_apb_txn txn;
+    txn = env.apb.post(1, REG_WDOG_LIMIT, 32'hAAAA_AA55, 4'b0001);
+    while (!txn.done) step();
+  end
+  reg_expect(REG_WDOG_LIMIT, 32'h10055, "WDOG_LIMIT after a byte write");
+  set_limit(32'h10000);
+  reg_write(REG_STATUS, 0);
+  reg_expect(REG_STATUS, 1, "STATUS after a write");
+  reg_write(REG_BUILD, 0);
+  reg_expect(REG_BUILD, {16'(cfg.num_queues()), 8'(cfg.max_copies()), 7'b0, cfg.build == BUILD_EGRESS}, "BUILD after a write");
+  for (int i = 0; i < 4; i++) begin
+    logic [APB_ADDR_W-1:0] addresses[4];
+    addresses = '{12'h034, 12'h0FC, 12'h200, 12'hFFC};
+    reg_access(0, addresses[i], 0, data, slverr);
+    if (!slverr || data != 0) adc_tb_report::error($sformatf("unmapped read at %h: PSLVERR %0d data %h", addresses[i], slverr, data));
+    reg_access(1, addresses[i], 32'hFFFF_FFFF, data, slverr);
+    if (!slverr) adc_tb_report::error($sformatf("unmapped write at %h without PSLVERR", addresses[i]));
+  end
+  reg_write(REG_CNT_RETAG, 123);
+  reg_expect(REG_CNT_RETAG, 123, "CNT_RETAG after a write");
+  reg_write(REG_CNT_RETAG, 0);
+
+  // One unknown completion: counter, status bit, interrupt and log entry
+  cmp = '0;
+  cmp.thread = 8'd17;
+  cmp.seq = 32'h8000_0001;
+  cmp.op = OP_ENQUEUE;
+  cmp.copies = 1;
+  env.cluster.send_completion(0, cmp, cycle + 2);
+  step(20);
+  reg_expect(REG_CNT_ERR + 4 * ERR_UNKNOWN, 1, "CNT_ERR unknown");
+  reg_read(REG_IRQ_STATUS, data);
+  if (data != (32'h1 << ERR_UNKNOWN)) adc_tb_report::error($sformatf("IRQ_STATUS %h after one unknown completion", data));
+  if (vif.irq) adc_tb_report::error("irq_o high with IRQ_ENABLE clear");
+  reg_write(REG_IRQ_ENABLE, 32'h1 << ERR_UNKNOWN);
+  step(2);
+  if (!vif.irq) adc_tb_report::error("irq_o low with the status bit enabled");
+  reg_write(REG_IRQ_STATUS, 32'h1 << ERR_UNKNOWN);
+  step(2);
+  if (vif.irq) adc_tb_report::error("irq_o high after the status bit was cleared");
+  reg_expect(REG_ERRLOG_STATUS, 1, "ERRLOG_STATUS with one entry");
+  reg_read(REG_ERRLOG_DATA, data);
+  if (data[31:28] != ERR_UNKNOWN || data[23:16] != 17) adc_tb_report::error($sformatf("log entry %h for an unknown completion of thread 17", data));
+  reg_write(REG_ERRLOG_POP, 0);
+  reg_expect(REG_ERRLOG_STATUS, 0, "ERRLOG_STATUS after a pop");
+  reg_expect(REG_ERRLOG_DATA, 0, "ERRLOG_DATA when empty");
+
+  // Overflow of the 32-entry log
+  for (int i = 0; i < 40; i++) begin
+    cmp.thread = thread_t'(i % 128);
+    env.cluster.send_completion(0, cmp, cycle + 2 + i);
+  end
+  step(80);
+  reg_expect(REG_ERRLOG_STATUS, 32'h100 | 32, "ERRLOG_STATUS after 40 events");
+  reg_read(REG_IRQ_STATUS, data);
+  if (!data[16]) adc_tb_report::error("IRQ_STATUS.LOG_OVERFLOW not set");
+  reg_write(REG_ERRLOG_STATUS, 32'h100);
+  reg_expect(REG_ERRLOG_STATUS, 32, "ERRLOG_STATUS after clearing overflow");
+  for (int i = 0; i < 32; i++) reg_write(REG_ERRLOG_POP, 0);
+  reg_expect(REG_ERRLOG_STATUS, 0, "ERRLOG_STATUS after 32 pops");
+  reg_write(REG_IRQ_STATUS, 32'h1_FFFF);
+  reg_write(REG_IRQ_ENABLE, 0);
+
+  // Dispatch enable
+  reg_write(REG_CTRL, 0);
+  step(4);
+  begin
+    int unsigned id;
+    int unsigned before_count;
+    adc_packet packet;
+    before_count = env.model.dispatch_count[0];
+    id = env.source.push(CLASS_DATA, 3);
+    quick_plan(id, 1);
+    step(200);
+    if (env.model.dispatch_count[0] != before_count) adc_tb_report::error("dispatch with DISPATCH_EN clear");
+    reg_write(REG_CTRL, 1);
+    wait_dispatch(id, packet);
+    wait_released(packet);
+  end
+  finish_traffic();
+endtask
+
+`include "adc_tb_tests_murphi.svh"
+
+task automatic run_error_test(output bit found);
+  found = 1;
+  case (test_name)
+    "expire_vs_completion": test_expire_vs_completion();
+    "expiry_latency": test_expiry_latency();
+    "hang_random": test_hang_random();
+    "bad_completions": test_bad_completions();
+    "quar_late_backpressure": quarantine_held(0);
+    "quar_sw_release": quarantine_held(1);
+    "murphi_c1_double_request": test_murphi_c1();
+    "murphi_c2_late_after_release": quarantine_held(2);
+    "sem_ordered": test_sem_ordered(0);
+    "sem_ordered_reuse": test_sem_ordered(1);
+    "sem_ordered_multi": test_sem_ordered_multi();
+    "sem_protocol": test_sem_protocol();
+    "sem_after_expiry": test_sem_after_expiry();
+    "sem_timeout_holding": test_sem_timeout_holding();
+    "retag_flow_busy": test_retag_flow_busy();
+    "retag_hold": test_retag_hold();
+    "chain_limit": test_chain_limit();
+    "wdog_limit_lower": test_wdog_limit_lower();
+    "reset_traffic": test_reset_traffic();
+    "long": test_long();
+    "regs": test_regs();
+    default: run_murphi_test(found);
+  endcase
+endtask
