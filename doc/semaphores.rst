@@ -1,0 +1,657 @@
+Semaphore unit
+==============
+
+The semaphore unit (``adc_sem``) runs 64 semaphores that threads use to
+lock shared tables. Each semaphore has at most one owner and a queue of
+waiting threads, and the queue is granted in order whenever the
+semaphore is free. A request is either unordered, which joins the queue
+when it arrives, or ordered, which joins only once the thread has its
+ordered turn in its domain. Because every older thread of the domain has
+passed its turn by then, an ordered grant never overtakes an older
+thread of the same domain.
+
+The queues are doubly linked lists through two pointers per thread, so a
+thread can be taken out of the middle of a queue in one step when it
+ends. A thread has at most one pending request, so one list node per
+thread is enough. The unit issues at most one grant per cycle
+for all 64 semaphores together.
+
+The rules at the ports are summarized in the specification, section
+Ordered semaphores. This chapter gives the structure, the cycle of each
+decision and the cases in which operations meet.
+
+State
+-----
+
+Semaphore table
+~~~~~~~~~~~~~~~
+
+The table has 64 entries in flops, one per semaphore, each with one
+even-parity bit over the whole entry. Every entry is checked in every
+cycle, which covers every use of it.
+
+.. list-table:: Semaphore table entry (27 bits)
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``owned``
+     - 1
+     - The semaphore is held.
+   * - ``owner``
+     - 8
+     - Thread that holds it, valid with ``owned``.
+   * - ``waiting``
+     - 1
+     - The queue is not empty.
+   * - ``head``
+     - 8
+     - First thread in the queue, valid with ``waiting``.
+   * - ``tail``
+     - 8
+     - Last thread in the queue, valid with ``waiting``.
+   * - ``parity``
+     - 1
+     - XOR of the other 26 bits.
+
+An idle semaphore is all zeros, which is also its reset value. The head
+and tail fields are written as zero whenever a queue becomes empty, so an
+idle entry never holds stale pointers.
+
+Per-thread state
+~~~~~~~~~~~~~~~~
+
+Each of the 256 threads has a pending-request slot and a list node, all
+in flops.
+
+.. list-table:: Per-thread state
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``pend``
+     - 3
+     - State of the pending request, below.
+   * - ``pend_sem``
+     - 6
+     - Semaphore of the pending request.
+   * - ``pend_seq``
+     - 14
+     - Bits 31:18 of the request's sequence number. Bits 17:0 are the
+       thread's stamp, which cannot change while the request is pending.
+   * - ``pend_parity``
+     - 1
+     - An owed error grant is ``GNT_ERR_PARITY`` rather than
+       ``GNT_ERR_REQUEST``.
+   * - ``skipped``
+     - 1
+     - The thread has skipped. Cleared when the thread ends.
+   * - ``linked``
+     - 1
+     - The list node is in a queue.
+   * - ``link_sem``
+     - 6
+     - The semaphore whose queue holds the node.
+   * - ``next``, ``prev``
+     - 8, 8
+     - List pointers. ``next`` of a tail and ``prev`` of a head are not
+       used.
+
+.. list-table:: Pending-request states
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Meaning
+   * - ``NONE``
+     - No pending request.
+   * - ``WAIT``
+     - An ordered request waits for its turn.
+   * - ``READY``
+     - The request may join its queue and waits for a join slot. An
+       ordered request gets here when its turn arrives. Any request gets
+       here when the thread's node is still linked from a cancelled
+       request of an earlier packet.
+   * - ``QUEUED``
+     - The node is in the queue of ``pend_sem``.
+   * - ``OWED``
+     - An error grant is owed for the request (a skip cancelled it or a
+       parity error reset its semaphore).
+
+A node that is linked while its thread's slot is not ``QUEUED`` belongs
+to a cancelled request. It no longer takes part in granting and is
+removed by the unlink step below, or dropped when it reaches the head of
+a free semaphore, whichever comes first.
+
+Normal operation
+----------------
+
+Requests
+~~~~~~~~
+
+A request taken in cycle *c* has its thread's ``thr_running_i``,
+``thr_stamp_i``, ``thr_turn_i`` and ``thr_passed_i`` sampled in cycle
+*c*, so that no check path starts at an input port. It is checked in
+cycle *c* + 1 against that sample and against the unit's own state. An
+end of the thread applied in cycle *c* + 1 counts as the thread not
+running. If the request is accepted, the thread's slot records the
+semaphore and the high bits of the sequence number, and one of three
+things happens in cycle *c* + 1:
+
+* An unordered request, or an ordered request whose thread has its turn,
+  is appended to the semaphore's queue.
+* An ordered request whose thread does not have its turn goes to
+  ``WAIT``.
+* A request that may join but whose thread's node is still linked goes
+  to ``READY``.
+
+A thread in ``WAIT`` moves to ``READY`` in the cycle after it is seen
+with ``thr_turn_i`` high. One ``READY`` thread per cycle is picked,
+round-robin over threads, and appended in the next cycle. The request
+path and the join step share one append per cycle. The request path
+goes first, and when a join had to wait the request channel is held not
+ready for one cycle so that the join gets its slot.
+
+Appending thread *a* to semaphore *s* writes ``prev[a] = tail``,
+``next[tail] = a`` and ``tail = a``, or sets head and tail to *a* when
+the queue is empty.
+
+Grants
+~~~~~~
+
+A semaphore is a grant candidate when it is not owned, its queue is not
+empty, its entry passes parity, no revoke of it waits to be logged, and
+it was not selected in the previous cycle. A grant is selected in one
+cycle and performed in the next. In each cycle one grant is selected
+from three sources, in round-robin order among those that have one:
+
+* The semaphore candidates, round-robin over the 64 semaphores.
+* The error grants of rejected requests, in request order, from a
+  four-entry buffer.
+* Owed error grants, round-robin over threads.
+
+For a semaphore, the perform stage pops the head *h* (``head = next[h]``,
+or an empty queue if *h* was the tail). If *h* is live, it becomes the
+owner and its grant is issued with status ``GNT_OK``. If *h* belongs to
+a cancelled request, or its thread ends in that cycle, it is only
+dropped and the semaphore stays free for a later selection. If the queue
+was emptied by an unlink since the selection, or the entry now fails
+parity, the slot is given up. An owed grant whose thread ends before it
+is performed is dropped the same way.
+
+Issued grants go into a four-entry output buffer. A grant is selected
+only while the buffer holds two entries or fewer, so the perform stage
+always finds room whatever ``sem_gnt_ready_i`` does. A grant selected in
+cycle *g* is performed in *g* + 1 and visible on ``sem_gnt_valid_o``
+from cycle *g* + 2 at the earliest. A grant on the port is held until
+``sem_gnt_ready_i`` takes it.
+
+The grant carries the sequence number of its request. For a queued
+request the unit rebuilds it from ``pend_seq`` and the thread's stamp.
+
+Releases
+~~~~~~~~
+
+A release taken in cycle *c* is checked in cycle *c* + 1. If the thread
+is running with a matching stamp and owns the semaphore, the semaphore
+is freed at the end of that cycle and can be selected for a grant in
+cycle *c* + 2. Releasing a semaphore never passes the turn, whether it
+was granted in ordered or unordered mode.
+
+Skips
+~~~~~
+
+A skip taken in cycle *c* from a running thread with a matching stamp
+that has not passed yet (neither ``thr_passed_i`` in cycle *c* nor the
+thread's ``skipped`` flag) is reported to the tracker on ``pass_valid_o``
+in cycle *c* + 2, and the thread's ``skipped`` flag is set at the end of
+cycle *c* + 1. The flag covers the cycles before the tracker's
+``thr_passed_i`` follows, so a later ordered request of the thread is
+rejected either way. The ``sem`` field of a skip is not used.
+
+A skip from a thread that has already passed changes nothing and is not
+logged.
+
+Timing summary
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event in cycle *c*
+     - Effect
+   * - Request taken
+     - Thread state sampled in *c*. Checked in *c* + 1. Appended, or
+       error grant buffered, in *c* + 1. Error logged on ``err_o[0]`` in
+       *c* + 2.
+   * - Release or skip taken
+     - Thread state sampled in *c*. Checked in *c* + 1. Semaphore free
+       for the selection of *c* + 2. ``pass_valid_o`` in *c* + 2. Error
+       logged on ``err_o[1]`` in *c* + 2.
+   * - ``thread_end_i`` valid
+     - Applied in *c* + 1, described below.
+   * - ``thr_turn_i`` high for a thread in ``WAIT``
+     - ``READY`` in *c* + 1, appended in *c* + 2 at the earliest.
+   * - Grant selected
+     - Performed in *c* + 1, on the grant channel from *c* + 2 at the
+       earliest.
+   * - Grant handshake with ``GNT_OK``
+     - ``grant_count_o`` pulses in *c* + 1.
+
+A request to a free semaphore with an empty queue is therefore granted
+on the port four cycles after its handshake when nothing else competes.
+
+Ordered turn
+------------
+
+The tracker owns the turn and passed flags, and the unit only reads
+them. The turn moves when the thread that has it passes, which happens
+on a skip (reported by this unit), a completion, an expiry or a revoke.
+Releasing a semaphore does not pass, so a thread with the turn can take
+several ordered semaphores one after the other and then skip or
+complete.
+
+An ordered request appended at once had its turn in the check cycle, so
+every older thread of its domain had passed by then. An older thread
+that passed cannot make an ordered request any more, and one that was
+still waiting for its turn had its request cancelled when it passed (by
+the skip rule below, or by its end). Every ordered request of an older
+thread of the domain is therefore either already in its queue, or gone,
+before a younger one joins.
+
+For example, threads 5, 9 and 12 are dispatched in that order into one
+domain and each makes an ordered request for semaphore 3. Thread 12
+asks first and waits in ``WAIT``. Thread 9 asks next and waits too.
+Thread 5 has the turn, joins at once, is granted, releases and skips.
+The tracker then gives the turn to 9, which joins and is granted, and
+after 9 skips the turn reaches 12. The grants go to 5, 9 and 12 in that
+order whatever the order of the requests.
+
+Thread end
+----------
+
+The tracker reports up to four thread ends per cycle on
+``thread_end_i``: two completions, an expiry and a revoke. An end seen in
+cycle *k* is registered and applied in cycle *k* + 1, where every slot is
+handled in parallel:
+
+* Every semaphore owned by the thread is freed. For a completion each
+  one adds one to the auto-release count, and for an expiry or revoke
+  each one is logged as ``ERR_SEM_REVOKE`` with the semaphore in
+  ``aux``.
+* The pending request is cancelled without a grant. A ``WAIT``,
+  ``READY`` or ``OWED`` slot simply returns to ``NONE``. A ``QUEUED``
+  slot returns to ``NONE`` and leaves its node linked as a cancelled
+  node.
+* The thread's ``skipped`` flag is cleared.
+* A grant performed or a join of the thread in that cycle is dropped.
+
+A grant performed in cycle *k* or earlier is delivered even though its
+thread has ended, because the output buffer cannot take a grant back.
+The semaphore of such a grant is owned by the thread in cycle *k* + 1,
+so it is freed, counted or logged together with the thread's others.
+
+A request or release checked in cycle *k* + 1 is rejected by the end
+itself, and the tracker holds ``thr_running_i`` low from cycle *k* + 1 at
+the latest, so a message taken from then on finds the thread not
+running. The unit needs no other ordering with the tracker.
+
+Unlink
+~~~~~~
+
+One cancelled node per cycle is taken out of its queue, round-robin over
+threads. The node is picked in one cycle, its semaphore is read in the
+next, and it is unlinked in the third, all from registered values. At
+the unlink the node must still be linked to that semaphore and must not
+be queued, because it may have been dropped at the head and queued again
+by a new request in the meantime. The unlink waits, and its node is
+picked again later, if a grant pops the same queue in that cycle or a
+request or join for that queue is being checked, so that an append never
+depends on it. A node that keeps waiting is dropped when it reaches the
+head of a free semaphore at the latest. Unlinking node
+*u* with neighbours *p* and *n* writes ``next[p] = n`` (or
+``head = n`` if *u* is the head) and ``prev[n] = p`` (or ``tail = p`` if
+*u* is the tail). An unlink whose node was dropped at the head in the
+meantime is discarded.
+
+A thread that ended can be dispatched again and make a new request
+before its old node is unlinked. The new request then goes to
+``READY`` and joins once the node is free, so the new request never meets
+the old entry.
+
+Counts and logs
+~~~~~~~~~~~~~~~
+
+``auto_release_count_o`` pulses once per automatically released
+semaphore. Ends can free several semaphores in one cycle, so the unit
+keeps a count of pulses still owed and sends one per cycle.
+
+A revoked semaphore waits for its ``ERR_SEM_REVOKE`` entry in a
+per-semaphore flag together with the thread, and is not granted again
+until the entry has been sent. This keeps a second revoke of the same
+semaphore from overwriting the first.
+
+Errors
+------
+
+Checks
+~~~~~~
+
+A message matches its thread when, in its handshake cycle,
+``thr_running_i`` is high and bits 17:0 of ``seq`` equal
+``thr_stamp_i``, and no end of the thread is applied in its check
+cycle. The checks are applied in the
+order of the table, and the first that fails decides.
+
+.. list-table:: Request checks
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Condition
+     - Grant
+     - Log
+   * - Thread does not match
+     - ``GNT_ERR_THREAD``
+     - ``ERR_SEM_THREAD``
+   * - Thread has a pending request (any state but ``NONE``)
+     - ``GNT_ERR_REQUEST``
+     - ``ERR_SEM_REQUEST``
+   * - Ordered, and ``thr_passed_i`` or ``skipped`` is set
+     - ``GNT_ERR_REQUEST``
+     - ``ERR_SEM_REQUEST``
+   * - Semaphore entry fails parity in the check cycle
+     - ``GNT_ERR_PARITY``
+     - none (the reset is logged)
+   * - Semaphore owned by the thread
+     - ``GNT_ERR_REQUEST``
+     - ``ERR_SEM_REQUEST``
+   * - Otherwise
+     - accepted
+     - none
+
+.. list-table:: Release and skip checks
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Condition
+     - Effect
+     - Log
+   * - Thread does not match
+     - ignored
+     - ``ERR_SEM_STALE``
+   * - Release, semaphore entry fails parity in the check cycle
+     - ignored
+     - none (the reset is logged)
+   * - Release, semaphore not owned by the thread
+     - ignored
+     - ``ERR_SEM_REQUEST``
+   * - Release
+     - semaphore freed
+     - none
+   * - Skip, thread already passed or skipped
+     - ignored
+     - none
+   * - Skip, with a pending request in ``WAIT`` or ``READY``
+     - request cancelled with ``GNT_ERR_REQUEST``, skip reported
+     - ``ERR_SEM_REQUEST``
+   * - Skip
+     - skip reported
+     - none
+
+The skip rule is needed for ordering. Once a thread has passed, a
+younger thread of its domain can get the turn and join. If the older
+thread's request could still join afterwards, the younger thread would
+overtake it. A request that is already ``QUEUED`` stays queued, because
+it joined while the thread had its turn. The rule also holds for a
+``READY`` thread that is picked for a join in the same cycle: the skip
+wins and the join is dropped.
+
+Every log entry carries the thread in ``thread`` and the semaphore in
+``aux``. Error events go out on two slots: ``err_o[0]`` carries request
+errors and ``err_o[1]`` release and skip errors. A revoke or parity
+entry takes whichever slot is free in its cycle, slot 0 first. If both
+slots are busy, both channels are held not ready for one cycle so that
+the entry gets through.
+
+Parity
+~~~~~~
+
+An entry that fails its parity check is reset to idle at the end of the
+cycle, and its failure is logged as ``ERR_PARITY_SEM`` with thread 0 and
+the semaphore in ``aux``. The owner and the pointers of a failing entry
+cannot be trusted, so the reset does not use them. The waiters are found
+instead by comparing every thread's ``link_sem`` with the semaphore:
+
+* Every live waiter (``QUEUED``) goes to ``OWED`` and gets one
+  ``GNT_ERR_PARITY`` grant. These grants go out one per cycle with the
+  other owed grants.
+* Every cancelled node in the queue is simply unlinked.
+* Threads in ``WAIT`` or ``READY`` for the semaphore are not affected
+  and later join the fresh queue.
+
+In the cycle of the failure, a request that would join the semaphore
+gets ``GNT_ERR_PARITY``, a release of it is dropped without a log, an
+end does not free it (no count and no revoke entry), and no grant of it
+is performed. The former owner is not told. Its later release is logged as
+``ERR_SEM_REQUEST``, which is the only trace software sees of the lost
+ownership apart from the parity entry.
+
+One entry is reset per cycle, the lowest failing one first. Any other
+failing entry stays frozen under the rules above until its own cycle.
+
+Backpressure and progress
+-------------------------
+
+A grant waiting for ``sem_gnt_ready_i`` holds only the grant channel.
+Releases, skips, thread ends, unlinks, joins, counts and logs all go on
+while it waits, and requests are taken as long as the error grant buffer
+has room. The request channel is held not ready in these cases:
+
+* ``accept_i`` is low (reset and table initialization).
+* The error grant buffer has one free entry or none.
+* A join or a log entry lost its slot in the previous cycle.
+
+The release channel is held not ready only while ``accept_i`` is low or
+after a log entry lost its slot. The holds are registered and never
+depend on the valid inputs.
+
+Every waiting step makes progress. A join or log entry that loses its
+slot wins after at most two cycles, a cancelled node leaves its queue
+by the unlink or at the head, and the round-robin selection serves every candidate
+semaphore within 64 selections of the semaphore source.
+
+Cases that meet in one cycle
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Request and release of one semaphore, different threads
+     - The release frees it at the end of the check cycle. The request is
+       appended in the same cycle and is granted by a later selection,
+       behind any earlier waiter.
+   * - Request and release of one semaphore by its owner
+     - The request is checked against the state before the release, so
+       it finds the semaphore held and gets ``GNT_ERR_REQUEST``.
+   * - Ordered request and skip of one thread, same check cycle
+     - The skip counts first, so the request gets ``GNT_ERR_REQUEST``.
+       Taking the request first would let it wait for a turn that the
+       skip has already handed on.
+   * - Two requests of one thread, back to back
+     - The second sees the first as pending and gets
+       ``GNT_ERR_REQUEST``.
+   * - Grant and end of its thread
+     - Performed in the cycle before the end applies or earlier:
+       delivered, and the semaphore is freed with the end. Performed
+       later: not made.
+   * - Request or release checked in the cycle an end of its thread is
+       applied
+     - The thread is no longer running, so the request gets
+       ``GNT_ERR_THREAD`` and the release is logged as
+       ``ERR_SEM_STALE``.
+   * - Join and skip of one thread
+     - The skip wins (see the skip rule).
+   * - Pop and append on one queue
+     - Both are applied, the pop first. An append to a queue whose last
+       waiter is popped makes the new thread head and tail.
+   * - Unlink and append on one queue
+     - The append is applied and the unlink waits.
+   * - Unlink and pop on one queue
+     - The pop is applied and the unlink waits.
+   * - Parity failure and any operation on that semaphore
+     - As listed under Parity.
+
+Rules for software
+------------------
+
+* Wait for the grant of a request before making the next one. A second
+  request while one is pending is rejected.
+* Make every ordered request before passing the turn. Skip only after
+  the last ordered request of the packet has been granted, because a
+  skip cancels an ordered request that has not joined its queue.
+* Never request a semaphore the thread already holds. Such a request
+  gets ``GNT_ERR_REQUEST``, because it could only wait behind the
+  thread's own ownership.
+* Never make an ordered request while holding a semaphore that an older
+  thread of the domain may still request. The older thread waits for
+  the semaphore and the younger one waits for the turn that the older
+  one holds. The unit does not detect this deadlock, and the watchdog
+  breaks it at the cost of one of the packets.
+* Release semaphores before completing where possible. A completion
+  releases them too, but each such release is counted in
+  ``CNT_SEM_AUTO_RELEASE`` as a sign of a missed release.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Description
+   * - ``accept_i``
+     - in
+     - High once the block is out of reset and initialized. While low,
+       both input channels are not ready.
+   * - ``sem_req_*``, ``sem_rel_*``, ``sem_gnt_*``
+     - 
+     - The semaphore channels, see :doc:`interface`.
+   * - ``thr_running_i``, ``thr_stamp_i``
+     - in
+     - Per thread: state running, and its 18-bit stamp.
+   * - ``thr_turn_i``, ``thr_passed_i``
+     - in
+     - Per thread: running with the ordered turn, and passed.
+   * - ``pass_valid_o``, ``pass_thread_o``
+     - out
+     - A checked skip, one cycle, to the tracker.
+   * - ``thread_end_i[0:3]``
+     - in
+     - Thread ends: completions on ports 0 and 1, expiry, revoke.
+   * - ``err_o[0:1]``
+     - out
+     - Error events, one cycle each.
+   * - ``grant_count_o``
+     - out
+     - One pulse per ``GNT_OK`` grant handshake.
+   * - ``auto_release_count_o``
+     - out
+     - One pulse per semaphore released by a completion.
+
+Model checking
+--------------
+
+The message model of the ordering protocol includes this unit at one
+semaphore, one domain and three threads. It found that a request for a
+semaphore that the thread already owns had no defined answer, which led
+to the ``GNT_ERR_REQUEST`` rule in the request checks above. The model
+takes a semaphore message in the step that sends it, so the cycle-level
+rules of this chapter (sampling at the handshake, the join step, the
+select and perform stages) are covered by the unit testbench rather
+than by the model.
+
+Unit testbench
+--------------
+
+The testbench (``tb_sem``) drives the thread state the way the tracker
+does. It keeps a small model of threads and their domains, moves the
+turn along dispatch order when a thread skips, completes or expires, and
+drives ``thr_turn_i`` and ``thr_passed_i`` one to three cycles after the
+event. Its own model of the rules in this chapter checks every grant,
+every error event, ``pass_valid_o`` and both counters. The grant
+checks are these:
+
+* A ``GNT_OK`` grant goes to a waiter of a semaphore that the model sees
+  free, and no waiter that surely joined earlier is still waiting.
+* An ordered grant goes to a thread whose older threads in its domain
+  have all passed, and no older thread of the domain has an ordered
+  request for the same semaphore still pending.
+* Error grants of rejected requests come in request order, and every
+  owed and parity grant comes exactly once.
+* A free semaphore with a waiter is granted within 3,000 cycles.
+
+The exact join cycle of a request that waited for its turn is the unit's
+own choice, so the model only orders it after every request that surely
+joined before its turn arrived. Where a thread end meets a grant that
+may already be in the output buffer, the model accepts the grant once
+and then expects the matching automatic release or revoke entry. Parity
+errors are injected by flipping one stored bit of a table entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Content
+   * - ``accept``
+     - Channels held not ready while ``accept_i`` is low, then a stale
+       request taken in the first cycle.
+   * - ``unordered_fifo``
+     - Eight unordered requests on one semaphore, granted in request
+       order.
+   * - ``ordered_turn``
+     - Ordered requests made in reverse dispatch order, granted in
+       dispatch order, with another domain in between.
+   * - ``request_errors``
+     - Second request, skip of a waiting request, several ordered
+       semaphores under one turn, ordered request after passing and one
+       cycle after a skip, skip and request in one cycle, request of a
+       held semaphore.
+   * - ``stale``
+     - Requests, releases and skips with a stale stamp or from threads
+       that are not running, and a change in the high bits of ``seq``.
+   * - ``end_cancel``
+     - Waiters cancelled at the head, in the middle and at the tail by
+       each end kind, automatic release of two semaphores, a cancelled
+       thread dispatched again and queued at once.
+   * - ``parity``
+     - Parity failure on an owned semaphore with three waiters, on an
+       idle entry, and in the cycle a request joins.
+   * - ``backpressure``
+     - Grant channel stalled while skips, releases and ends go on.
+   * - ``random_basic``
+     - Random traffic on four semaphores and three domains, with stale,
+       unheld and after-pass messages and 10% grant backpressure.
+   * - ``random_ends``
+     - Up to 120 threads, fast thread reuse, all four end slots, random
+       expiries and revokes, parity flips and 30% backpressure.
+   * - ``random_contention``
+     - Up to 200 threads in one domain on two semaphores, mostly
+       ordered.
+   * - ``reset_traffic``
+     - Reset in mid-traffic, then a request in the first cycle after it.
+
+All twelve tests pass on seeds 1 to 16 under Verilator with
+``--x-initial unique`` and random reset values, and on seeds 1 and 7 in
+the simulator in four-state and in two-state random start. Line and
+branch coverage have not been measured yet.

@@ -1,0 +1,1867 @@
+// Unit testbench of the ordered semaphore unit
+module tb_sem;
+  import adc_pkg::*;
+
+  localparam int NT = NUM_THREADS;
+  localparam int NS = NUM_SEMS;
+  localparam int ND = 8;
+  localparam int RQ_MAX = 1 << 16;
+  localparam longint NEVER = 64'h3fff_ffff_ffff_ffff;
+  localparam int MAX_REPORTS = 40;
+  localparam int PORT0_LAST = PORT_THREADS - 1;
+
+  // A node of an ended thread may still be linked this long after the end
+  localparam longint UNLINK_WINDOW = 700;
+
+  // A semaphore that is free with a waiter that has surely joined must be granted in this time
+  localparam longint LIVE_LIMIT = 3000;
+
+  // Request record states
+  localparam int RQ_WAIT = 0;
+  localparam int RQ_JOIN = 1;
+  localparam int RQ_OWED = 2;
+  localparam int RQ_GRANTED = 3;
+  localparam int RQ_CANCEL = 4;
+  localparam int RQ_OPTIONAL = 5;
+
+  // Agent states
+  localparam int AG_OFF = 0;
+  localparam int AG_IDLE = 1;
+  localparam int AG_WAIT = 2;
+  localparam int AG_DONE = 3;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Unit ports
+  logic         accept;
+  logic         req_valid;
+  logic         req_ready;
+  sem_req_t     req_data;
+  logic         rel_valid;
+  logic         rel_ready;
+  sem_rel_t     rel_data;
+  logic         gnt_valid;
+  logic         gnt_ready;
+  sem_gnt_t     gnt_data;
+  thread_mask_t thr_running;
+  thread_mask_t thr_turn;
+  thread_mask_t thr_passed;
+  stamp_t       thr_stamp          [       NT];
+  logic         pass_valid;
+  thread_t      pass_thread;
+  thread_end_t  thread_end         [END_SLOTS];
+  err_event_t   err                [        2];
+  logic         grant_count;
+  logic         auto_release_count;
+
+  adc_sem dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .accept_i            (accept),
+      .sem_req_valid_i     (req_valid),
+      .sem_req_ready_o     (req_ready),
+      .sem_req_data_i      (req_data),
+      .sem_rel_valid_i     (rel_valid),
+      .sem_rel_ready_o     (rel_ready),
+      .sem_rel_data_i      (rel_data),
+      .sem_gnt_valid_o     (gnt_valid),
+      .sem_gnt_ready_i     (gnt_ready),
+      .sem_gnt_data_o      (gnt_data),
+      .thr_running_i       (thr_running),
+      .thr_turn_i          (thr_turn),
+      .thr_passed_i        (thr_passed),
+      .thr_stamp_i         (thr_stamp),
+      .pass_valid_o        (pass_valid),
+      .pass_thread_o       (pass_thread),
+      .thread_end_i        (thread_end),
+      .err_o               (err),
+      .grant_count_o       (grant_count),
+      .auto_release_count_o(auto_release_count)
+  );
+
+  // Random numbers, the same on every simulator
+  longint unsigned rng_state;
+
+  function automatic int unsigned rand32();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[63:32];
+  endfunction
+
+  function automatic int below(int limit);
+    return (limit <= 0) ? 0 : int'(rand32() % limit);
+  endfunction
+
+  function automatic bit chance(int per_mille);
+    return below(1000) < per_mille;
+  endfunction
+
+  // Results
+  int     errors = 0;
+  int     test_errors = 0;
+  int     tests_passed = 0;
+  int     tests_failed = 0;
+  int     checks = 0;
+  string  test_name = "";
+  longint cycle = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    test_errors++;
+    if (test_errors <= MAX_REPORTS) begin
+      $display("tb_sem: ERROR [%s] cycle %0d: %s", test_name, cycle, message);
+    end
+  endfunction
+
+  function automatic void expect_true(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      fail(message);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct {
+    int          thread;
+    seq_t        seq;
+    int          sem;
+    bit          ordered;
+    int          state;
+    longint      lo;
+    longint      hi;
+    longint      turn_at;
+    gnt_status_e owed;
+    end_kind_e   end_kind;
+    bit          seen;
+    bit          reported;
+  } request_t;
+
+  typedef struct {
+    int          thread;
+    seq_t        seq;
+    int          sem;
+    gnt_status_e status;
+  } grant_t;
+
+  typedef struct {
+    err_kind_e kind;
+    int        thread;
+    int        sem;
+  } event_t;
+
+  request_t    rq                [   RQ_MAX];
+  int          rq_next;
+
+  // Thread state, as driven to the unit
+  bit          drv_running       [       NT];
+  bit          drv_turn          [       NT];
+  bit          drv_passed        [       NT];
+  stamp_t      drv_stamp         [       NT];
+  seq_t        thread_seq        [       NT];
+  int          thread_dom        [       NT];
+  longint      passed_due        [       NT];
+  longint      running_due       [       NT];
+  bit          end_sent          [       NT];
+  longint      born              [       NT];
+  int          domain_list       [       ND] [$];
+  int          free_pool         [        $];
+  longint      free_due          [       NT];
+  seq_t        seq_counter;
+
+  // Unit state as the model sees it
+  int          owner             [       NS];
+  int          waiters           [       NS] [$];
+  longint      free_since        [       NS];
+  int          pend              [       NT];
+  bit          skipped           [       NT];
+  longint      unlink_until      [       NT];
+  int          optional_ids      [        $];
+
+  // Expectations
+  grant_t      exp_fifo          [        $];
+  event_t      exp_reports       [        $];
+  bit          exp_err0_valid;
+  event_t      exp_err0;
+  bit          exp_err1_valid;
+  bit          exp_err1_optional;
+  int          exp_err1_id;
+  event_t      exp_err1;
+  bit          exp_pass_valid;
+  int          exp_pass_thread;
+  bit          exp_grant_count;
+  longint      exp_auto_release;
+  longint      seen_auto_release;
+  longint      grants_ok;
+  longint      grants_err;
+
+  // Handshakes waiting for their check cycle
+  bit          chk_req_valid;
+  sem_req_t    chk_req;
+  bit          chk_rel_valid;
+  sem_rel_t    chk_rel;
+
+  // Thread state of the handshake cycle, which the checks use
+  bit          chk_req_match;
+  bit          chk_req_turn;
+  bit          chk_req_passed;
+  bit          chk_rel_match;
+  bit          chk_rel_passed;
+  bit          ended_now         [       NT];
+  bit          chk_end_valid     [END_SLOTS];
+  thread_end_t chk_end           [END_SLOTS];
+
+  // Parity injection of the current cycle
+  int          parity_sem;
+  int          parity_sem_next;
+
+  // Grant order log for directed checks
+  grant_t      grant_log         [        $];
+
+  function automatic void model_reset();
+    rq_next = 0;
+    for (int t = 0; t < NT; t++) begin
+      drv_running[t] = 1'b0;
+      drv_turn[t] = 1'b0;
+      drv_passed[t] = 1'b0;
+      drv_stamp[t] = '0;
+      thread_seq[t] = '0;
+      thread_dom[t] = 0;
+      passed_due[t] = NEVER;
+      running_due[t] = NEVER;
+      end_sent[t] = 1'b0;
+      born[t] = 0;
+      pend[t] = -1;
+      skipped[t] = 1'b0;
+      unlink_until[t] = -1;
+      free_due[t] = NEVER;
+    end
+    for (int d = 0; d < ND; d++) begin
+      domain_list[d].delete();
+    end
+    free_pool.delete();
+    for (int t = 0; t < NT; t++) begin
+      free_pool.push_back(t);
+    end
+    for (int s = 0; s < NS; s++) begin
+      owner[s] = -1;
+      waiters[s].delete();
+      free_since[s] = NEVER;
+    end
+    optional_ids.delete();
+    exp_fifo.delete();
+    exp_reports.delete();
+    exp_err0_valid = 1'b0;
+    exp_err1_valid = 1'b0;
+    exp_err1_optional = 1'b0;
+    exp_pass_valid = 1'b0;
+    exp_grant_count = 1'b0;
+    exp_auto_release = 0;
+    seen_auto_release = 0;
+    grants_ok = 0;
+    grants_err = 0;
+    chk_req_valid = 1'b0;
+    chk_rel_valid = 1'b0;
+    for (int i = 0; i < END_SLOTS; i++) begin
+      chk_end_valid[i] = 1'b0;
+    end
+    parity_sem = -1;
+    parity_sem_next = -1;
+    grant_log.delete();
+  endfunction
+
+  function automatic int new_request(int thread, seq_t seq, int sem, bit ordered, int state);
+    int id;
+    id = rq_next % RQ_MAX;
+    rq_next++;
+    rq[id].thread = thread;
+    rq[id].seq = seq;
+    rq[id].sem = sem;
+    rq[id].ordered = ordered;
+    rq[id].state = state;
+    rq[id].lo = NEVER;
+    rq[id].hi = NEVER;
+    rq[id].turn_at = NEVER;
+    rq[id].owed = GNT_OK;
+    rq[id].end_kind = END_COMPLETE;
+    rq[id].seen = 1'b0;
+    rq[id].reported = 1'b0;
+    return id;
+  endfunction
+
+  function automatic void join_queue(int id, longint lo, longint hi);
+    rq[id].state = RQ_JOIN;
+    rq[id].lo = lo;
+    rq[id].hi = hi;
+    waiters[rq[id].sem].push_back(id);
+  endfunction
+
+  function automatic void leave_queue(int id);
+    int s;
+    s = rq[id].sem;
+    for (int i = 0; i < waiters[s].size(); i++) begin
+      if (waiters[s][i] == id) begin
+        waiters[s].delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  // A waiter that joined surely before another must be granted before it
+  function automatic bit has_definite_predecessor(int id);
+    int s;
+    s = rq[id].sem;
+    for (int i = 0; i < waiters[s].size(); i++) begin
+      int other;
+      other = waiters[s][i];
+      if (other != id && rq[other].hi < rq[id].lo) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Whether the unit may already have decided the grant of a queued request before cycle x
+  function automatic bit maybe_decided(int id, longint x);
+    if (rq[id].state != RQ_JOIN) begin
+      return 1'b0;
+    end
+    if (rq[id].lo > x - 2) begin
+      return 1'b0;
+    end
+    if (owner[rq[id].sem] != -1) begin
+      return 1'b0;
+    end
+    return !has_definite_predecessor(id);
+  endfunction
+
+  function automatic bit stamp_matches(int thread, seq_t seq);
+    return thr_running[thread] && (thr_stamp[thread] == seq[STAMP_W-1:0]);
+  endfunction
+
+  function automatic event_t make_event(err_kind_e kind, int thread, int sem);
+    event_t ev;
+    ev.kind = kind;
+    ev.thread = thread;
+    ev.sem = sem;
+    return ev;
+  endfunction
+
+  function automatic grant_t make_grant(int thread, seq_t seq, int sem, gnt_status_e status);
+    grant_t g;
+    g.thread = thread;
+    g.seq = seq;
+    g.sem = sem;
+    g.status = status;
+    return g;
+  endfunction
+
+  function automatic string event_text(event_t ev);
+    return $sformatf("%s thread %0d sem %0d", ev.kind.name(), ev.thread, ev.sem);
+  endfunction
+
+  function automatic bit event_matches(err_event_t seen, event_t want);
+    return seen.valid && seen.kind == want.kind && int'(seen.thread) == want.thread
+        && int'(seen.aux) == want.sem;
+  endfunction
+
+  // Thread ends applied in this cycle
+  function automatic void apply_end(thread_end_t ending);
+    int u;
+    int id;
+    u = int'(ending.thread);
+    ended_now[u] = 1'b1;
+    for (int s = 0; s < NS; s++) begin
+      if (owner[s] == u) begin
+        owner[s] = -1;
+        free_since[s] = cycle;
+        if (s != parity_sem) begin
+          if (ending.kind == END_COMPLETE) begin
+            exp_auto_release++;
+          end else begin
+            exp_reports.push_back(make_event(ERR_SEM_REVOKE, u, s));
+          end
+        end
+      end
+    end
+    id = pend[u];
+    if (id >= 0) begin
+      if (rq[id].state == RQ_JOIN) begin
+        bit maybe;
+        maybe = maybe_decided(id, cycle);
+        leave_queue(id);
+        unlink_until[u] = cycle + UNLINK_WINDOW;
+        if (maybe) begin
+          rq[id].state = RQ_OPTIONAL;
+          rq[id].end_kind = ending.kind;
+          optional_ids.push_back(id);
+        end else begin
+          rq[id].state = RQ_CANCEL;
+        end
+      end else if (rq[id].state == RQ_OWED) begin
+        rq[id].state = RQ_OPTIONAL;
+        rq[id].end_kind = ending.kind;
+        optional_ids.push_back(id);
+      end else begin
+        rq[id].state = RQ_CANCEL;
+      end
+      pend[u] = -1;
+    end
+    skipped[u] = 1'b0;
+  endfunction
+
+  // Parity failure of one entry in this cycle
+  function automatic void apply_parity(int s);
+    int keep[$];
+    owner[s] = -1;
+    free_since[s] = cycle;
+    exp_reports.push_back(make_event(ERR_PARITY_SEM, 0, s));
+    for (int i = 0; i < waiters[s].size(); i++) begin
+      int id;
+      id = waiters[s][i];
+      if (rq[id].hi < cycle) begin
+        rq[id].state = RQ_OWED;
+        rq[id].owed  = GNT_ERR_PARITY;
+      end else begin
+        fail($sformatf("parity on sem %0d while thread %0d may be joining", s, rq[id].thread));
+      end
+    end
+    waiters[s].delete();
+  endfunction
+
+  // Ordered requests see the turn in the cycle it is high and join two cycles later at the earliest
+  function automatic void observe_turns();
+    for (int t = 0; t < NT; t++) begin
+      int id;
+      id = pend[t];
+      if (id >= 0 && rq[id].state == RQ_WAIT && thr_turn[t]) begin
+        rq[id].turn_at = cycle;
+        join_queue(id, cycle + 2, NEVER);
+      end
+    end
+  endfunction
+
+  // Request and release checks of this cycle
+  function automatic void check_messages();
+    bit skip_now;
+    int rel_pend;
+    skip_now = 1'b0;
+    rel_pend = -1;
+    if (chk_rel_valid) begin
+      int t;
+      t = int'(chk_rel.thread);
+      rel_pend = pend[t];
+      skip_now = chk_rel.op == SEM_SKIP && chk_rel_match && !ended_now[t] && !chk_rel_passed &&
+          !skipped[t];
+    end
+
+    if (chk_req_valid) begin
+      int t;
+      int s;
+      t = int'(chk_req.thread);
+      s = int'(chk_req.sem);
+      if (!chk_req_match || ended_now[t]) begin
+        exp_fifo.push_back(make_grant(t, chk_req.seq, s, GNT_ERR_THREAD));
+        exp_err0_valid = 1'b1;
+        exp_err0 = make_event(ERR_SEM_THREAD, t, s);
+      end else begin
+        bit passed_now;
+        bit second;
+        passed_now = chk_req_passed || skipped[t] || (skip_now && int'(chk_rel.thread) == t);
+        second = pend[t] >= 0;
+        if (second && maybe_decided(
+                pend[t], cycle
+            ) && rq[pend[t]].sem != s && !(chk_req.mode == SEM_ORDERED && passed_now)) begin
+          fail($sformatf("second request of thread %0d is ambiguous", t));
+        end
+        if (second || (chk_req.mode == SEM_ORDERED && passed_now)
+            || (s != parity_sem && owner[s] == t)) begin
+          exp_fifo.push_back(make_grant(t, chk_req.seq, s, GNT_ERR_REQUEST));
+          exp_err0_valid = 1'b1;
+          exp_err0 = make_event(ERR_SEM_REQUEST, t, s);
+        end else if (s == parity_sem) begin
+          int id;
+          id = new_request(t, chk_req.seq, s, chk_req.mode == SEM_ORDERED, RQ_OWED);
+          rq[id].owed = GNT_ERR_PARITY;
+          pend[t] = id;
+        end else begin
+          int id;
+          id = new_request(t, chk_req.seq, s, chk_req.mode == SEM_ORDERED, RQ_WAIT);
+          pend[t] = id;
+          if (chk_req.mode == SEM_UNORDERED || chk_req_turn) begin
+            join_queue(id, cycle, (cycle <= unlink_until[t]) ? NEVER : cycle);
+          end
+        end
+      end
+    end
+
+    if (chk_rel_valid) begin
+      int t;
+      int s;
+      t = int'(chk_rel.thread);
+      s = int'(chk_rel.sem);
+      if (!chk_rel_match || ended_now[t]) begin
+        exp_err1_valid = 1'b1;
+        exp_err1 = make_event(ERR_SEM_STALE, t, s);
+      end else if (chk_rel.op == SEM_RELEASE) begin
+        if (s == parity_sem) begin
+          // dropped without a log
+        end else if (owner[s] == t) begin
+          owner[s] = -1;
+          free_since[s] = cycle;
+        end else begin
+          bit pending_here;
+          pending_here = pend[t] >= 0 && rq[pend[t]].sem == s && maybe_decided(pend[t], cycle);
+          if (pending_here) begin
+            fail($sformatf("release of sem %0d by thread %0d is ambiguous", s, t));
+          end
+          exp_err1_valid = 1'b1;
+          exp_err1 = make_event(ERR_SEM_REQUEST, t, s);
+        end
+      end else if (skip_now) begin
+        exp_pass_valid = 1'b1;
+        exp_pass_thread = t;
+        skipped[t] = 1'b1;
+        if (rel_pend >= 0) begin
+          int id;
+          id = rel_pend;
+          if (rq[id].state == RQ_WAIT
+              || (rq[id].state == RQ_JOIN && rq[id].turn_at != NEVER
+                  && rq[id].turn_at >= cycle - 2)) begin
+            if (rq[id].state == RQ_JOIN) begin
+              leave_queue(id);
+            end
+            rq[id].state = RQ_OWED;
+            rq[id].owed = GNT_ERR_REQUEST;
+            exp_err1_valid = 1'b1;
+            exp_err1 = make_event(ERR_SEM_REQUEST, t, rq[id].sem);
+          end else if (rq[id].state == RQ_JOIN && rq[id].hi == NEVER) begin
+            exp_err1_valid = 1'b1;
+            exp_err1_optional = 1'b1;
+            exp_err1_id = id;
+            exp_err1 = make_event(ERR_SEM_REQUEST, t, rq[id].sem);
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit take_report(int t, int s, int except);
+    foreach (optional_ids[i]) begin
+      int o;
+      o = optional_ids[i];
+      if (o != except && rq[o].thread == t && rq[o].sem == s && rq[o].owed == GNT_OK
+          && rq[o].end_kind != END_COMPLETE && rq[o].reported && !rq[o].seen) begin
+        rq[o].reported = 1'b0;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A grant taken on the channel
+  function automatic void observe_grant(sem_gnt_t g);
+    int t;
+    int s;
+    int id;
+    t = int'(g.thread);
+    s = int'(g.sem);
+    grant_log.push_back(make_grant(t, g.seq, s, g.status));
+    if (g.status == GNT_OK) begin
+      grants_ok++;
+      id = -1;
+      for (int i = 0; i < waiters[s].size(); i++) begin
+        int w;
+        w = waiters[s][i];
+        if (rq[w].thread == t && rq[w].seq == g.seq) begin
+          id = w;
+        end
+      end
+      if (id >= 0) begin
+        expect_true(owner[s] == -1, $sformatf(
+                    "grant of sem %0d to thread %0d while thread %0d owns it", s, t, owner[s]));
+        expect_true(!has_definite_predecessor(id), $sformatf(
+                    "grant of sem %0d to thread %0d overtakes an earlier waiter", s, t));
+        if (rq[id].ordered) begin
+          check_ordered(id);
+        end
+        leave_queue(id);
+        rq[id].state = RQ_GRANTED;
+        owner[s] = t;
+        free_since[s] = NEVER;
+        if (pend[t] == id) begin
+          pend[t] = -1;
+        end
+        agent_granted(t, s, GNT_OK);
+        return;
+      end
+      foreach (optional_ids[i]) begin
+        int o;
+        o = optional_ids[i];
+        if (rq[o].thread == t && rq[o].seq == g.seq && rq[o].sem == s && rq[o].owed == GNT_OK
+            && !rq[o].seen) begin
+          rq[o].seen = 1'b1;
+          if (rq[o].end_kind == END_COMPLETE) begin
+            exp_auto_release++;
+          end else if (!rq[o].reported) begin
+            // A revoke entry already taken for an earlier packet of the thread that was never
+            // granted belongs to this grant instead.
+            rq[o].reported = 1'b1;
+            if (!take_report(t, s, o)) begin
+              exp_reports.push_back(make_event(ERR_SEM_REVOKE, t, s));
+            end
+          end
+          return;
+        end
+      end
+      fail($sformatf("unexpected grant of sem %0d to thread %0d seq %08x", s, t, g.seq));
+      return;
+    end
+
+    grants_err++;
+    if (exp_fifo.size() > 0 && exp_fifo[0].thread == t && exp_fifo[0].seq == g.seq
+        && exp_fifo[0].sem == s && exp_fifo[0].status == g.status) begin
+      void'(exp_fifo.pop_front());
+      checks++;
+      return;
+    end
+    id = pend[t];
+    if (id >= 0 && rq[id].state == RQ_OWED && rq[id].seq == g.seq && rq[id].sem == s
+        && rq[id].owed == g.status) begin
+      rq[id].state = RQ_GRANTED;
+      pend[t] = -1;
+      checks++;
+      agent_granted(t, s, g.status);
+      return;
+    end
+    foreach (optional_ids[i]) begin
+      int o;
+      o = optional_ids[i];
+      if (rq[o].thread == t && rq[o].seq == g.seq && rq[o].sem == s && rq[o].owed == g.status
+          && !rq[o].seen) begin
+        rq[o].seen = 1'b1;
+        return;
+      end
+    end
+    fail($sformatf(
+         "unexpected grant %s of sem %0d to thread %0d seq %08x", g.status.name(), s, t, g.seq));
+  endfunction
+
+  // No ordered grant overtakes an older thread of its domain
+  function automatic void check_ordered(int id);
+    int t;
+    int d;
+    bit listed;
+    t = rq[id].thread;
+    d = thread_dom[t];
+    // A thread that has ended left its domain list, and it joined with its turn
+    listed = 1'b0;
+    for (int i = 0; i < domain_list[d].size(); i++) begin
+      listed |= domain_list[d][i] == t;
+    end
+    if (!listed) begin
+      return;
+    end
+    for (int i = 0; i < domain_list[d].size(); i++) begin
+      int o;
+      o = domain_list[d][i];
+      if (o == t) begin
+        break;
+      end
+      expect_true(drv_passed[o], $sformatf(
+                  "ordered grant to thread %0d before older thread %0d passed", t, o));
+      if (pend[o] >= 0 && rq[pend[o]].ordered && rq[pend[o]].sem == rq[id].sem
+          && (rq[pend[o]].state == RQ_WAIT || rq[pend[o]].state == RQ_JOIN)) begin
+        fail($sformatf(
+             "ordered grant of sem %0d to thread %0d overtakes older thread %0d", rq[id].sem, t, o
+             ));
+      end
+    end
+  endfunction
+
+  // An event on an error slot that is not a request or release error
+  function automatic void observe_report(err_event_t ev);
+    foreach (exp_reports[i]) begin
+      if (event_matches(ev, exp_reports[i])) begin
+        exp_reports.delete(i);
+        checks++;
+        return;
+      end
+    end
+    if (ev.kind == ERR_SEM_REVOKE) begin
+      foreach (optional_ids[i]) begin
+        int o;
+        o = optional_ids[i];
+        if (rq[o].thread == int'(ev.thread) && rq[o].sem == int'(ev.aux) && rq[o].owed == GNT_OK
+            && rq[o].end_kind != END_COMPLETE && !rq[o].reported) begin
+          rq[o].reported = 1'b1;
+          return;
+        end
+      end
+    end
+    fail($sformatf("unexpected error event %s thread %0d aux %0d", ev.kind.name(), ev.thread, ev.aux
+         ));
+  endfunction
+
+  // Output checks of the cycle against the expectations of the previous one
+  function automatic void check_outputs();
+    // slot 0: request errors in their exact cycle
+    if (exp_err0_valid) begin
+      expect_true(event_matches(err[0], exp_err0), $sformatf(
+                  "err_o[0] missing %s", event_text(exp_err0)));
+    end else if (err[0].valid) begin
+      observe_report(err[0]);
+    end
+
+    // slot 1: release and skip errors in their exact cycle
+    if (exp_err1_valid && exp_err1_optional) begin
+      if (event_matches(err[1], exp_err1)) begin
+        int id;
+        id = exp_err1_id;
+        leave_queue(id);
+        rq[id].state = RQ_OWED;
+        rq[id].owed  = GNT_ERR_REQUEST;
+      end else if (err[1].valid) begin
+        observe_report(err[1]);
+      end
+    end else if (exp_err1_valid) begin
+      expect_true(event_matches(err[1], exp_err1), $sformatf(
+                  "err_o[1] missing %s", event_text(exp_err1)));
+    end else if (err[1].valid) begin
+      observe_report(err[1]);
+    end
+
+    expect_true(pass_valid == exp_pass_valid, $sformatf(
+                "pass_valid_o is %0b, expected %0b", pass_valid, exp_pass_valid));
+    if (pass_valid && exp_pass_valid) begin
+      expect_true(int'(pass_thread) == exp_pass_thread, $sformatf(
+                  "pass_thread_o %0d, expected %0d", pass_thread, exp_pass_thread));
+      pass_seen(exp_pass_thread);
+    end
+    expect_true(grant_count == exp_grant_count, "grant_count_o does not follow the OK grants");
+    if (auto_release_count) begin
+      seen_auto_release++;
+    end
+    exp_err0_valid = 1'b0;
+    exp_err1_valid = 1'b0;
+    exp_err1_optional = 1'b0;
+    exp_pass_valid = 1'b0;
+  endfunction
+
+  // Progress: a free semaphore whose head surely joined is granted in bounded time
+  function automatic void check_progress();
+    for (int s = 0; s < NS; s++) begin
+      if (owner[s] != -1 || waiters[s].size() == 0) begin
+        free_since[s] = NEVER;
+      end else if (free_since[s] != NEVER && cycle - free_since[s] > LIVE_LIMIT) begin
+        fail($sformatf(
+             "sem %0d free with %0d waiters since cycle %0d", s, waiters[s].size(), free_since[s]));
+        for (int i = 0; i < waiters[s].size(); i++) begin
+          int w;
+          w = waiters[s][i];
+          $display(
+              "  waiter thread %0d ordered %0d lo %0d hi %0d turn %0d running %0d pend %0d linked %0d",
+              rq[w].thread, rq[w].ordered, rq[w].lo, rq[w].hi, rq[w].turn_at,
+              drv_running[rq[w].thread], dut.pend_q[rq[w].thread], dut.linked[rq[w].thread]);
+        end
+        free_since[s] = NEVER;
+      end else if (owner[s] == -1 && waiters[s].size() > 0 && free_since[s] == NEVER) begin
+        free_since[s] = cycle;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Threads, domains and stimulus
+  // ---------------------------------------------------------------------------------------------
+
+  // Test settings
+  int          cfg_sems         [        $];
+  int          cfg_domains;
+  int          cfg_dispatch;
+  int          cfg_max_threads;
+  int          cfg_actions;
+  int          cfg_ordered;
+  int          cfg_hold;
+  int          cfg_cool;
+  int          cfg_skip;
+  int          cfg_keep;
+  int          cfg_expire;
+  int          cfg_revoke;
+  int          cfg_wdog;
+  int          cfg_stale;
+  int          cfg_not_held;
+  int          cfg_after_pass;
+  int          cfg_parity;
+  int          cfg_backpressure;
+  int          cfg_msg_gap;
+  int          cfg_free_delay;
+  bit          cfg_lifo;
+  bit          cfg_early_end;
+  bit          cfg_agents;
+
+  // Agents
+  int          ag_state         [       NT];
+  int          ag_actions       [       NT];
+  int          ag_cool          [       NT];
+  int          ag_wait_sem      [       NT];
+  bit          ag_skip_sent     [       NT];
+  bit          ag_held          [       NT] [NS];
+  longint      ag_release       [       NT] [NS];
+  int          taken            [       NT];
+
+  // Channel queues
+  sem_req_t    req_queue        [        $];
+  sem_rel_t    rel_queue        [        $];
+  thread_end_t end_queue        [END_SLOTS] [ $];
+
+  function automatic void config_default();
+    cfg_sems.delete();
+    for (int i = 0; i < 4; i++) begin
+      cfg_sems.push_back(i * 17 + 3);
+    end
+    cfg_domains = 3;
+    cfg_dispatch = 300;
+    cfg_max_threads = 40;
+    cfg_actions = 4;
+    cfg_ordered = 500;
+    cfg_hold = 12;
+    cfg_cool = 6;
+    cfg_skip = 700;
+    cfg_keep = 150;
+    cfg_expire = 0;
+    cfg_revoke = 0;
+    cfg_wdog = 4000;
+    cfg_stale = 0;
+    cfg_not_held = 0;
+    cfg_after_pass = 0;
+    cfg_parity = 0;
+    cfg_backpressure = 0;
+    cfg_msg_gap = 0;
+    cfg_free_delay = 6;
+    cfg_lifo = 1'b0;
+    cfg_early_end = 1'b0;
+    cfg_agents = 1'b0;
+  endfunction
+
+  function automatic void agents_reset();
+    for (int t = 0; t < NT; t++) begin
+      ag_state[t] = AG_OFF;
+      ag_actions[t] = 0;
+      ag_cool[t] = 0;
+      ag_wait_sem[t] = -1;
+      ag_skip_sent[t] = 1'b0;
+      for (int s = 0; s < NS; s++) begin
+        ag_held[t][s] = 1'b0;
+        ag_release[t][s] = NEVER;
+      end
+    end
+    req_queue.delete();
+    rel_queue.delete();
+    for (int i = 0; i < END_SLOTS; i++) begin
+      end_queue[i].delete();
+    end
+  endfunction
+
+  function automatic void agent_granted(int t, int s, gnt_status_e status);
+    if (ag_state[t] == AG_WAIT && ag_wait_sem[t] == s) begin
+      ag_state[t] = AG_IDLE;
+      ag_cool[t] = below(cfg_cool + 1);
+      ag_wait_sem[t] = -1;
+      if (status == GNT_OK) begin
+        ag_held[t][s] = 1'b1;
+        ag_release[t][s] = cycle + 1 + longint'(below(cfg_hold + 1));
+      end
+    end
+  endfunction
+
+  function automatic void pass_seen(int t);
+    if (drv_running[t] && passed_due[t] == NEVER && !drv_passed[t]) begin
+      passed_due[t] = cycle + 1 + longint'(below(3));
+    end
+  endfunction
+
+  function automatic void dispatch(int t, int d);
+    drv_running[t] = 1'b1;
+    drv_turn[t] = 1'b0;
+    drv_passed[t] = 1'b0;
+    passed_due[t] = NEVER;
+    running_due[t] = NEVER;
+    end_sent[t] = 1'b0;
+    thread_seq[t] = seq_counter;
+    drv_stamp[t] = seq_counter[STAMP_W-1:0];
+    seq_counter++;
+    thread_dom[t] = d;
+    born[t] = cycle;
+    free_due[t] = NEVER;
+    taken[t] = 0;
+    domain_list[d].push_back(t);
+    for (int i = 0; i < free_pool.size(); i++) begin
+      if (free_pool[i] == t) begin
+        free_pool.delete(i);
+        break;
+      end
+    end
+    ag_skip_sent[t] = 1'b0;
+    for (int s = 0; s < NS; s++) begin
+      ag_held[t][s] = 1'b0;
+      ag_release[t][s] = NEVER;
+    end
+    ag_wait_sem[t] = -1;
+    if (cfg_agents) begin
+      ag_state[t] = AG_IDLE;
+      ag_actions[t] = 1 + below(cfg_actions);
+      ag_cool[t] = below(cfg_cool + 1);
+    end else begin
+      ag_state[t] = AG_OFF;
+    end
+  endfunction
+
+  function automatic int port_slot(int t);
+    return (t <= PORT0_LAST) ? 0 : 1;
+  endfunction
+
+  function automatic void end_thread(int t, end_kind_e kind);
+    thread_end_t ending;
+    int slot;
+    if (end_sent[t] || !drv_running[t]) begin
+      return;
+    end
+    end_sent[t]   = 1'b1;
+    ag_state[t]   = AG_DONE;
+    ending.valid  = 1'b1;
+    ending.kind   = kind;
+    ending.thread = thread_t'(t);
+    case (kind)
+      END_COMPLETE: slot = port_slot(t);
+      END_EXPIRE: slot = 2;
+      default: slot = 3;
+    endcase
+    end_queue[slot].push_back(ending);
+  endfunction
+
+  function automatic void send_req(int t, seq_t seq, int s, sem_mode_e mode);
+    sem_req_t m;
+    m.thread = thread_t'(t);
+    m.seq = seq;
+    m.sem = sem_t'(s);
+    m.mode = mode;
+    req_queue.push_back(m);
+  endfunction
+
+  function automatic void send_rel(int t, seq_t seq, int s, sem_op_e op);
+    sem_rel_t m;
+    m.thread = thread_t'(t);
+    m.seq = seq;
+    m.sem = sem_t'(s);
+    m.op = op;
+    rel_queue.push_back(m);
+  endfunction
+
+  function automatic int pick_sem(int t);
+    int tries;
+    tries = 0;
+    while (tries < 8) begin
+      int s;
+      s = cfg_sems[below(cfg_sems.size())];
+      if (!ag_held[t][s]) begin
+        return s;
+      end
+      tries++;
+    end
+    return -1;
+  endfunction
+
+  // One agent step per running thread
+  function automatic void agents_step();
+    for (int t = 0; t < NT; t++) begin
+      if (ag_state[t] == AG_OFF || ag_state[t] == AG_DONE || !drv_running[t]) begin
+        continue;
+      end
+
+      // watchdog and random hangs
+      if (cycle - born[t] > longint'(cfg_wdog) || chance(cfg_expire)) begin
+        end_thread(t, END_EXPIRE);
+        continue;
+      end
+      if (chance(cfg_revoke)) begin
+        end_thread(t, END_REVOKE);
+        continue;
+      end
+
+      // releases when their time has come
+      foreach (cfg_sems[i]) begin
+        int s;
+        s = cfg_sems[i];
+        if (ag_held[t][s] && ag_release[t][s] <= cycle) begin
+          ag_held[t][s] = 1'b0;
+          ag_release[t][s] = NEVER;
+          send_rel(t, thread_seq[t], s, SEM_RELEASE);
+        end
+      end
+
+      if (ag_state[t] != AG_IDLE) begin
+        continue;
+      end
+      if (ag_cool[t] > 0) begin
+        ag_cool[t]--;
+        continue;
+      end
+      if (req_queue.size() > 2 || rel_queue.size() > 4) begin
+        continue;
+      end
+
+      if (ag_actions[t] > 0) begin
+        int s;
+        s = pick_sem(t);
+        if (s >= 0) begin
+          bit ordered;
+          ordered = !ag_skip_sent[t] && !drv_passed[t] && chance(cfg_ordered);
+          send_req(t, thread_seq[t], s, ordered ? SEM_ORDERED : SEM_UNORDERED);
+          ag_state[t] = AG_WAIT;
+          ag_wait_sem[t] = s;
+          ag_actions[t]--;
+        end
+      end else if (!ag_skip_sent[t] && chance(cfg_skip)) begin
+        send_rel(t, thread_seq[t], 0, SEM_SKIP);
+        ag_skip_sent[t] = 1'b1;
+        ag_cool[t] = below(cfg_cool + 1);
+      end else begin
+        bit holding;
+        holding = 1'b0;
+        foreach (cfg_sems[i]) begin
+          holding |= ag_held[t][cfg_sems[i]];
+        end
+        if (!holding || chance(cfg_keep)) begin
+          end_thread(t, END_COMPLETE);
+        end
+      end
+    end
+  endfunction
+
+  // Messages that break the rules, checked by the model like any other
+  function automatic void inject_errors();
+    if (chance(cfg_stale) && req_queue.size() < 2) begin
+      int t;
+      t = below(NT);
+      send_req(t, drv_running[t] ? thread_seq[t] ^ (32'h1 << below(STAMP_W)) : rand32(),
+               cfg_sems[below(cfg_sems.size())], chance(500) ? SEM_ORDERED : SEM_UNORDERED);
+    end
+    if (chance(cfg_stale) && rel_queue.size() < 2) begin
+      int t;
+      t = below(NT);
+      send_rel(t, drv_running[t] ? thread_seq[t] ^ (32'h1 << below(STAMP_W)) : rand32(),
+               cfg_sems[below(cfg_sems.size())], chance(300) ? SEM_SKIP : SEM_RELEASE);
+    end
+    if (chance(cfg_not_held) && rel_queue.size() < 2) begin
+      int t;
+      int s;
+      t = below(NT);
+      s = cfg_sems[below(cfg_sems.size())];
+      if (ag_state[t] == AG_WAIT && ag_wait_sem[t] != s && owner[s] != t && !ag_held[t][s]) begin
+        send_rel(t, thread_seq[t], s, SEM_RELEASE);
+      end
+    end
+    if (chance(cfg_after_pass) && req_queue.size() < 2) begin
+      int t;
+      int s;
+      t = below(NT);
+      s = cfg_sems[below(cfg_sems.size())];
+      if (ag_held[t][s] && ag_release[t][s] > cycle + 20 && drv_running[t]) begin
+        send_req(t, thread_seq[t], s, chance(500) ? SEM_ORDERED : SEM_UNORDERED);
+      end
+    end
+    if (chance(cfg_after_pass) && req_queue.size() < 2) begin
+      int t;
+      t = below(NT);
+      if (ag_state[t] == AG_IDLE && drv_passed[t] && drv_running[t]) begin
+        send_req(t, thread_seq[t], cfg_sems[below(cfg_sems.size())], SEM_ORDERED);
+      end
+    end
+  endfunction
+
+  // Parity flip on a semaphore whose outcome the model can tell exactly
+  function automatic bit parity_safe(int s);
+    if (owner[s] == -1 && waiters[s].size() > 0) begin
+      return 1'b0;
+    end
+    foreach (optional_ids[i]) begin
+      if (rq[optional_ids[i]].sem == s && !rq[optional_ids[i]].seen) begin
+        return 1'b0;
+      end
+    end
+    for (int i = 0; i < waiters[s].size(); i++) begin
+      if (rq[waiters[s][i]].hi >= cycle) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void dispatch_step();
+    if (cfg_agents && free_pool.size() > 0 && chance(cfg_dispatch)) begin
+      int running;
+      running = 0;
+      for (int t = 0; t < NT; t++) begin
+        running += drv_running[t];
+      end
+      if (running < cfg_max_threads) begin
+        int t;
+        t = cfg_lifo ? free_pool[free_pool.size()-1] : free_pool[below(free_pool.size())];
+        dispatch(t, below(cfg_domains));
+      end
+    end
+  endfunction
+
+  // Turn and passed flags as a tracker would drive them
+  function automatic void thread_flags_step();
+    for (int t = 0; t < NT; t++) begin
+      if (passed_due[t] <= cycle) begin
+        drv_passed[t] = 1'b1;
+        passed_due[t] = NEVER;
+      end
+      if (running_due[t] <= cycle) begin
+        drv_running[t] = 1'b0;
+        drv_turn[t] = 1'b0;
+        drv_passed[t] = 1'b1;
+        running_due[t] = NEVER;
+      end
+      if (free_due[t] <= cycle) begin
+        free_due[t] = NEVER;
+        free_pool.push_back(t);
+      end
+    end
+    for (int d = 0; d < ND; d++) begin
+      bit all_passed;
+      all_passed = 1'b1;
+      for (int i = 0; i < domain_list[d].size(); i++) begin
+        int t;
+        t = domain_list[d][i];
+        if (all_passed && drv_running[t] && !drv_turn[t] && chance(600)) begin
+          drv_turn[t] = 1'b1;
+        end
+        all_passed &= drv_passed[t];
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Clocked model and drivers
+  // ---------------------------------------------------------------------------------------------
+
+  bit model_on = 1'b0;
+  bit req_taken = 1'b0;
+  bit rel_taken = 1'b0;
+  bit traffic_on = 1'b0;
+  bit hold_grants = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && model_on) begin
+      cycle++;
+      check_outputs();
+
+      // grant taken in this cycle
+      exp_grant_count = 1'b0;
+      if (gnt_valid && gnt_ready) begin
+        observe_grant(gnt_data);
+        exp_grant_count = gnt_data.status == GNT_OK;
+      end
+
+      // ends of the previous cycle, parity of this one, then the message checks
+      parity_sem = parity_sem_next;
+      parity_sem_next = -1;
+      for (int t = 0; t < NT; t++) begin
+        ended_now[t] = 1'b0;
+      end
+      for (int i = 0; i < END_SLOTS; i++) begin
+        if (chk_end_valid[i]) begin
+          apply_end(chk_end[i]);
+        end
+      end
+      if (parity_sem >= 0) begin
+        apply_parity(parity_sem);
+      end
+      observe_turns();
+      check_messages();
+      check_progress();
+
+      // handshakes of this cycle, checked in the next
+      req_taken = req_valid && req_ready;
+      rel_taken = rel_valid && rel_ready;
+      chk_req_valid = req_valid && req_ready;
+      chk_req = req_data;
+      chk_req_match = stamp_matches(int'(req_data.thread), req_data.seq);
+      chk_req_turn = thr_turn[req_data.thread];
+      chk_req_passed = thr_passed[req_data.thread];
+      chk_rel_valid = rel_valid && rel_ready;
+      chk_rel = rel_data;
+      chk_rel_match = stamp_matches(int'(rel_data.thread), rel_data.seq);
+      chk_rel_passed = thr_passed[rel_data.thread];
+      for (int i = 0; i < END_SLOTS; i++) begin
+        chk_end_valid[i] = thread_end[i].valid;
+        chk_end[i] = thread_end[i];
+      end
+      if (!accept) begin
+        expect_true(!req_ready && !rel_ready, "channel ready while accept_i is low");
+      end
+      expect_true(!(req_valid && req_ready && !accept), "request taken while accept_i is low");
+
+      // threads react
+      if (traffic_on) begin
+        agents_step();
+        inject_errors();
+        dispatch_step();
+      end
+      thread_flags_step();
+    end
+  end
+
+  // Inputs change after the falling edge
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      req_taken = 1'b0;
+      rel_taken = 1'b0;
+      req_valid <= 1'b0;
+      rel_valid <= 1'b0;
+      gnt_ready <= 1'b0;
+      for (int i = 0; i < END_SLOTS; i++) begin
+        thread_end[i] <= '0;
+      end
+    end else begin
+      // request channel, held until taken
+      if (!req_valid || req_taken) begin
+        if (req_queue.size() > 0 && chance(1000 - cfg_msg_gap)) begin
+          req_data  <= req_queue.pop_front();
+          req_valid <= 1'b1;
+        end else begin
+          req_valid <= 1'b0;
+          req_data  <= sem_req_t'(rand32());
+        end
+      end
+
+      // release channel
+      if (!rel_valid || rel_taken) begin
+        if (rel_queue.size() > 0 && chance(1000 - cfg_msg_gap)) begin
+          rel_data  <= rel_queue.pop_front();
+          rel_valid <= 1'b1;
+        end else begin
+          rel_valid <= 1'b0;
+          rel_data  <= sem_rel_t'(rand32());
+        end
+      end
+
+      // grant channel backpressure
+      gnt_ready <= !hold_grants && !chance(cfg_backpressure);
+
+      // thread ends, with running dropped in the end cycle or the one after
+      for (int i = 0; i < END_SLOTS; i++) begin
+        if (end_queue[i].size() > 0) begin
+          thread_end_t ending;
+          int t;
+          ending = end_queue[i].pop_front();
+          t = int'(ending.thread);
+          thread_end[i] <= ending;
+          if (cfg_early_end && chance(500)) begin
+            drv_running[t] = 1'b0;
+            drv_turn[t] = 1'b0;
+            drv_passed[t] = 1'b1;
+          end else begin
+            running_due[t] = cycle + 1;
+          end
+          for (int k = 0; k < domain_list[thread_dom[t]].size(); k++) begin
+            if (domain_list[thread_dom[t]][k] == t) begin
+              domain_list[thread_dom[t]].delete(k);
+              break;
+            end
+          end
+          free_due[t] = cycle + 2 + longint'(below(cfg_free_delay + 1));
+        end else begin
+          thread_end[i] <= '0;
+        end
+      end
+
+      // parity flips, seen by the unit in the next cycle
+      if (cfg_parity > 0 && traffic_on && chance(cfg_parity)) begin
+        int s;
+        s = (chance(700) && cfg_sems.size() > 0) ? cfg_sems[below(cfg_sems.size())] : below(NS);
+        if (parity_safe(s)) begin
+          flip_parity(s, below($bits(dut.u_table.entry_q[0])));
+        end
+      end
+    end
+
+    for (int t = 0; t < NT; t++) begin
+      thr_running[t] <= drv_running[t];
+      thr_turn[t] <= drv_turn[t] && drv_running[t];
+      thr_passed[t] <= drv_passed[t];
+      thr_stamp[t] <= drv_stamp[t];
+    end
+  end
+
+  // Flip one stored bit of a semaphore entry for the next cycle
+  function automatic void flip_parity(int s, int position);
+    dut.u_table.entry_q[s][position] = !dut.u_table.entry_q[s][position];
+    parity_sem_next = s;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Test sequencing
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic step(int count = 1);
+    repeat (count) begin
+      @(negedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic reset_unit(int hold_accept);
+    model_on = 1'b0;
+    traffic_on = 1'b0;
+    rst_n = 1'b0;
+    accept = 1'b0;
+    model_reset();
+    agents_reset();
+    seq_counter = 32'h0003_ff00 + (rand32() & 32'hffff_0000);
+    step(3);
+    rst_n = 1'b1;
+    model_on = 1'b1;
+    step(hold_accept);
+    accept = 1'b1;
+  endtask
+
+  task automatic start_test(string name);
+    test_name   = name;
+    test_errors = 0;
+    config_default();
+    reset_unit(2);
+  endtask
+
+  // Stop traffic, end every thread and let the unit drain
+  task automatic drain();
+    traffic_on = 1'b0;
+    hold_grants = 1'b0;
+    cfg_backpressure = 0;
+    step(20);
+    for (int t = 0; t < NT; t++) begin
+      if (drv_running[t]) begin
+        end_thread(t, END_COMPLETE);
+      end
+    end
+    step(200);
+    while (req_queue.size() > 0 || rel_queue.size() > 0) begin
+      step(50);
+    end
+    step(400);
+  endtask
+
+  task automatic finish_test();
+    drain();
+    expect_true(exp_fifo.size() == 0, $sformatf("%0d error grants never came", exp_fifo.size()));
+    foreach (exp_fifo[i]) begin
+      if (i < 4) begin
+        fail($sformatf(
+             "missing %s grant to thread %0d", exp_fifo[i].status.name(), exp_fifo[i].thread));
+      end
+    end
+    expect_true(exp_reports.size() == 0, $sformatf("%0d error events never came", exp_reports.size()
+                ));
+    foreach (exp_reports[i]) begin
+      if (i < 4) begin
+        fail($sformatf("missing event %s", event_text(exp_reports[i])));
+      end
+    end
+    foreach (optional_ids[i]) begin
+      int o;
+      o = optional_ids[i];
+      if (rq[o].reported && !rq[o].seen) begin
+        fail($sformatf(
+             "revoke of sem %0d logged for thread %0d without its grant", rq[o].sem, rq[o].thread));
+      end
+    end
+    for (int t = 0; t < NT; t++) begin
+      if (pend[t] >= 0) begin
+        fail($sformatf("thread %0d still has a pending request", t));
+      end
+    end
+    for (int s = 0; s < NS; s++) begin
+      expect_true(waiters[s].size() == 0, $sformatf("sem %0d still has waiters", s));
+    end
+    expect_true(seen_auto_release == exp_auto_release, $sformatf(
+                "%0d automatic releases counted, expected %0d", seen_auto_release, exp_auto_release
+                ));
+    expect_true(!gnt_valid, "grant still valid after the drain");
+    $display("tb_sem: test %s: %0d OK grants, %0d error grants, %0d automatic releases", test_name,
+             grants_ok, grants_err, seen_auto_release);
+    if (test_errors == 0) begin
+      tests_passed++;
+      $display("tb_sem: test %s passed at cycle %0d", test_name, cycle);
+    end else begin
+      tests_failed++;
+      $display("tb_sem: test %s FAILED with %0d errors", test_name, test_errors);
+    end
+  endtask
+
+  // Waits for the next grant of the current packet of a thread, up to a limit
+
+  task automatic wait_grant(int t, output gnt_status_e status);
+    for (int n = 0; n < 400; n++) begin
+      int k;
+      k = 0;
+      foreach (grant_log[i]) begin
+        if (grant_log[i].thread == t && grant_log[i].seq == thread_seq[t]) begin
+          if (k == taken[t]) begin
+            status = grant_log[i].status;
+            taken[t]++;
+            return;
+          end
+          k++;
+        end
+      end
+      step();
+    end
+    fail($sformatf("no grant for thread %0d", t));
+    status = GNT_ERR_THREAD;
+  endtask
+
+  function automatic void expect_order(int sem, int order[$]);
+    int seen[$];
+    foreach (grant_log[i]) begin
+      if (grant_log[i].sem == sem && grant_log[i].status == GNT_OK) begin
+        seen.push_back(grant_log[i].thread);
+      end
+    end
+    expect_true(seen.size() == order.size(), $sformatf(
+                "sem %0d: %0d grants, expected %0d", sem, seen.size(), order.size()));
+    foreach (order[i]) begin
+      if (i < seen.size()) begin
+        expect_true(seen[i] == order[i], $sformatf(
+                    "sem %0d grant %0d went to thread %0d, expected %0d", sem, i, seen[i], order[i]
+                    ));
+      end
+    end
+  endfunction
+
+  function automatic int count_status(int t, gnt_status_e status);
+    int n;
+    n = 0;
+    foreach (grant_log[i]) begin
+      if (grant_log[i].thread == t && grant_log[i].status == status) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Channels closed until the unit accepts, then a stale request in the first cycle
+  task automatic test_accept();
+    start_test("accept");
+    accept = 1'b0;
+    send_req(7, 32'h1234, 5, SEM_UNORDERED);
+    send_rel(9, 32'h55, 5, SEM_SKIP);
+    step(12);
+    expect_true(req_queue.size() == 0 && rel_queue.size() == 0, "messages not presented");
+    expect_true(req_valid && !req_ready && rel_valid && !rel_ready, "taken while accept_i low");
+    accept = 1'b1;
+    step(12);
+    expect_true(count_status(7, GNT_ERR_THREAD) == 1, "stale request not answered");
+    dispatch(4, 0);
+    step(2);
+    send_req(4, thread_seq[4], 5, SEM_UNORDERED);
+    step(10);
+    expect_order(5, '{4});
+    send_rel(4, thread_seq[4], 5, SEM_RELEASE);
+    step(4);
+    finish_test();
+  endtask
+
+  // Unordered requests on one semaphore are granted in request order
+  task automatic test_unordered_fifo();
+    int order[$];
+    start_test("unordered_fifo");
+    for (int i = 0; i < 8; i++) begin
+      dispatch(10 + 20 * i, i % 3);
+    end
+    step(3);
+    send_req(10, thread_seq[10], 9, SEM_UNORDERED);
+    step(8);
+    order = '{10, 150, 30, 130, 50, 110, 70, 90};
+    for (int i = 1; i < order.size(); i++) begin
+      send_req(order[i], thread_seq[order[i]], 9, SEM_UNORDERED);
+    end
+    step(30);
+    foreach (order[i]) begin
+      send_rel(order[i], thread_seq[order[i]], 9, SEM_RELEASE);
+      step(6);
+    end
+    step(10);
+    expect_order(9, order);
+    finish_test();
+  endtask
+
+  // Ordered requests are granted in dispatch order whatever the request order
+  task automatic test_ordered_turn();
+    int threads[$];
+    start_test("ordered_turn");
+    threads = '{5, 9, 12, 200, 77};
+    foreach (threads[i]) begin
+      dispatch(threads[i], 1);
+    end
+    dispatch(40, 2);
+    step(4);
+    for (int i = threads.size() - 1; i >= 1; i--) begin
+      send_req(threads[i], thread_seq[threads[i]], 3, SEM_ORDERED);
+      step(2);
+    end
+    send_req(40, thread_seq[40], 3, SEM_ORDERED);
+    step(20);
+    expect_true(owner[3] == 40, "domain 2 thread not granted first");
+    send_rel(40, thread_seq[40], 3, SEM_RELEASE);
+    send_req(threads[0], thread_seq[threads[0]], 3, SEM_ORDERED);
+    step(20);
+    foreach (threads[i]) begin
+      gnt_status_e status;
+      wait_grant(threads[i], status);
+      expect_true(status == GNT_OK, $sformatf("thread %0d status %s", threads[i], status.name()));
+      step(3);
+      send_rel(threads[i], thread_seq[threads[i]], 3, SEM_RELEASE);
+      step(2);
+      send_rel(threads[i], thread_seq[threads[i]], 0, SEM_SKIP);
+      step(6);
+    end
+    step(10);
+    expect_order(3, '{40, 5, 9, 12, 200, 77});
+    finish_test();
+  endtask
+
+  // Several ordered semaphores while holding the turn, then the rules after passing
+  task automatic test_request_errors();
+    gnt_status_e status;
+    start_test("request_errors");
+    dispatch(20, 0);
+    dispatch(21, 0);
+    step(4);
+
+    // the younger thread waits, a second request is rejected, a skip cancels the first
+    send_req(21, thread_seq[21], 6, SEM_ORDERED);
+    step(4);
+    send_req(21, thread_seq[21], 7, SEM_UNORDERED);
+    step(6);
+    expect_true(count_status(21, GNT_ERR_REQUEST) == 1, "second request not rejected");
+    send_rel(21, thread_seq[21], 0, SEM_SKIP);
+    step(8);
+    expect_true(count_status(21, GNT_ERR_REQUEST) == 2, "waiting request not cancelled by skip");
+
+    // the older one takes two ordered semaphores in turn, releases, skips
+    send_req(20, thread_seq[20], 6, SEM_ORDERED);
+    wait_grant(20, status);
+    expect_true(status == GNT_OK, "first ordered grant");
+    send_rel(20, thread_seq[20], 6, SEM_RELEASE);
+    step(3);
+    send_req(20, thread_seq[20], 8, SEM_ORDERED);
+    step(10);
+    expect_true(count_status(20, GNT_OK) == 2, "second ordered grant");
+    send_rel(20, thread_seq[20], 8, SEM_RELEASE);
+    send_rel(20, thread_seq[20], 0, SEM_SKIP);
+    step(8);
+
+    // after passing, ordered is rejected and unordered allowed; a second skip is ignored
+    send_req(20, thread_seq[20], 6, SEM_ORDERED);
+    step(8);
+    expect_true(count_status(20, GNT_ERR_REQUEST) == 1, "ordered request after passing");
+    send_req(20, thread_seq[20], 6, SEM_UNORDERED);
+    step(8);
+    expect_true(count_status(20, GNT_OK) == 3, "unordered request after passing");
+    send_rel(20, thread_seq[20], 0, SEM_SKIP);
+    send_rel(20, thread_seq[20], 6, SEM_RELEASE);
+    step(8);
+
+    // two requests for one semaphore back to back, the second finds it pending or held
+    send_req(20, thread_seq[20], 11, SEM_UNORDERED);
+    send_req(20, thread_seq[20], 11, SEM_UNORDERED);
+    step(10);
+    expect_true(count_status(20, GNT_OK) == 4 && count_status(20, GNT_ERR_REQUEST) == 2,
+                "request of a held semaphore");
+    expect_true(owner[11] == 20 && waiters[11].size() == 0, "held semaphore changed");
+    send_req(20, thread_seq[20], 11, SEM_UNORDERED);
+    step(8);
+    expect_true(count_status(20, GNT_ERR_REQUEST) == 3, "request of a held semaphore, later");
+    send_rel(20, thread_seq[20], 11, SEM_RELEASE);
+    step(6);
+
+    // an ordered request right behind a skip, before the tracker shows the thread passed
+    dispatch(23, 5);
+    step(3);
+    send_rel(23, thread_seq[23], 0, SEM_SKIP);
+    step(1);
+    send_req(23, thread_seq[23], 10, SEM_ORDERED);
+    step(10);
+    expect_true(count_status(23, GNT_ERR_REQUEST) == 1, "ordered request one cycle after a skip");
+
+    // skip and ordered request checked in one cycle: the skip comes first
+    dispatch(22, 3);
+    step(3);
+    send_req(22, thread_seq[22], 10, SEM_ORDERED);
+    send_rel(22, thread_seq[22], 0, SEM_SKIP);
+    step(10);
+    expect_true(count_status(22, GNT_ERR_REQUEST) + count_status(22, GNT_OK) == 1,
+                "request with a skip in one cycle");
+    send_rel(22, thread_seq[22], 10, SEM_RELEASE);
+    step(6);
+    finish_test();
+  endtask
+
+  // Stale and misdirected messages
+  task automatic test_stale();
+    start_test("stale");
+    dispatch(30, 0);
+    step(3);
+    send_req(31, 32'h0, 4, SEM_UNORDERED);
+    send_req(30, thread_seq[30] + 32'h1, 4, SEM_UNORDERED);
+    send_req(30, thread_seq[30] + 32'h0004_0000, 4, SEM_UNORDERED);
+    step(10);
+    expect_true(count_status(31, GNT_ERR_THREAD) == 1, "request of a free thread");
+    expect_true(count_status(30, GNT_ERR_THREAD) == 1, "stamp mismatch must not queue");
+    expect_true(count_status(30, GNT_OK) == 1, "high bits of seq are not checked");
+    send_rel(30, thread_seq[30] ^ 32'h10, 4, SEM_SKIP);
+    send_rel(31, 32'h0, 4, SEM_RELEASE);
+    send_rel(30, thread_seq[30], 4, SEM_RELEASE);
+    step(10);
+    end_thread(30, END_COMPLETE);
+    step(5);
+    send_rel(30, thread_seq[30], 0, SEM_SKIP);
+    send_req(30, thread_seq[30], 4, SEM_UNORDERED);
+    step(10);
+    expect_true(count_status(30, GNT_ERR_THREAD) >= 1, "request after completion");
+    finish_test();
+  endtask
+
+  // Ends cancel waiters at head, middle and tail, release and revoke held semaphores
+  task automatic test_end_cancel();
+    int order[$];
+    start_test("end_cancel");
+    for (int i = 0; i < 7; i++) begin
+      dispatch(100 + i, 4);
+    end
+    step(3);
+    for (int i = 0; i < 7; i++) begin
+      send_req(100 + i, thread_seq[100+i], 12, SEM_UNORDERED);
+    end
+    step(20);
+    expect_true(owner[12] == 100, "head of the queue not granted");
+    send_req(100, thread_seq[100], 13, SEM_UNORDERED);
+    step(10);
+    expect_true(owner[13] == 100, "second semaphore not granted");
+    end_thread(101, END_EXPIRE);
+    end_thread(103, END_REVOKE);
+    end_thread(106, END_COMPLETE);
+    step(4);
+    end_thread(100, END_COMPLETE);
+    step(12);
+
+    // re-dispatch a cancelled waiter at once and queue it again
+    dispatch(101, 4);
+    step(1);
+    send_req(101, thread_seq[101], 12, SEM_UNORDERED);
+    step(10);
+    order = '{100, 102, 104, 105, 101};
+    for (int i = 1; i < order.size(); i++) begin
+      gnt_status_e status;
+      wait_grant(order[i], status);
+      step(2);
+      if (i == 2) begin
+        end_thread(order[i], END_EXPIRE);
+      end else begin
+        send_rel(order[i], thread_seq[order[i]], 12, SEM_RELEASE);
+      end
+      step(4);
+    end
+    step(10);
+    expect_order(12, order);
+    finish_test();
+  endtask
+
+  // Parity error on a semaphore with an owner and waiters
+  task automatic test_parity();
+    gnt_status_e status;
+    start_test("parity");
+    for (int i = 0; i < 5; i++) begin
+      dispatch(60 + i, i % 2);
+    end
+    step(3);
+    for (int i = 0; i < 4; i++) begin
+      send_req(60 + i, thread_seq[60+i], 33, SEM_UNORDERED);
+    end
+    step(20);
+    expect_true(owner[33] == 60, "owner");
+    flip_parity(33, 4);
+    step(20);
+    for (int i = 1; i < 4; i++) begin
+      expect_true(count_status(60 + i, GNT_ERR_PARITY) == 1, $sformatf(
+                  "waiter %0d without parity grant", 60 + i));
+    end
+    send_rel(60, thread_seq[60], 33, SEM_RELEASE);
+    send_req(64, thread_seq[64], 33, SEM_UNORDERED);
+    wait_grant(64, status);
+    expect_true(status == GNT_OK, "semaphore unusable after reset");
+    send_rel(64, thread_seq[64], 33, SEM_RELEASE);
+
+    // an idle entry and one failing in the cycle a request joins
+    flip_parity(50, 26);
+    step(6);
+    send_req(61, thread_seq[61], 40, SEM_UNORDERED);
+    step(2);
+    flip_parity(40, 0);
+    step(12);
+    expect_true(count_status(61, GNT_ERR_PARITY) + count_status(61, GNT_OK) >= 2,
+                "request meeting a parity failure");
+    if (owner[40] == 61) begin
+      send_rel(61, thread_seq[61], 40, SEM_RELEASE);
+    end
+    step(6);
+    finish_test();
+  endtask
+
+  // A stalled grant channel holds nothing else
+  task automatic test_backpressure();
+    start_test("backpressure");
+    for (int i = 0; i < 12; i++) begin
+      dispatch(i * 9, i % 2);
+    end
+    step(3);
+    hold_grants = 1'b1;
+    for (int i = 0; i < 12; i++) begin
+      send_req(i * 9, thread_seq[i*9], 20 + (i % 3), SEM_UNORDERED);
+    end
+    step(30);
+    for (int i = 0; i < 12; i += 2) begin
+      send_rel(i * 9, thread_seq[i*9], 0, SEM_SKIP);
+    end
+    send_req(200, 32'h0, 20, SEM_UNORDERED);
+    send_req(201, 32'h0, 20, SEM_UNORDERED);
+    end_thread(9, END_COMPLETE);
+    end_thread(27, END_EXPIRE);
+    step(60);
+    expect_true(rel_queue.size() == 0, "releases stalled behind the grant channel");
+    hold_grants = 1'b0;
+    step(40);
+    finish_test();
+  endtask
+
+  // Random traffic
+  task automatic run_random(longint cycles);
+    cfg_agents  = 1'b1;
+    cfg_msg_gap = (cfg_msg_gap == 0) ? 100 : cfg_msg_gap;
+    traffic_on  = 1'b1;
+    step(int'(cycles));
+  endtask
+
+  task automatic test_random_basic();
+    start_test("random_basic");
+    cfg_stale = 10;
+    cfg_not_held = 10;
+    cfg_after_pass = 10;
+    cfg_backpressure = 100;
+    run_random(20000);
+    finish_test();
+  endtask
+
+  task automatic test_random_ends();
+    start_test("random_ends");
+    cfg_domains = 2;
+    cfg_max_threads = 120;
+    cfg_dispatch = 700;
+    cfg_expire = 2;
+    cfg_revoke = 2;
+    cfg_keep = 500;
+    cfg_hold = 30;
+    cfg_lifo = 1'b1;
+    cfg_free_delay = 0;
+    cfg_early_end = 1'b1;
+    cfg_backpressure = 300;
+    cfg_stale = 20;
+    cfg_parity = 3;
+    cfg_sems.push_back(62);
+    cfg_sems.push_back(0);
+    run_random(25000);
+    finish_test();
+  endtask
+
+  task automatic test_random_contention();
+    start_test("random_contention");
+    cfg_sems.delete();
+    cfg_sems.push_back(11);
+    cfg_sems.push_back(12);
+    cfg_domains = 1;
+    cfg_max_threads = 200;
+    cfg_dispatch = 500;
+    cfg_ordered = 800;
+    cfg_hold = 3;
+    cfg_cool = 2;
+    cfg_msg_gap = 1;
+    cfg_backpressure = 50;
+    cfg_wdog = 6000;
+    run_random(25000);
+    finish_test();
+  endtask
+
+  // Reset in mid-traffic, then traffic again from the first cycle
+  task automatic test_reset_traffic();
+    start_test("reset_traffic");
+    cfg_backpressure = 200;
+    cfg_expire = 1;
+    run_random(3000);
+    reset_unit(0);
+    config_default();
+    cfg_backpressure = 200;
+    dispatch(3, 0);
+    send_req(3, thread_seq[3], 7, SEM_UNORDERED);
+    run_random(4000);
+    finish_test();
+  endtask
+
+  initial begin
+    longint unsigned seed;
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 64'd20261220;
+    end
+    rng_state = seed ^ 64'h9e37_79b9_7f4a_7c15;
+    if (rng_state == 0) begin
+      rng_state = 1;
+    end
+    $display("tb_sem: seed %0d", seed);
+    config_default();
+    model_reset();
+    agents_reset();
+    accept = 1'b0;
+    hold_grants = 1'b0;
+
+    test_accept();
+    test_unordered_fifo();
+    test_ordered_turn();
+    test_request_errors();
+    test_stale();
+    test_end_cancel();
+    test_parity();
+    test_backpressure();
+    test_random_basic();
+    test_random_ends();
+    test_random_contention();
+    test_reset_traffic();
+
+    $display("tb_sem: %0d checks", checks);
+    $display("tb_sem: %0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0 || errors != 0 || checks == 0) begin
+      $fatal(1, "tb_sem: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,338 @@
+// Semaphore table and waiter lists of the semaphore unit
+//
+// Each semaphore entry holds its owner and the head and tail of a waiter queue, with one parity
+// bit, and the queues are doubly linked through per-thread next and prev pointers. In one cycle
+// the table takes one pop, one unlink and one append. The append comes on one of two ports,
+// prepared in parallel so that the late choice between them only gates the writes. The unlink
+// never meets the others on one queue, and an append to a queue that pops in the same cycle is
+// applied after the pop.
+module adc_sem_table
+  import adc_pkg::*;
+#(
+    parameter int unsigned APPENDS = 2
+) (
+    input logic clk_i,
+    // The assertion macros also sample the reset, in disable iff.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Table view
+    output logic    [NUM_SEMS-1:0] owned_o,
+    output thread_t                owner_o      [NUM_SEMS],
+    output logic    [NUM_SEMS-1:0] waiting_o,
+    output thread_t                head_o       [NUM_SEMS],
+    output logic    [NUM_SEMS-1:0] parity_fail_o,
+
+    // Node view
+    output thread_mask_t linked_o,
+    output sem_t         link_sem_o[NUM_THREADS],
+
+    // Pop of a queue head, taking the semaphore or only dropping a cancelled node
+    input logic pop_valid_i,
+    input sem_t pop_sem_i,
+    input logic pop_own_i,
+
+    // Unlink of a cancelled node
+    input logic    unlink_valid_i,
+    input thread_t unlink_thread_i,
+    input sem_t    unlink_sem_i,
+
+    // Append at a queue tail
+    input logic    append_valid_i [APPENDS],
+    input thread_t append_thread_i[APPENDS],
+    input sem_t    append_sem_i   [APPENDS],
+
+    // Semaphores freed by releases and thread ends
+    input logic [NUM_SEMS-1:0] free_i,
+
+    // Reset of one entry after a parity failure
+    input logic clear_valid_i,
+    input sem_t clear_sem_i
+);
+
+  `include "adc_assert.svh"
+
+  typedef struct packed {
+    logic    owned;
+    thread_t owner;
+    logic    waiting;
+    thread_t head;
+    thread_t tail;
+    logic    parity;
+  } entry_t;
+
+  entry_t                      entry_q     [   NUM_SEMS];
+  entry_t                      entry_d     [   NUM_SEMS];
+  thread_mask_t                linked_q;
+  thread_mask_t                linked_d;
+  sem_t                        link_sem_q  [NUM_THREADS];
+  sem_t                        link_sem_d  [NUM_THREADS];
+  thread_t                     next_q      [NUM_THREADS];
+  thread_t                     next_d      [NUM_THREADS];
+  thread_t                     prev_q      [NUM_THREADS];
+  thread_t                     prev_d      [NUM_THREADS];
+
+  logic         [NUM_SEMS-1:0] parity_fail;
+
+  // Parity of every entry
+  always_comb begin
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      parity_fail[s] = ^entry_q[s];
+    end
+  end
+
+  // Pop
+  thread_t pop_head;
+  logic    pop_last;
+  thread_t pop_next;
+
+  assign pop_head = entry_q[pop_sem_i].head;
+  assign pop_last = entry_q[pop_sem_i].tail == pop_head;
+  assign pop_next = next_q[pop_head];
+
+  // Unlink, dropped when the node left its queue since it was picked
+  logic    unlink_go;
+  logic    unlink_is_head;
+  logic    unlink_is_tail;
+  thread_t unlink_next;
+  thread_t unlink_prev;
+
+  // An unlink on the queue that pops in the same cycle waits, and its node is picked again.
+  assign unlink_go = unlink_valid_i && linked_q[unlink_thread_i]
+      && (link_sem_q[unlink_thread_i] == unlink_sem_i) && !parity_fail[unlink_sem_i]
+      && !(pop_valid_i && (pop_sem_i == unlink_sem_i));
+  assign unlink_is_head = entry_q[unlink_sem_i].head == unlink_thread_i;
+  assign unlink_is_tail = entry_q[unlink_sem_i].tail == unlink_thread_i;
+  assign unlink_next = next_q[unlink_thread_i];
+  assign unlink_prev = prev_q[unlink_thread_i];
+
+  // Append, on the queue as it is after this cycle's pop
+  logic    append_waiting[APPENDS];
+  thread_t append_tail   [APPENDS];
+
+  always_comb begin
+    for (int port = 0; port < APPENDS; port++) begin
+      append_waiting[port] = entry_q[append_sem_i[port]].waiting;
+      append_tail[port]    = entry_q[append_sem_i[port]].tail;
+      if (pop_valid_i && (pop_sem_i == append_sem_i[port]) && pop_last) begin
+        append_waiting[port] = 1'b0;
+      end
+    end
+  end
+
+  // Entries. The parity of each field is carried beside the field through the same choices,
+  // because a parity tree after the last choice does not fit in the cycle.
+  always_comb begin
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      entry_t entry;
+      logic   touched;
+      logic   owner_parity;
+      logic   head_parity;
+      logic   tail_parity;
+      entry        = entry_q[s];
+      touched      = 1'b0;
+      owner_parity = ^entry_q[s].owner;
+      head_parity  = ^entry_q[s].head;
+      tail_parity  = ^entry_q[s].tail;
+
+      if (pop_valid_i && (pop_sem_i == sem_t'(s))) begin
+        touched = 1'b1;
+        if (pop_last) begin
+          entry.waiting = 1'b0;
+          entry.head    = '0;
+          entry.tail    = '0;
+          head_parity   = 1'b0;
+          tail_parity   = 1'b0;
+        end else begin
+          entry.head  = pop_next;
+          head_parity = ^pop_next;
+        end
+        if (pop_own_i) begin
+          entry.owned  = 1'b1;
+          entry.owner  = pop_head;
+          owner_parity = ^pop_head;
+        end
+      end
+
+      if (unlink_go && (unlink_sem_i == sem_t'(s))) begin
+        touched = 1'b1;
+        if (unlink_is_head && unlink_is_tail) begin
+          entry.waiting = 1'b0;
+          entry.head    = '0;
+          entry.tail    = '0;
+          head_parity   = 1'b0;
+          tail_parity   = 1'b0;
+        end else if (unlink_is_head) begin
+          entry.head  = unlink_next;
+          head_parity = ^unlink_next;
+        end else if (unlink_is_tail) begin
+          entry.tail  = unlink_prev;
+          tail_parity = ^unlink_prev;
+        end
+      end
+
+      for (int port = 0; port < APPENDS; port++) begin
+        if (append_valid_i[port] && (append_sem_i[port] == sem_t'(s))) begin
+          touched = 1'b1;
+          if (!append_waiting[port]) begin
+            entry.waiting = 1'b1;
+            entry.head    = append_thread_i[port];
+            head_parity   = ^append_thread_i[port];
+          end
+          entry.tail  = append_thread_i[port];
+          tail_parity = ^append_thread_i[port];
+        end
+      end
+
+      if (free_i[s]) begin
+        touched      = 1'b1;
+        entry.owned  = 1'b0;
+        entry.owner  = '0;
+        owner_parity = 1'b0;
+      end
+
+      // An entry that is not written keeps its parity bit, so a failure stays visible until
+      // its clear.
+      if (clear_valid_i && (clear_sem_i == sem_t'(s))) begin
+        entry_d[s] = '0;
+      end else if (touched) begin
+        entry.parity = entry.owned ^ owner_parity ^ entry.waiting ^ head_parity ^ tail_parity;
+        entry_d[s]   = entry;
+      end else begin
+        entry_d[s] = entry_q[s];
+      end
+    end
+  end
+
+  // Nodes
+  always_comb begin
+    linked_d   = linked_q;
+    link_sem_d = link_sem_q;
+    next_d     = next_q;
+    prev_d     = prev_q;
+
+    if (pop_valid_i) begin
+      linked_d[pop_head] = 1'b0;
+    end
+
+    if (unlink_go) begin
+      linked_d[unlink_thread_i] = 1'b0;
+      if (!unlink_is_head && !unlink_is_tail) begin
+        next_d[unlink_prev] = unlink_next;
+        prev_d[unlink_next] = unlink_prev;
+      end
+    end
+
+    for (int port = 0; port < APPENDS; port++) begin
+      if (append_valid_i[port]) begin
+        linked_d[append_thread_i[port]]   = 1'b1;
+        link_sem_d[append_thread_i[port]] = append_sem_i[port];
+        if (append_waiting[port]) begin
+          next_d[append_tail[port]]     = append_thread_i[port];
+          prev_d[append_thread_i[port]] = append_tail[port];
+        end
+      end
+    end
+
+    if (clear_valid_i) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (linked_q[t] && (link_sem_q[t] == clear_sem_i)) begin
+          linked_d[t] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q    <= '{default: '0};
+      linked_q   <= '0;
+      link_sem_q <= '{default: '0};
+      next_q     <= '{default: '0};
+      prev_q     <= '{default: '0};
+    end else begin
+      entry_q    <= entry_d;
+      linked_q   <= linked_d;
+      link_sem_q <= link_sem_d;
+      next_q     <= next_d;
+      prev_q     <= prev_d;
+    end
+  end
+
+  // Outputs
+  always_comb begin
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      owned_o[s]   = entry_q[s].owned;
+      owner_o[s]   = entry_q[s].owner;
+      waiting_o[s] = entry_q[s].waiting;
+      head_o[s]    = entry_q[s].head;
+    end
+  end
+
+  assign parity_fail_o = parity_fail;
+  assign linked_o      = linked_q;
+  assign link_sem_o    = link_sem_q;
+
+  // Operations only on healthy entries, and never a pop and an unlink on one queue
+  `ADC_NEVER(PopBadEntry, pop_valid_i && (!entry_q[pop_sem_i].waiting || parity_fail[pop_sem_i]))
+  `ADC_NEVER(PopOwned, pop_valid_i && pop_own_i && entry_q[pop_sem_i].owned)
+  `ADC_ASSERT(OneAppend, $onehot0({append_valid_i[1], append_valid_i[0]}))
+  `ADC_NEVER(
+      AppendBadEntry,
+      append_valid_i[0] && parity_fail[append_sem_i[0]] || append_valid_i[1] && parity_fail[append_sem_i[1]])
+  `ADC_NEVER(
+      AppendLinked,
+      append_valid_i[0] && linked_q[append_thread_i[0]] || append_valid_i[1] && linked_q[append_thread_i[1]])
+  `ADC_NEVER(FreeBadEntry, (free_i & parity_fail) != '0)
+  `ADC_NEVER(
+      UnlinkAppendOneQueue,
+      unlink_go && (append_valid_i[0] && (unlink_sem_i == append_sem_i[0]) || append_valid_i[1] && (unlink_sem_i == append_sem_i[1])))
+  `ADC_NEVER(
+      PopAppendOneThread,
+      pop_valid_i && (append_valid_i[0] && (pop_head == append_thread_i[0]) || append_valid_i[1] && (pop_head == append_thread_i[1])))
+  `ADC_ASSERT(OpsKnown, !$isunknown({pop_valid_i, unlink_valid_i, append_valid_i[0],
+                                     append_valid_i[1], free_i, clear_valid_i}))
+
+`ifndef SYNTHESIS
+  // Queue shape: every waiting queue runs from its head to its tail through linked nodes of that
+  // semaphore, and holds exactly the nodes linked to it.
+  logic queues_ok;
+
+  always_comb begin
+    int unsigned count[NUM_SEMS];
+    thread_t node;
+    queues_ok = 1'b1;
+    node = '0;
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      count[s] = 0;
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (linked_q[t]) begin
+        count[link_sem_q[t]]++;
+      end
+    end
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      if (!parity_fail[s]) begin
+        if (entry_q[s].waiting != (count[s] != 0)) begin
+          queues_ok = 1'b0;
+        end else if (entry_q[s].waiting) begin
+          node = entry_q[s].head;
+          for (int unsigned step = 1; step < count[s]; step++) begin
+            if (!linked_q[node] || link_sem_q[node] != sem_t'(s)) begin
+              queues_ok = 1'b0;
+            end
+            node = next_q[node];
+          end
+          if (node != entry_q[s].tail || !linked_q[node] || link_sem_q[node] != sem_t'(s)) begin
+            queues_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  `ADC_ASSERT(QueuesConsistent, queues_ok)
+`endif
+
+endmodule
