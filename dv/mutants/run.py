@@ -10,7 +10,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from run_tests import bench_list, expand, split_top, verdict  # noqa: E402
+from run_tests import expand, fields, verdict  # noqa: E402
 
 MARKED = ("equivalent", "waived")
 
@@ -68,10 +68,8 @@ def run_job(args, name, row):
         with open(path, "w", encoding="utf-8") as handle:
             handle.write("\n".join(lines))
 
-    top = split_top(entry["top"])[0]
-    values = dict(top=top, build=entry["build"], work="work", bench=bench_list(entry["top"]),
-                  define="ADC_EGRESS" if entry["build"] == "egress" else "ADC_INGRESS",
-                  test=entry["test"], seed=entry["seed"], packets=entry["packets"])
+    values = dict(fields(entry["top"], entry["build"], "work"), test=entry["test"],
+                  seed=entry["seed"], packets=entry["packets"])
     steps = [("build", expand(args.build_cmd, **values)), ("run", expand(args.run_cmd, **values))]
     for step, command in steps:
         log = os.path.join(folder, f"{step}.log")
