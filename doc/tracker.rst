@@ -41,8 +41,11 @@ Sub-modules
      - The one-cycle query. Instantiated for each direct source and the
        shared path.
    * - ``adc_trk_rel``
-     - Release engine: candidates, commit, chaining, expiry pairing,
-       parking, output skid buffer.
+     - Release engine: candidate registers, shared path and its
+       round-robin pick, chaining, expiry pairing, RAM reads.
+   * - ``adc_trk_commit``
+     - Commit of the release engine: choice of the slot, release
+       contents, list update, parking, output skid buffer.
    * - ``adc_trk_rtg``
      - Compare port and re-tag inserter.
    * - ``adc_trk_turn``
@@ -204,7 +207,9 @@ The first links in cycle 11 and decides its write as tail, which the
 RAM takes in cycle 12. The second resolves in cycle 12, finds the first
 in the registered write port and links behind it.
 
-The tail found is checked against the thread table. It is valid when
+The tail found is checked against the thread table. To keep the
+lookup off the choice of the source, L1 checks the tail of each of the
+four places in parallel and then picks the result of the newest one. It is valid when
 the thread is linked, belongs to the domain and has the tail flag, and
 when it is not being released or moved to the inserter in this very
 cycle. A tail that is not linked in the domain, or that leaves it now,
@@ -348,6 +353,11 @@ The sources differ in when they know their candidate.
      - Next cycle, record and context RAM
      - Cycle after
 
+For an expiry, the record of the head's successor is read whenever the
+head has a successor, before the table says whether the pair can form.
+The chain does not read in that cycle, so the read costs nothing, and
+the data is used only if the pair forms.
+
 Mask, expiry and flush share one path through a candidate register and
 one query. The expiry has priority on that path, then the flush, then
 the mask.
@@ -385,7 +395,9 @@ cycle. If S is done (or quarantined with its drop due), has no re-tag,
 passes the short query and the chain limit allows it, S becomes the
 chain candidate for the next cycle. The lookup starts from the
 candidate expected to commit, which is known from flops, and the chain
-is formed only when that candidate does commit. The chain limit ends a
+is formed only when that candidate does commit. The check of the
+successor is made for every source in parallel, and the expected
+commit only selects among the results. The chain limit ends a
 chain after 8 consecutive chained commits when any other head is
 releasable. A successor with a re-tag, or one held back by the limit,
 waits in the mask.

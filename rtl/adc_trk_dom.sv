@@ -120,13 +120,9 @@ module adc_trk_dom
 
   logic        l1_bank;
   bank_addr_t  l1_index;
-  tail_entry_t tail;
+  thread_t     tail;
   logic        tail_from_ram;
   logic        parity_bad;
-  // Only some fields of this entry are read here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  entry_t      tail_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic        tail_leaving;
   logic        tail_in_domain;
   logic        has_tail;
@@ -141,30 +137,67 @@ module adc_trk_dom
   assign l1_bank  = l1_q.domain[0];
   assign l1_index = l1_q.domain[DOMAIN_W-1:1];
 
-  // Newest tail of the linking domain. A write leaves the registered port one cycle after
-  // its decision, so the two writes that the read of the previous cycle missed are forwarded.
+  // Table checks of every thread against the linking domain, from flops
+  thread_mask_t in_domain_mask;
+  thread_mask_t tail_mask;
+  thread_mask_t turn_mask;
+
   always_comb begin
-    tail_from_ram = 1'b0;
-    if (buf_valid_q && (buf_domain_q == l1_q.domain)) begin
-      tail = buf_entry_q;
-    end else if (write_q[l1_bank] && (write_addr_q[l1_bank] == l1_index)) begin
-      tail = write_data_q[l1_bank];
-    end else if (fwd_valid_q[l1_bank] && (fwd_index_q[l1_bank] == l1_index)) begin
-      tail = fwd_entry_q[l1_bank];
-    end else begin
-      tail          = tail_entry_t'(bank_rdata[l1_bank]);
-      tail_from_ram = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      in_domain_mask[t] = table_i[t].linked && (table_i[t].domain == l1_q.domain);
+      tail_mask[t]      = table_i[t].tail;
+      turn_mask[t]      = table_i[t].turn && table_i[t].passed;
     end
   end
 
+  // Newest tail of the linking domain. A write leaves the registered port one cycle after
+  // its decision, so the two writes that the read of the previous cycle missed are forwarded.
+  // Each of the four sources is checked against the table before the choice, so that the
+  // stall does not wait for the choice and a second lookup.
+  tail_entry_t source_tail     [4];
+  logic        source_in_domain[4];
+  logic        source_tail_flag[4];
+  logic        source_turn     [4];
+  logic        tail_flag;
+  logic        tail_turn;
+
+  assign source_tail[0] = buf_entry_q;
+  assign source_tail[1] = write_data_q[l1_bank];
+  assign source_tail[2] = fwd_entry_q[l1_bank];
+  assign source_tail[3] = tail_entry_t'(bank_rdata[l1_bank]);
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      source_in_domain[k] = source_tail[k].valid && in_domain_mask[source_tail[k].tail];
+      source_tail_flag[k] = tail_mask[source_tail[k].tail];
+      source_turn[k]      = turn_mask[source_tail[k].tail];
+    end
+  end
+
+  always_comb begin
+    int unsigned source;
+    if (buf_valid_q && (buf_domain_q == l1_q.domain)) begin
+      source = 0;
+    end else if (write_q[l1_bank] && (write_addr_q[l1_bank] == l1_index)) begin
+      source = 1;
+    end else if (fwd_valid_q[l1_bank] && (fwd_index_q[l1_bank] == l1_index)) begin
+      source = 2;
+    end else begin
+      source = 3;
+    end
+    tail_from_ram  = source == 3;
+    tail           = source_tail[source].tail;
+    tail_in_domain = source_in_domain[source];
+    tail_flag      = source_tail_flag[source];
+    tail_turn      = source_turn[source];
+  end
+
   assign parity_bad = tail_from_ram && bank_perr[l1_bank];
-  assign tail_entry = table_i[tail.tail];
 
   // A tail released or moved in this very cycle has left the domain
-  assign tail_leaving = (unlink_i[0].valid && (unlink_i[0].thread == tail.tail)) ||
-                        (unlink_i[1].valid && (unlink_i[1].thread == tail.tail));
-  assign tail_in_domain = tail.valid && tail_entry.linked && (tail_entry.domain == l1_q.domain);
-  assign corrupt = tail_in_domain && !tail_entry.tail;
+  assign tail_leaving = (unlink_i[0].valid && (unlink_i[0].thread == tail)) ||
+                        (unlink_i[1].valid && (unlink_i[1].thread == tail));
+  assign corrupt = tail_in_domain && !tail_flag;
   assign has_tail = tail_in_domain && !tail_leaving;
 
   assign held = (hold_insert_i.valid && (hold_insert_i.domain == l1_q.domain)) ||
@@ -186,7 +219,7 @@ module adc_trk_dom
     flush_req_o.valid  = l1_valid_q && !held && (parity_bad || corrupt);
     flush_req_o.domain = l1_q.domain;
     flush_req_o.kind   = parity_bad ? ERR_PARITY_DOMAIN : ERR_TAIL;
-    flush_req_o.thread = parity_bad ? l1_q.thread : tail.tail;
+    flush_req_o.thread = parity_bad ? l1_q.thread : tail;
   end
 
   // New entry
@@ -198,9 +231,9 @@ module adc_trk_dom
     link_o.stamp    = l1_q.stamp;
     link_o.cls      = l1_q.cls;
     link_o.head     = !has_tail;
-    link_o.turn     = !has_tail || (tail_entry.turn && tail_entry.passed);
+    link_o.turn     = !has_tail || tail_turn;
     link_o.has_tail = has_tail;
-    link_o.tail     = tail.tail;
+    link_o.tail     = tail;
   end
 
   assign context_we_o           = l1_fire;

@@ -161,6 +161,56 @@ package adc_trk_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Release engine candidates
+  localparam int unsigned CHAIN_INDEX_W = $clog2(CHAIN_LIMIT + 2);
+
+  typedef enum logic [2:0] {
+    SRC_NONE,
+    SRC_SLOW,
+    SRC_CHAIN,
+    SRC_DIRECT0,
+    SRC_DIRECT1
+  } source_e;
+
+  typedef struct packed {
+    logic    valid;
+    thread_t thread;
+    domain_t domain;
+    stamp_t  stamp;
+    class_e  cls;
+    logic    retag;
+    domain_t retag_domain;
+    logic    synth;
+    logic    flush;
+    logic    expiry;
+  } cand_t;
+
+  typedef struct packed {
+    cand_t    cand;
+    logic     blocked;
+    logic     older;
+    outcome_t outcome;
+  } direct_t;
+
+  typedef struct packed {
+    cand_t   cand;
+    logic    blocked;
+    logic    older;
+    logic    pair;
+    thread_t pair_thread;
+    class_e  pair_cls;
+  } slow_t;
+
+  typedef struct packed {
+    cand_t                    cand;
+    logic [CHAIN_INDEX_W-1:0] index;
+  } chain_t;
+
+  function automatic logic domain_held(hold_t insert_hold, hold_t flush_hold, domain_t domain);
+    return (insert_hold.valid && (insert_hold.domain == domain)) ||
+           (flush_hold.valid && (flush_hold.domain == domain));
+  endfunction
+
   // One-hot to index
   function automatic thread_t onehot_index(thread_mask_t onehot);
     thread_t index;

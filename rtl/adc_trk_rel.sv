@@ -2,7 +2,8 @@
 // from the successor of the last commit (chain), and through one shared path from an
 // expiry, the flush or a round-robin pick of the releasable mask. Every candidate has its
 // query answered and its RAM data read in the cycle before it commits. One slot commits
-// per cycle, and an expired head takes its finished successor along in the same slot.
+// per cycle, and an expired head takes its finished successor along in the same slot. The
+// choice of the slot and the release itself are made in adc_trk_commit.
 module adc_trk_rel
   import adc_pkg::*;
   import adc_trk_pkg::*;
@@ -70,50 +71,6 @@ module adc_trk_rel
 
   `include "adc_assert.svh"
 
-  localparam int unsigned INDEX_W = $clog2(CHAIN_LIMIT + 2);
-
-  typedef enum logic [2:0] {
-    SRC_NONE,
-    SRC_SLOW,
-    SRC_CHAIN,
-    SRC_DIRECT0,
-    SRC_DIRECT1
-  } source_e;
-
-  typedef struct packed {
-    logic    valid;
-    thread_t thread;
-    domain_t domain;
-    stamp_t  stamp;
-    class_e  cls;
-    logic    retag;
-    domain_t retag_domain;
-    logic    synth;
-    logic    flush;
-    logic    expiry;
-  } cand_t;
-
-  typedef struct packed {
-    cand_t    cand;
-    logic     blocked;
-    logic     older;
-    outcome_t outcome;
-  } direct_t;
-
-  typedef struct packed {
-    cand_t   cand;
-    logic    blocked;
-    logic    older;
-    logic    pair;
-    thread_t pair_thread;
-    class_e  pair_cls;
-  } slow_t;
-
-  typedef struct packed {
-    cand_t              cand;
-    logic [INDEX_W-1:0] index;
-  } chain_t;
-
   function automatic cand_t cand_of(entry_t entry, thread_t thread);
     cand_t cand;
     cand.valid        = 1'b1;
@@ -129,57 +86,19 @@ module adc_trk_rel
     return cand;
   endfunction
 
-  function automatic logic held(hold_t insert_hold, hold_t flush_hold, domain_t domain);
-    return (insert_hold.valid && (insert_hold.domain == domain)) ||
-           (flush_hold.valid && (flush_hold.domain == domain));
-  endfunction
-
-  function automatic release_t drop_release(handle_t handle, length_t length, rec_status_e status,
-                                            class_e cls);
-    release_t release_entry;
-    release_entry        = '0;
-    release_entry.handle = handle;
-    release_entry.length = length;
-    release_entry.status = status;
-    release_entry.cls    = cls;
-    release_entry.copies = NCOPIES_W'(1);
-    return release_entry;
-  endfunction
-
-  function automatic release_t outcome_release(outcome_t outcome, class_e cls);
-    release_t release_entry;
-    release_entry.queues = outcome.queues;
-    release_entry.copies = outcome.copies;
-    release_entry.status = outcome.status;
-    release_entry.cls    = cls;
-    release_entry.length = outcome.length;
-    release_entry.handle = outcome.handle;
-    if (outcome.status != REC_ENQUEUE) begin
-      release_entry.queues = '0;
-      release_entry.copies = NCOPIES_W'(1);
-    end
-    return release_entry;
-  endfunction
-
   // Registers
-  direct_t            direct_q     [2];
-  direct_t            direct_d     [2];
-  cand_t              a_q;
-  cand_t              a_d;
-  slow_t              c_q;
-  slow_t              c_d;
-  chain_t             chain_q;
-  chain_t             chain_d;
-  logic               slow_first_q;
-  logic               unpark_q;
-  logic         [1:0] skid_valid_q;
-  release_t           skid_rel_q   [2];
-  thread_t            skid_thread_q[2];
-  thread_end_t        revoke_end_q;
+  direct_t      direct_q     [2];
+  direct_t      direct_d     [2];
+  cand_t        a_q;
+  cand_t        a_d;
+  slow_t        c_q;
+  slow_t        c_d;
+  chain_t       chain_q;
+  chain_t       chain_d;
 
   // Masks of the table
-  thread_mask_t       releasable;
-  thread_mask_t       pending_mask;
+  thread_mask_t releasable;
+  thread_mask_t pending_mask;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -212,195 +131,69 @@ module adc_trk_rel
       .older_o  (slow_older)
   );
 
-  // Commit eligibility
-  logic    direct_ok      [2];
-  logic    direct_to_ins  [2];
-  logic    chain_ok;
-  logic    chain_bad;
-  logic    c_ok;
-  logic    c_bad;
-  logic    c_to_ins;
-  logic    pair_ok;
-  logic    skid_busy;
-  logic    others_waiting;
-  logic    chain_go;
+  // Commit
   source_e source;
+  logic    fire;
+  logic    pair_ok;
+  logic    slow_first;
+  logic    skid_busy;
 
-  assign skid_busy = skid_valid_q != 2'b00;
+  adc_trk_commit #(
+      .BUILD(BUILD)
+  ) u_commit (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .table_i        (table_i),
+      .direct_i       (direct_q),
+      .slow_i         (c_q),
+      .chain_i        (chain_q),
+      .hold_insert_i  (hold_insert_i),
+      .hold_flush_i   (hold_flush_i),
+      .insert_ready_i (insert_ready_i),
+      .insert_done_i  (insert_written_i.valid),
+      .insert_start_o (insert_start_o),
+      .insert_thread_o(insert_thread_o),
+      .insert_domain_o(insert_domain_o),
+      .insert_stamp_o (insert_stamp_o),
+      .record_rdata_i (record_rdata_i),
+      .record_perr_i  (record_perr_i),
+      .context_rdata_i(context_rdata_i),
+      .context_perr_i (context_perr_i),
+      .source_o       (source),
+      .pair_ok_o      (pair_ok),
+      .slow_first_o   (slow_first),
+      .skid_busy_o    (skid_busy),
+      .unlink_o       (unlink_o),
+      .head_o         (head_o),
+      .revoke_o       (revoke_o),
+      .retire_o       (retire_o),
+      .park_o         (park_o),
+      .unpark_o       (unpark_o),
+      .flush_done_o   (flush_done_o),
+      .flush_next_o   (flush_next_o),
+      .flush_req_o    (flush_req_o),
+      .rel_valid_o    (rel_valid_o),
+      .rel_ready_i    (rel_ready_i),
+      .rel_o          (rel_o),
+      .retag_count_o  (retag_count_o),
+      .revoke_end_o   (revoke_end_o),
+      .err_o          (err_o)
+  );
 
-  always_comb begin
-    for (int port = 0; port < 2; port++) begin
-      // Only some fields of this entry are read here.
-      /* verilator lint_off UNUSEDSIGNAL */
-      cand_t cand;
-      /* verilator lint_on UNUSEDSIGNAL */
-      cand = direct_q[port].cand;
-      direct_to_ins[port] = cand.retag && direct_q[port].older;
-      direct_ok[port] = cand.valid && !direct_q[port].blocked &&
-          !held(hold_insert_i, hold_flush_i, cand.domain) &&
-          !(cand.retag && held(hold_insert_i, hold_flush_i, cand.retag_domain)) &&
-          (!direct_to_ins[port] || insert_ready_i);
-    end
-  end
+  assign fire = source != SRC_NONE;
 
-  assign chain_bad = !chain_q.cand.synth && record_perr_i[chain_q.cand.thread[THREAD_W-1]];
-  assign chain_ok = chain_q.cand.valid && !held(
-      hold_insert_i, hold_flush_i, chain_q.cand.domain
-  ) && !chain_bad;
-
-  assign c_to_ins = c_q.cand.retag && c_q.older && !c_q.cand.flush;
-  assign c_bad = !c_q.cand.synth && !c_q.cand.flush && record_perr_i[c_q.cand.thread[THREAD_W-1]];
-  assign c_ok = c_q.cand.valid && !c_q.blocked && !c_bad && (c_q.cand.flush || !held(
-      hold_insert_i, hold_flush_i, c_q.cand.domain
-  )) && !(c_q.cand.retag && !c_q.cand.flush && held(
-      hold_insert_i, hold_flush_i, c_q.cand.retag_domain
-  )) && (!c_to_ins || insert_ready_i);
-  assign pair_ok = c_q.pair && !record_perr_i[c_q.pair_thread[THREAD_W-1]];
-
-  // Chain limit, only when another candidate could take the slot
-  assign others_waiting = direct_ok[0] || direct_ok[1] || (c_ok && !c_q.cand.expiry);
-  assign chain_go = chain_ok && ((32'(chain_q.index) <= CHAIN_LIMIT) || !others_waiting);
-
-  always_comb begin
-    source = SRC_NONE;
-    if (skid_busy) begin
-      source = SRC_NONE;
-    end else if (c_ok && c_q.cand.expiry) begin
-      source = SRC_SLOW;
-    end else if (chain_go) begin
-      source = SRC_CHAIN;
-    end else if (c_ok && slow_first_q) begin
-      source = SRC_SLOW;
-    end else if (direct_ok[0]) begin
-      source = SRC_DIRECT0;
-    end else if (direct_ok[1]) begin
-      source = SRC_DIRECT1;
-    end else if (c_ok) begin
-      source = SRC_SLOW;
-    end
-  end
-
-  // Winner of the slot
-  // Only some fields of this entry are read here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  cand_t    win;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic     win_older;
-  logic     fire;
-  logic     to_ins;
-  logic     rel_fire  [2];
-  release_t rel_data  [2];
-
-  always_comb begin
-    win       = '0;
-    win_older = 1'b0;
-    unique case (source)
-      SRC_SLOW: begin
-        win       = c_q.cand;
-        win_older = c_q.older;
-      end
-      SRC_CHAIN: win = chain_q.cand;
-      SRC_DIRECT0: begin
-        win       = direct_q[0].cand;
-        win_older = direct_q[0].older;
-      end
-      SRC_DIRECT1: begin
-        win       = direct_q[1].cand;
-        win_older = direct_q[1].older;
-      end
-      default:   ;
-    endcase
-  end
-
-  assign fire        = source != SRC_NONE;
-  assign to_ins      = fire && win.retag && win_older && !win.flush;
-  assign rel_fire[0] = fire && !to_ins;
-  assign rel_fire[1] = fire && (source == SRC_SLOW) && c_q.cand.expiry && pair_ok;
-
-  // Release contents
-  always_comb begin
-    outcome_t record_win;
-    outcome_t record_pair;
-    rec_status_e synth_status;
-    record_win   = outcome_unpack(BUILD, OUTCOME_W'(record_rdata_i[win.thread[THREAD_W-1]]));
-    record_pair  = outcome_unpack(BUILD, OUTCOME_W'(record_rdata_i[c_q.pair_thread[THREAD_W-1]]));
-    synth_status = context_perr_i ? REC_DROP_FLUSH : REC_DROP_TIMEOUT;
-    rel_data[0]  = outcome_release(record_win, win.cls);
-    rel_data[1]  = outcome_release(record_pair, c_q.pair_cls);
-    unique case (source)
-      SRC_DIRECT0: rel_data[0] = outcome_release(direct_q[0].outcome, win.cls);
-      SRC_DIRECT1: rel_data[0] = outcome_release(direct_q[1].outcome, win.cls);
-      default: begin
-        if (win.flush) begin
-          if (!win.synth && !record_perr_i[win.thread[THREAD_W-1]]) begin
-            rel_data[0] =
-                drop_release(record_win.handle, record_win.length, REC_DROP_FLUSH, win.cls);
-          end else begin
-            rel_data[0] = drop_release(context_rdata_i.handle, context_rdata_i.length,
-                                       REC_DROP_FLUSH, win.cls);
-          end
-        end else if (win.synth) begin
-          rel_data[0] =
-              drop_release(context_rdata_i.handle, context_rdata_i.length, synth_status, win.cls);
-        end
-      end
-    endcase
-  end
-
-  // Successor of each possible last thread, looked up from flops in parallel
-  thread_ref_t next_of_slow;
+  // Successors of the chain and direct candidates
   thread_ref_t next_of_chain;
   thread_ref_t next_of_direct[2];
-  thread_ref_t next_after;
 
   always_comb begin
-    thread_t slow_last;
-    slow_last = pair_ok ? c_q.pair_thread : c_q.cand.thread;
-    next_of_slow.valid = table_i[slow_last].next_valid;
-    next_of_slow.thread = table_i[slow_last].next;
-    next_of_chain.valid = table_i[chain_q.cand.thread].next_valid;
+    next_of_chain.valid  = table_i[chain_q.cand.thread].next_valid;
     next_of_chain.thread = table_i[chain_q.cand.thread].next;
     for (int port = 0; port < 2; port++) begin
       next_of_direct[port].valid  = table_i[direct_q[port].cand.thread].next_valid;
       next_of_direct[port].thread = table_i[direct_q[port].cand.thread].next;
     end
-    unique case (source)
-      SRC_SLOW: next_after = next_of_slow;
-      SRC_CHAIN: next_after = next_of_chain;
-      SRC_DIRECT0: next_after = next_of_direct[0];
-      SRC_DIRECT1: next_after = next_of_direct[1];
-      default: next_after = '0;
-    endcase
   end
-
-  // Table updates of the commit
-  always_comb begin
-    unlink_o[0].valid      = fire;
-    unlink_o[0].thread     = win.thread;
-    unlink_o[0].keep_retag = to_ins;
-    unlink_o[1].valid      = rel_fire[1];
-    unlink_o[1].thread     = c_q.pair_thread;
-    unlink_o[1].keep_retag = 1'b0;
-    head_o.valid           = fire && next_after.valid;
-    head_o.thread          = next_after.thread;
-    revoke_o.valid         = fire && win.flush && (table_i[win.thread].state == THR_RUNNING);
-    revoke_o.thread        = win.thread;
-  end
-
-  assign flush_done_o.valid = fire && win.flush;
-  assign flush_done_o.thread = win.thread;
-  assign flush_next_o = head_o;
-
-  assign insert_start_o = to_ins;
-  assign insert_thread_o = win.thread;
-  assign insert_domain_o = win.retag_domain;
-  assign insert_stamp_o = win.stamp;
-
-  assign retag_count_o = fire && win.retag && !win.flush;
-  assign unpark_o = (fire && win.retag && !to_ins && !win.flush) ||
-                    (fire && win.flush && entry_pending(
-      table_i[win.thread]
-  )) || insert_written_i.valid;
 
   function automatic logic becomes_head(thread_ref_t head, thread_t thread);
     return head.valid && (head.thread == thread);
@@ -414,21 +207,6 @@ module adc_trk_rel
                           (written.valid && (written.domain == cand.domain)));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Held-back heads are parked unless a pending re-tag went away since their query
-  always_comb begin
-    park_o = '0;
-    if (!unpark_q && !unpark_o) begin
-      for (int port = 0; port < 2; port++) begin
-        if (direct_q[port].cand.valid && direct_q[port].blocked) begin
-          park_o[direct_q[port].cand.thread] = 1'b1;
-        end
-      end
-      if (c_q.cand.valid && c_q.blocked) begin
-        park_o[c_q.cand.thread] = 1'b1;
-      end
-    end
-  end
 
   // Direct candidates stay until they commit, are held back, or lose their place
   always_comb begin
@@ -590,11 +368,11 @@ module adc_trk_rel
     logic p_chain;
     logic p_direct[2];
     p_slow = c_q.cand.valid && !c_q.blocked &&
-        (c_q.cand.flush || !held(hold_insert_i, hold_flush_i, c_q.cand.domain));
-    p_chain = chain_q.cand.valid && !held(hold_insert_i, hold_flush_i, chain_q.cand.domain);
+        (c_q.cand.flush || !domain_held(hold_insert_i, hold_flush_i, c_q.cand.domain));
+    p_chain = chain_q.cand.valid && !domain_held(hold_insert_i, hold_flush_i, chain_q.cand.domain);
     for (int port = 0; port < 2; port++) begin
       p_direct[port] = direct_q[port].cand.valid && !direct_q[port].blocked &&
-          !held(hold_insert_i, hold_flush_i, direct_q[port].cand.domain);
+          !domain_held(hold_insert_i, hold_flush_i, direct_q[port].cand.domain);
     end
     predicted_source = SRC_NONE;
     if (skid_busy) begin
@@ -603,7 +381,7 @@ module adc_trk_rel
       predicted_source = SRC_SLOW;
     end else if (p_chain) begin
       predicted_source = SRC_CHAIN;
-    end else if (p_slow && slow_first_q) begin
+    end else if (p_slow && slow_first) begin
       predicted_source = SRC_SLOW;
     end else if (p_direct[0]) begin
       predicted_source = SRC_DIRECT0;
@@ -624,35 +402,85 @@ module adc_trk_rel
   end
 
   // Chain successor of the expected commit
-  thread_ref_t chain_next;
-  entry_t      chain_entry;
-  logic        chain_try;
-  logic        chain_found;
-  logic        chain_record;
-  logic        chain_context;
+  thread_t chain_next;
+  entry_t  chain_entry;
+  logic    chain_try;
+  logic    chain_found;
+  logic    chain_record;
+  logic    chain_context;
 
   always_comb begin
     unique case (predicted_source)
       SRC_SLOW:
-      chain_next = (c_q.pair) ?
-          thread_ref_t'({table_i[c_q.pair_thread].next_valid, table_i[c_q.pair_thread].next}) :
-          thread_ref_t'({table_i[c_q.cand.thread].next_valid, table_i[c_q.cand.thread].next});
-      SRC_CHAIN: chain_next = next_of_chain;
-      SRC_DIRECT0: chain_next = next_of_direct[0];
-      SRC_DIRECT1: chain_next = next_of_direct[1];
+      chain_next = c_q.pair ? table_i[c_q.pair_thread].next : table_i[c_q.cand.thread].next;
+      SRC_CHAIN: chain_next = next_of_chain.thread;
+      SRC_DIRECT0: chain_next = next_of_direct[0].thread;
+      SRC_DIRECT1: chain_next = next_of_direct[1].thread;
       default: chain_next = '0;
     endcase
   end
 
-  assign chain_entry = table_i[chain_next.thread];
+  assign chain_entry = table_i[chain_next];
+
+  // Successor checks for every possible source in parallel, so that the RAM ports do not
+  // wait for the source choice before the second table lookup
+  thread_mask_t chain_done_mask;
+  thread_mask_t chain_quar_mask;
+  logic         next_done       [5];
+  logic         next_quar       [5];
+  logic         chain_next_done;
+  logic         chain_next_quar;
+
+  always_comb begin
+    thread_ref_t next_ref[5];
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      chain_done_mask[t] = table_i[t].linked && (table_i[t].state == THR_DONE) && !table_i[t].retag;
+      chain_quar_mask[t] = table_i[t].linked && (table_i[t].state == THR_QUAR);
+    end
+    next_ref[0] = thread_ref_t'({
+      table_i[c_q.cand.thread].next_valid, table_i[c_q.cand.thread].next
+    });
+    next_ref[1] = thread_ref_t'({
+      table_i[c_q.pair_thread].next_valid, table_i[c_q.pair_thread].next
+    });
+    next_ref[2] = next_of_chain;
+    next_ref[3] = next_of_direct[0];
+    next_ref[4] = next_of_direct[1];
+    for (int k = 0; k < 5; k++) begin
+      next_done[k] = next_ref[k].valid && chain_done_mask[next_ref[k].thread];
+      next_quar[k] = next_ref[k].valid && chain_quar_mask[next_ref[k].thread];
+    end
+    unique case (predicted_source)
+      SRC_SLOW: begin
+        chain_next_done = c_q.pair ? next_done[1] : next_done[0];
+        chain_next_quar = c_q.pair ? next_quar[1] : next_quar[0];
+      end
+      SRC_CHAIN: begin
+        chain_next_done = next_done[2];
+        chain_next_quar = next_quar[2];
+      end
+      SRC_DIRECT0: begin
+        chain_next_done = next_done[3];
+        chain_next_quar = next_quar[3];
+      end
+      SRC_DIRECT1: begin
+        chain_next_done = next_done[4];
+        chain_next_quar = next_quar[4];
+      end
+      default: begin
+        chain_next_done = 1'b0;
+        chain_next_quar = 1'b0;
+      end
+    endcase
+  end
+
   // The chain takes its RAM port before the short query has answered, which only decides
   // whether the chain candidate is kept.
-  assign chain_try = predicted_valid && chain_next.valid && chain_entry.linked &&
-                     (((chain_entry.state == THR_DONE) && !chain_entry.retag) ||
-                      (chain_entry.state == THR_QUAR)) && !(a_q.valid && a_q.expiry);
+  assign chain_try = predicted_valid && (chain_next_done || chain_next_quar) &&
+                     !(a_q.valid && a_q.expiry);
   assign chain_found = chain_try && !chain_short;
-  assign chain_record = chain_try && (chain_entry.state == THR_DONE);
-  assign chain_context = chain_try && (chain_entry.state == THR_QUAR);
+  assign chain_record = chain_try && chain_next_done;
+  assign chain_context = chain_try && chain_next_quar;
 
   // RAM reads: an expiry on the shared path goes first, then the chain, then the shared path
   always_comb begin
@@ -662,8 +490,10 @@ module adc_trk_rel
     a_needs_context = 1'b0;
     if (a_q.valid) begin
       if (a_q.expiry) begin
+        // The successor's record is read before pair_found is known, so that the port enable
+        // does not wait for the second table lookup. The chain is idle in this cycle.
         a_needs_context = 1'b1;
-        if (pair_found) a_needs_record[a_entry.next[THREAD_W-1]] = 1'b1;
+        if (a_entry.next_valid) a_needs_record[a_entry.next[THREAD_W-1]] = 1'b1;
       end else if (a_q.flush) begin
         a_needs_context = 1'b1;
         a_needs_record[a_q.thread[THREAD_W-1]] = 1'b1;
@@ -677,8 +507,7 @@ module adc_trk_rel
     if (!a_q.expiry) begin
       if (chain_context && a_needs_context) a_grant = 1'b0;
       for (int port = 0; port < 2; port++) begin
-        if (chain_record && (int'(chain_next.thread[THREAD_W-1]) == port) &&
-            a_needs_record[port]) begin
+        if (chain_record && (int'(chain_next[THREAD_W-1]) == port) && a_needs_record[port]) begin
           a_grant = 1'b0;
         end
       end
@@ -687,22 +516,19 @@ module adc_trk_rel
 
   always_comb begin
     for (int port = 0; port < 2; port++) begin
-      record_re_o[port]    = 1'b0;
-      record_raddr_o[port] = a_q.thread[PORT_THREAD_W-1:0];
-      if (chain_record && (int'(chain_next.thread[THREAD_W-1]) == port)) begin
+      record_re_o[port] = a_grant && a_needs_record[port];
+      record_raddr_o[port] = a_q.expiry ? a_entry.next[PORT_THREAD_W-1:0] :
+                                          a_q.thread[PORT_THREAD_W-1:0];
+      if (chain_record && (int'(chain_next[THREAD_W-1]) == port)) begin
         record_re_o[port]    = 1'b1;
-        record_raddr_o[port] = chain_next.thread[PORT_THREAD_W-1:0];
-      end else if (a_grant && a_needs_record[port]) begin
-        record_re_o[port] = 1'b1;
-        record_raddr_o[port] = a_q.expiry ? a_entry.next[PORT_THREAD_W-1:0] :
-                                            a_q.thread[PORT_THREAD_W-1:0];
+        record_raddr_o[port] = chain_next[PORT_THREAD_W-1:0];
       end
     end
     context_re_o    = 1'b0;
     context_raddr_o = a_q.thread;
     if (chain_context) begin
       context_re_o    = 1'b1;
-      context_raddr_o = chain_next.thread;
+      context_raddr_o = chain_next;
     end else if (a_grant && a_needs_context) begin
       context_re_o = 1'b1;
     end
@@ -727,127 +553,30 @@ module adc_trk_rel
   // Next chain register
   always_comb begin
     chain_d = '0;
-    chain_d.cand = cand_of(chain_entry, chain_next.thread);
+    chain_d.cand = cand_of(chain_entry, chain_next);
     chain_d.cand.valid = chain_found && fire && (source == predicted_source) &&
                          !((source == SRC_SLOW) && c_q.pair && !pair_ok) &&
                          !(insert_written_i.valid &&
                            (insert_written_i.domain == chain_entry.domain));
     chain_d.index      = (predicted_source == SRC_CHAIN) ?
         ((32'(chain_q.index) > CHAIN_LIMIT) ? chain_q.index : chain_q.index + 1'b1) :
-        INDEX_W'(1);
-  end
-
-  // Record parity error of a head asks for a flush of its domain
-  always_comb begin
-    flush_req_o = '0;
-    if (chain_q.cand.valid && chain_bad && !held(
-            hold_insert_i, hold_flush_i, chain_q.cand.domain
-        )) begin
-      flush_req_o.valid  = 1'b1;
-      flush_req_o.domain = chain_q.cand.domain;
-      flush_req_o.thread = chain_q.cand.thread;
-    end else if (c_q.cand.valid && c_bad && !c_q.blocked && !held(
-            hold_insert_i, hold_flush_i, c_q.cand.domain
-        )) begin
-      flush_req_o.valid  = 1'b1;
-      flush_req_o.domain = c_q.cand.domain;
-      flush_req_o.thread = c_q.cand.thread;
-    end
-    flush_req_o.kind = ERR_PARITY_RECORD;
-  end
-
-  // Skid for releases committed while the arbiter is full
-  logic handshake;
-
-  always_comb begin
-    if (skid_busy) begin
-      rel_valid_o = skid_valid_q;
-      rel_o       = skid_rel_q;
-    end else begin
-      rel_valid_o = {rel_fire[1], rel_fire[0]};
-      rel_o       = rel_data;
-    end
-  end
-
-  assign handshake = rel_valid_o[0] && rel_ready_i;
-
-  always_comb begin
-    for (int slot = 0; slot < 2; slot++) begin
-      retire_o[slot].valid = handshake && rel_valid_o[slot];
-      retire_o[slot].thread = skid_busy ? skid_thread_q[slot] : ((slot == 0) ? win.thread :
-                                                                              c_q.pair_thread);
-    end
-  end
-
-  // Context parity of a synthesized drop
-  always_comb begin
-    err_o        = '0;
-    err_o.valid  = rel_fire[0] && win.synth && !win.flush && context_perr_i;
-    err_o.kind   = ERR_PARITY_CONTEXT;
-    err_o.thread = win.thread;
-    err_o.aux    = 16'(win.domain);
+        CHAIN_INDEX_W'(1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      direct_q[0]      <= '0;
-      direct_q[1]      <= '0;
-      a_q              <= '0;
-      c_q              <= '0;
-      chain_q          <= '0;
-      slow_first_q     <= 1'b0;
-      unpark_q         <= 1'b0;
-      skid_valid_q     <= '0;
-      skid_rel_q[0]    <= '0;
-      skid_rel_q[1]    <= '0;
-      skid_thread_q[0] <= '0;
-      skid_thread_q[1] <= '0;
-      revoke_end_q     <= '0;
+      direct_q[0] <= '0;
+      direct_q[1] <= '0;
+      a_q         <= '0;
+      c_q         <= '0;
+      chain_q     <= '0;
     end else begin
       direct_q[0] <= direct_d[0];
       direct_q[1] <= direct_d[1];
       a_q         <= a_d;
       c_q         <= c_d;
       chain_q     <= chain_d;
-      unpark_q    <= unpark_o;
-      if (source == SRC_SLOW) begin
-        slow_first_q <= 1'b0;
-      end else if (c_ok) begin
-        slow_first_q <= 1'b1;
-      end
-      if (skid_busy) begin
-        if (rel_ready_i) skid_valid_q <= '0;
-      end else if (rel_fire[0] && !rel_ready_i) begin
-        skid_valid_q     <= {rel_fire[1], rel_fire[0]};
-        skid_rel_q       <= rel_data;
-        skid_thread_q[0] <= win.thread;
-        skid_thread_q[1] <= c_q.pair_thread;
-      end
-      revoke_end_q.valid  <= revoke_o.valid;
-      revoke_end_q.kind   <= END_REVOKE;
-      revoke_end_q.thread <= revoke_o.thread;
     end
   end
-
-  assign revoke_end_o = revoke_end_q;
-
-  logic [2*$bits(release_t)+1:0] rel_bundle;
-
-  assign rel_bundle = {rel_valid_o, rel_o[0], rel_o[1]};
-
-  `ADC_HANDSHAKE(ReleaseHold, rel_valid_o[0], rel_ready_i, rel_bundle)
-  `ADC_NEVER(SecondWithoutFirst, rel_valid_o[1] && !rel_valid_o[0])
-  `ADC_ASSERT(
-      CommitFinishedHead,
-      fire |-> (table_i[win.thread].linked && table_i[win.thread].head && ((table_i[win.thread].state == THR_DONE) || (table_i[win.thread].state == THR_QUAR) || win.flush)))
-  `ADC_ASSERT(
-      PairIsSuccessor,
-      rel_fire[1] |-> (table_i[win.thread].next_valid && (table_i[win.thread].next == c_q.pair_thread) && (table_i[c_q.pair_thread].state == THR_DONE)))
-  `ADC_ASSERT(ExpiryIsSynth, (fire && win.expiry) |-> (table_i[win.thread].state == THR_QUAR))
-  `ADC_KNOWN(ReleaseKnown, rel_valid_o[0], rel_o[0])
-  `ADC_COVER(CoverPair, rel_fire[1])
-  `ADC_COVER(CoverChainLimit, chain_ok && !chain_go)
-  `ADC_COVER(CoverSkid, rel_fire[0] && !rel_ready_i)
-  `ADC_COVER(CoverInsert, to_ins)
 
 endmodule

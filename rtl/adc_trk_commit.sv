@@ -1,0 +1,415 @@
+// Commit of the release engine. Each cycle it picks the first candidate that may commit from
+// the expiry pair, the chain, the direct registers and the shared path, builds the release
+// from the completion register or the RAM data, and hands the list update to the thread
+// table. A slot committed while the enqueue arbiter is not ready waits in a two-release skid.
+module adc_trk_commit
+  import adc_pkg::*;
+  import adc_trk_pkg::*;
+#(
+    parameter  build_e      BUILD = BUILD_INGRESS,
+    localparam int unsigned REC_W = record_width(BUILD)
+) (
+    input logic   clk_i,
+    input logic   rst_ni,
+    input entry_t table_i[NUM_THREADS],
+
+    // Candidate registers
+    input direct_t direct_i[2],
+    input slow_t   slow_i,
+    input chain_t  chain_i,
+
+    // Holds and the inserter
+    input  hold_t   hold_insert_i,
+    input  hold_t   hold_flush_i,
+    input  logic    insert_ready_i,
+    input  logic    insert_done_i,
+    output logic    insert_start_o,
+    output thread_t insert_thread_o,
+    output domain_t insert_domain_o,
+    output stamp_t  insert_stamp_o,
+
+    // RAM data read in the previous cycle
+    input logic     [REC_W-1:0] record_rdata_i [2],
+    input logic                 record_perr_i  [2],
+    input context_t             context_rdata_i,
+    input logic                 context_perr_i,
+
+    // Choice of the slot
+    output source_e source_o,
+    output logic    pair_ok_o,
+    output logic    slow_first_o,
+    output logic    skid_busy_o,
+
+    // Thread table updates
+    output unlink_t      unlink_o[2],
+    output thread_ref_t  head_o,
+    output thread_ref_t  revoke_o,
+    output thread_ref_t  retire_o[2],
+    output thread_mask_t park_o,
+    output logic         unpark_o,
+
+    // Flush
+    output thread_ref_t flush_done_o,
+    output thread_ref_t flush_next_o,
+    output flush_req_t  flush_req_o,
+
+    // Releases to the enqueue arbiter
+    output logic     [1:0] rel_valid_o,
+    input  logic           rel_ready_i,
+    output release_t       rel_o      [2],
+
+    output logic        retag_count_o,
+    output thread_end_t revoke_end_o,
+    output err_event_t  err_o
+);
+
+  `include "adc_assert.svh"
+
+  function automatic release_t drop_release(handle_t handle, length_t length, rec_status_e status,
+                                            class_e cls);
+    release_t release_entry;
+    release_entry        = '0;
+    release_entry.handle = handle;
+    release_entry.length = length;
+    release_entry.status = status;
+    release_entry.cls    = cls;
+    release_entry.copies = NCOPIES_W'(1);
+    return release_entry;
+  endfunction
+
+  function automatic release_t outcome_release(outcome_t outcome, class_e cls);
+    release_t release_entry;
+    release_entry.queues = outcome.queues;
+    release_entry.copies = outcome.copies;
+    release_entry.status = outcome.status;
+    release_entry.cls    = cls;
+    release_entry.length = outcome.length;
+    release_entry.handle = outcome.handle;
+    if (outcome.status != REC_ENQUEUE) begin
+      release_entry.queues = '0;
+      release_entry.copies = NCOPIES_W'(1);
+    end
+    return release_entry;
+  endfunction
+
+  // Registers
+  logic              slow_first_q;
+  logic              unpark_q;
+  logic        [1:0] skid_valid_q;
+  release_t          skid_rel_q     [2];
+  thread_t           skid_thread_q  [2];
+  thread_end_t       revoke_end_q;
+
+  // Commit eligibility
+  logic              direct_ok      [2];
+  logic              direct_to_ins  [2];
+  logic              chain_ok;
+  logic              chain_bad;
+  logic              slow_ok;
+  logic              slow_bad;
+  logic              slow_to_ins;
+  logic              pair_ok;
+  logic              skid_busy;
+  logic              others_waiting;
+  logic              chain_go;
+  source_e           source;
+
+  assign skid_busy = skid_valid_q != 2'b00;
+
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      // Only some fields of this entry are read here.
+      /* verilator lint_off UNUSEDSIGNAL */
+      cand_t cand;
+      /* verilator lint_on UNUSEDSIGNAL */
+      cand = direct_i[port].cand;
+      direct_to_ins[port] = cand.retag && direct_i[port].older;
+      direct_ok[port] = cand.valid && !direct_i[port].blocked &&
+          !domain_held(hold_insert_i, hold_flush_i, cand.domain) &&
+          !(cand.retag && domain_held(hold_insert_i, hold_flush_i, cand.retag_domain)) &&
+          (!direct_to_ins[port] || insert_ready_i);
+    end
+  end
+
+  assign chain_bad = !chain_i.cand.synth && record_perr_i[chain_i.cand.thread[THREAD_W-1]];
+  assign chain_ok = chain_i.cand.valid && !domain_held(
+      hold_insert_i, hold_flush_i, chain_i.cand.domain
+  ) && !chain_bad;
+
+  assign slow_to_ins = slow_i.cand.retag && slow_i.older && !slow_i.cand.flush;
+  assign slow_bad = !slow_i.cand.synth && !slow_i.cand.flush && record_perr_i[slow_i.cand.thread[THREAD_W-1]];
+  assign slow_ok = slow_i.cand.valid && !slow_i.blocked && !slow_bad && (slow_i.cand.flush || !domain_held(
+      hold_insert_i, hold_flush_i, slow_i.cand.domain
+  )) && !(slow_i.cand.retag && !slow_i.cand.flush && domain_held(
+      hold_insert_i, hold_flush_i, slow_i.cand.retag_domain
+  )) && (!slow_to_ins || insert_ready_i);
+  assign pair_ok = slow_i.pair && !record_perr_i[slow_i.pair_thread[THREAD_W-1]];
+
+  // Chain limit, only when another candidate could take the slot
+  assign others_waiting = direct_ok[0] || direct_ok[1] || (slow_ok && !slow_i.cand.expiry);
+  assign chain_go = chain_ok && ((32'(chain_i.index) <= CHAIN_LIMIT) || !others_waiting);
+
+  always_comb begin
+    source = SRC_NONE;
+    if (skid_busy) begin
+      source = SRC_NONE;
+    end else if (slow_ok && slow_i.cand.expiry) begin
+      source = SRC_SLOW;
+    end else if (chain_go) begin
+      source = SRC_CHAIN;
+    end else if (slow_ok && slow_first_q) begin
+      source = SRC_SLOW;
+    end else if (direct_ok[0]) begin
+      source = SRC_DIRECT0;
+    end else if (direct_ok[1]) begin
+      source = SRC_DIRECT1;
+    end else if (slow_ok) begin
+      source = SRC_SLOW;
+    end
+  end
+
+  // Winner of the slot
+  // Only some fields of this entry are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cand_t    win;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     win_older;
+  logic     fire;
+  logic     to_ins;
+  logic     rel_fire  [2];
+  release_t rel_data  [2];
+
+  always_comb begin
+    win       = '0;
+    win_older = 1'b0;
+    unique case (source)
+      SRC_SLOW: begin
+        win       = slow_i.cand;
+        win_older = slow_i.older;
+      end
+      SRC_CHAIN: win = chain_i.cand;
+      SRC_DIRECT0: begin
+        win       = direct_i[0].cand;
+        win_older = direct_i[0].older;
+      end
+      SRC_DIRECT1: begin
+        win       = direct_i[1].cand;
+        win_older = direct_i[1].older;
+      end
+      default:   ;
+    endcase
+  end
+
+  assign fire        = source != SRC_NONE;
+  assign to_ins      = fire && win.retag && win_older && !win.flush;
+  assign rel_fire[0] = fire && !to_ins;
+  assign rel_fire[1] = fire && (source == SRC_SLOW) && slow_i.cand.expiry && pair_ok;
+
+  // Release contents
+  always_comb begin
+    outcome_t record_win;
+    outcome_t record_pair;
+    rec_status_e synth_status;
+    record_win = outcome_unpack(BUILD, OUTCOME_W'(record_rdata_i[win.thread[THREAD_W-1]]));
+    record_pair = outcome_unpack(BUILD, OUTCOME_W'(record_rdata_i[slow_i.pair_thread[THREAD_W-1]]));
+    synth_status = context_perr_i ? REC_DROP_FLUSH : REC_DROP_TIMEOUT;
+    rel_data[0] = outcome_release(record_win, win.cls);
+    rel_data[1] = outcome_release(record_pair, slow_i.pair_cls);
+    unique case (source)
+      SRC_DIRECT0: rel_data[0] = outcome_release(direct_i[0].outcome, win.cls);
+      SRC_DIRECT1: rel_data[0] = outcome_release(direct_i[1].outcome, win.cls);
+      default: begin
+        if (win.flush) begin
+          if (!win.synth && !record_perr_i[win.thread[THREAD_W-1]]) begin
+            rel_data[0] =
+                drop_release(record_win.handle, record_win.length, REC_DROP_FLUSH, win.cls);
+          end else begin
+            rel_data[0] = drop_release(context_rdata_i.handle, context_rdata_i.length,
+                                       REC_DROP_FLUSH, win.cls);
+          end
+        end else if (win.synth) begin
+          rel_data[0] =
+              drop_release(context_rdata_i.handle, context_rdata_i.length, synth_status, win.cls);
+        end
+      end
+    endcase
+  end
+
+  // Successor of each possible last thread, looked up from flops in parallel
+  thread_ref_t next_of_slow;
+  thread_ref_t next_of_chain;
+  thread_ref_t next_of_direct[2];
+  thread_ref_t next_after;
+
+  always_comb begin
+    thread_t slow_last;
+    slow_last = pair_ok ? slow_i.pair_thread : slow_i.cand.thread;
+    next_of_slow.valid = table_i[slow_last].next_valid;
+    next_of_slow.thread = table_i[slow_last].next;
+    next_of_chain.valid = table_i[chain_i.cand.thread].next_valid;
+    next_of_chain.thread = table_i[chain_i.cand.thread].next;
+    for (int port = 0; port < 2; port++) begin
+      next_of_direct[port].valid  = table_i[direct_i[port].cand.thread].next_valid;
+      next_of_direct[port].thread = table_i[direct_i[port].cand.thread].next;
+    end
+    unique case (source)
+      SRC_SLOW: next_after = next_of_slow;
+      SRC_CHAIN: next_after = next_of_chain;
+      SRC_DIRECT0: next_after = next_of_direct[0];
+      SRC_DIRECT1: next_after = next_of_direct[1];
+      default: next_after = '0;
+    endcase
+  end
+
+  // Table updates of the commit
+  always_comb begin
+    unlink_o[0].valid      = fire;
+    unlink_o[0].thread     = win.thread;
+    unlink_o[0].keep_retag = to_ins;
+    unlink_o[1].valid      = rel_fire[1];
+    unlink_o[1].thread     = slow_i.pair_thread;
+    unlink_o[1].keep_retag = 1'b0;
+    head_o.valid           = fire && next_after.valid;
+    head_o.thread          = next_after.thread;
+    revoke_o.valid         = fire && win.flush && (table_i[win.thread].state == THR_RUNNING);
+    revoke_o.thread        = win.thread;
+  end
+
+  assign flush_done_o.valid = fire && win.flush;
+  assign flush_done_o.thread = win.thread;
+  assign flush_next_o = head_o;
+
+  assign insert_start_o = to_ins;
+  assign insert_thread_o = win.thread;
+  assign insert_domain_o = win.retag_domain;
+  assign insert_stamp_o = win.stamp;
+
+  assign retag_count_o = fire && win.retag && !win.flush;
+  assign unpark_o = (fire && win.retag && !to_ins && !win.flush) ||
+                    (fire && win.flush && entry_pending(
+      table_i[win.thread]
+  )) || insert_done_i;
+
+  // Held-back heads are parked unless a pending re-tag went away since their query
+  always_comb begin
+    park_o = '0;
+    if (!unpark_q && !unpark_o) begin
+      for (int port = 0; port < 2; port++) begin
+        if (direct_i[port].cand.valid && direct_i[port].blocked) begin
+          park_o[direct_i[port].cand.thread] = 1'b1;
+        end
+      end
+      if (slow_i.cand.valid && slow_i.blocked) begin
+        park_o[slow_i.cand.thread] = 1'b1;
+      end
+    end
+  end
+
+  // Record parity error of a head asks for a flush of its domain
+  always_comb begin
+    flush_req_o = '0;
+    if (chain_i.cand.valid && chain_bad && !domain_held(
+            hold_insert_i, hold_flush_i, chain_i.cand.domain
+        )) begin
+      flush_req_o.valid  = 1'b1;
+      flush_req_o.domain = chain_i.cand.domain;
+      flush_req_o.thread = chain_i.cand.thread;
+    end else if (slow_i.cand.valid && slow_bad && !slow_i.blocked && !domain_held(
+            hold_insert_i, hold_flush_i, slow_i.cand.domain
+        )) begin
+      flush_req_o.valid  = 1'b1;
+      flush_req_o.domain = slow_i.cand.domain;
+      flush_req_o.thread = slow_i.cand.thread;
+    end
+    flush_req_o.kind = ERR_PARITY_RECORD;
+  end
+
+  // Skid for releases committed while the arbiter is full
+  logic handshake;
+
+  always_comb begin
+    if (skid_busy) begin
+      rel_valid_o = skid_valid_q;
+      rel_o       = skid_rel_q;
+    end else begin
+      rel_valid_o = {rel_fire[1], rel_fire[0]};
+      rel_o       = rel_data;
+    end
+  end
+
+  assign handshake = rel_valid_o[0] && rel_ready_i;
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      retire_o[slot].valid = handshake && rel_valid_o[slot];
+      retire_o[slot].thread = skid_busy ? skid_thread_q[slot] : ((slot == 0) ? win.thread :
+                                                                              slow_i.pair_thread);
+    end
+  end
+
+  // Context parity of a synthesized drop
+  always_comb begin
+    err_o        = '0;
+    err_o.valid  = rel_fire[0] && win.synth && !win.flush && context_perr_i;
+    err_o.kind   = ERR_PARITY_CONTEXT;
+    err_o.thread = win.thread;
+    err_o.aux    = 16'(win.domain);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slow_first_q     <= 1'b0;
+      unpark_q         <= 1'b0;
+      skid_valid_q     <= '0;
+      skid_rel_q[0]    <= '0;
+      skid_rel_q[1]    <= '0;
+      skid_thread_q[0] <= '0;
+      skid_thread_q[1] <= '0;
+      revoke_end_q     <= '0;
+    end else begin
+      unpark_q <= unpark_o;
+      if (source == SRC_SLOW) begin
+        slow_first_q <= 1'b0;
+      end else if (slow_ok) begin
+        slow_first_q <= 1'b1;
+      end
+      if (skid_busy) begin
+        if (rel_ready_i) skid_valid_q <= '0;
+      end else if (rel_fire[0] && !rel_ready_i) begin
+        skid_valid_q     <= {rel_fire[1], rel_fire[0]};
+        skid_rel_q       <= rel_data;
+        skid_thread_q[0] <= win.thread;
+        skid_thread_q[1] <= slow_i.pair_thread;
+      end
+      revoke_end_q.valid  <= revoke_o.valid;
+      revoke_end_q.kind   <= END_REVOKE;
+      revoke_end_q.thread <= revoke_o.thread;
+    end
+  end
+
+  assign revoke_end_o = revoke_end_q;
+  assign source_o     = source;
+  assign pair_ok_o    = pair_ok;
+  assign slow_first_o = slow_first_q;
+  assign skid_busy_o  = skid_busy;
+
+  logic [2*$bits(release_t)+1:0] rel_bundle;
+
+  assign rel_bundle = {rel_valid_o, rel_o[0], rel_o[1]};
+
+  `ADC_HANDSHAKE(ReleaseHold, rel_valid_o[0], rel_ready_i, rel_bundle)
+  `ADC_NEVER(SecondWithoutFirst, rel_valid_o[1] && !rel_valid_o[0])
+  `ADC_ASSERT(
+      CommitFinishedHead,
+      fire |-> (table_i[win.thread].linked && table_i[win.thread].head && ((table_i[win.thread].state == THR_DONE) || (table_i[win.thread].state == THR_QUAR) || win.flush)))
+  `ADC_ASSERT(
+      PairIsSuccessor,
+      rel_fire[1] |-> (table_i[win.thread].next_valid && (table_i[win.thread].next == slow_i.pair_thread) && (table_i[slow_i.pair_thread].state == THR_DONE)))
+  `ADC_ASSERT(ExpiryIsSynth, (fire && win.expiry) |-> (table_i[win.thread].state == THR_QUAR))
+  `ADC_KNOWN(ReleaseKnown, rel_valid_o[0], rel_o[0])
+  `ADC_COVER(CoverPair, rel_fire[1])
+  `ADC_COVER(CoverChainLimit, chain_ok && !chain_go)
+  `ADC_COVER(CoverSkid, rel_fire[0] && !rel_ready_i)
+  `ADC_COVER(CoverInsert, to_ins)
+
+endmodule
