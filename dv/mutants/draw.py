@@ -21,6 +21,11 @@ UNITS = {
     "adc_err_log": (["rtl/adc_err_log.sv"], "tb_err unit ingress 1 0", None),
     "adc_ram_1r1w": (["rtl/adc_ram_1r1w.sv"], "tb_ram unit ingress 1 0",
                      "tb_ram:ram_macro unit ingress 1 0"),
+    "adc_trk": (["rtl/adc_trk.sv", "rtl/adc_trk_qry.sv", "rtl/adc_trk_tab.sv",
+                 "rtl/adc_trk_dom.sv", "rtl/adc_trk_cmp.sv", "rtl/adc_trk_rel.sv",
+                 "rtl/adc_trk_commit.sv", "rtl/adc_trk_rtg.sv", "rtl/adc_trk_turn.sv",
+                 "rtl/adc_trk_flush.sv"], "tb_trk all egress 2 0", None),
+    "adc_sem": (["rtl/adc_sem.sv", "rtl/adc_sem_table.sv"], "tb_sem unit ingress 1 0", None),
 }
 
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
