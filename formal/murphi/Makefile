@@ -5,7 +5,7 @@ RUMUR ?= rumur
 CC ?= cc
 CFLAGS ?= -std=gnu11 -O2 -mcx16
 LDLIBS ?= -lpthread
-MODEL_TIMEOUT ?= 600
+MODEL_TIMEOUT ?= 1200
 
 MODELS := adc_msg adc_trk_pipe
 

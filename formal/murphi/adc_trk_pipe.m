@@ -12,14 +12,17 @@ type
   thread_t: 0..THREADS-1;
   domain_t: scalarset(DOMAINS);
   stamp_t: 0..STAMPS-1;
+  port_t: 0..1;
 
   -- RESERVED is a thread taken from the pool whose link is still in flight
   state_t: enum { FREE, RESERVED, RUN, DONE, QUAR };
   event_t: enum { EV_NONE, EV_EXPIRE, EV_SKIP };
-  action_t: enum { RELEASE, INSERT };
+  source_t: enum { SRC_NONE, SRC_SHARED, SRC_CHAIN, SRC_DIRECT0, SRC_DIRECT1 };
+  inserter_state_t: enum { INS_IDLE, INS_MATCH, INS_WRITE };
 
   entry_t: record
     state: state_t;
+    linked: boolean;
     domain: domain_t;
     stamp: stamp_t;
     head: boolean;
@@ -28,11 +31,12 @@ type
     succ: stamp_t;
     turn: boolean;
     passed: boolean;
+    turn_pending: boolean;
     retag: boolean;
     target: domain_t;
-    moving: boolean;
-    drop_out: boolean;
-    rejoin: boolean;
+    dropped: boolean;
+    freed: boolean;
+    parked: boolean;
   end;
 
   tail_t: record
@@ -44,14 +48,13 @@ type
     valid: boolean;
     domain: domain_t;
     thread: thread_t;
-    age: 0..2;
+    waited: boolean;
   end;
 
   link_stage_t: record
     valid: boolean;
     thread: thread_t;
     domain: domain_t;
-    tail: tail_t;
   end;
 
   completion_t: record
@@ -61,34 +64,56 @@ type
     target: domain_t;
   end;
 
-  update_event_t: record
-    kind: event_t;
-    thread: thread_t;
-  end;
-
-  turn_event_t: record
-    valid: boolean;
-    stamp: stamp_t;
-    domain: domain_t;
-  end;
-
-  release_stage_t: record
+  direct_t: record
     valid: boolean;
     thread: thread_t;
-    action: action_t;
+    blocked: boolean;
+    older: boolean;
+  end;
+
+  pick_t: record
+    valid: boolean;
+    thread: thread_t;
+    expiry: boolean;
+  end;
+
+  commit_t: record
+    valid: boolean;
+    thread: thread_t;
+    expiry: boolean;
+    blocked: boolean;
+    older: boolean;
     paired: boolean;
-    chain: 0..CHAIN_LIMIT;
+    pair: thread_t;
+  end;
+
+  chain_t: record
+    valid: boolean;
+    thread: thread_t;
+    index: 0..CHAIN_LIMIT+1;
+  end;
+
+  skid_t: record
+    valid: boolean;
+    thread: thread_t;
+    paired: boolean;
+    pair: thread_t;
+  end;
+
+  step_t: record
+    valid: boolean;
+    thread: thread_t;
+    stamp: stamp_t;
   end;
 
   inserter_t: record
-    valid: boolean;
+    state: inserter_state_t;
     thread: thread_t;
     domain: domain_t;
-  end;
-
-  hold_t: record
-    valid: boolean;
-    domain: domain_t;
+    pred_found: boolean;
+    pred: thread_t;
+    head_found: boolean;
+    head: thread_t;
   end;
 
   table_t: array[thread_t] of entry_t;
@@ -98,13 +123,18 @@ var
   dt: array[domain_t] of tail_t;
   buffer: buffer_t;
   link: link_stage_t;
-  cmp_q: array[0..1] of completion_t;
-  event_q: update_event_t;
-  turn_ev: array[thread_t] of turn_event_t;
-  rel: release_stage_t;
-  rr: thread_t;
+  cmp_q: array[port_t] of completion_t;
+  expire_q: tail_t;
+  direct: array[port_t] of direct_t;
+  pick_q: pick_t;
+  commit_q: commit_t;
+  chain_q: chain_t;
+  shared_first: boolean;
+  unpark_q: boolean;
+  skid: skid_t;
+  pick_rr: thread_t;
+  step: step_t;
   ins: inserter_t;
-  hold: hold_t;
 
   -- Drain mode stops dispatch and lets the watchdog expire every running
   -- thread, one per cycle, with a late completion for each quarantined one.
@@ -117,40 +147,62 @@ var
   released: boolean;
   before: array[thread_t] of array[thread_t] of boolean;
 
--- helpers on a table snapshot
+-- table helpers
 
 function older(a: stamp_t; b: stamp_t): boolean;
 begin
   return a != b & (b + STAMPS - a) % STAMPS < HALF;
 end;
 
-function in_list(var tb: table_t; t: thread_t): boolean;
-begin
-  return (tb[t].state = RUN | tb[t].state = DONE | (tb[t].state = QUAR & !tb[t].drop_out))
-       & !tb[t].moving;
-end;
-
-function in_flight(var tb: table_t; t: thread_t): boolean;
-begin
-  return tb[t].state = RUN | tb[t].state = DONE | (tb[t].state = QUAR & !tb[t].drop_out);
-end;
-
 function finished(var tb: table_t; t: thread_t): boolean;
 begin
-  return tb[t].state = DONE | (tb[t].state = QUAR & !tb[t].drop_out);
+  return tb[t].state = DONE | tb[t].state = QUAR;
 end;
 
 function pending_retag(var tb: table_t; t: thread_t): boolean;
 begin
-  return tb[t].state = DONE & tb[t].retag & !tb[t].moving;
+  return tb[t].state = DONE & tb[t].retag;
 end;
 
-function port_of(t: thread_t): 0..1;
+function effective_domain(var tb: table_t; t: thread_t): domain_t;
+begin
+  if pending_retag(tb, t) then
+    return tb[t].target;
+  end;
+  return tb[t].domain;
+end;
+
+function port_of(t: thread_t): port_t;
 begin
   if t < 2 then
     return 0;
   end;
   return 1;
+end;
+
+-- checker view: a packet in the inserter already belongs to its new domain
+
+function in_inserter(var tb: table_t; t: thread_t): boolean;
+begin
+  return !tb[t].linked & tb[t].state = DONE & tb[t].retag;
+end;
+
+function in_flight(var tb: table_t; t: thread_t): boolean;
+begin
+  return tb[t].linked | in_inserter(tb, t);
+end;
+
+function waiting_retag(var tb: table_t; t: thread_t): boolean;
+begin
+  return tb[t].linked & pending_retag(tb, t);
+end;
+
+function list_domain(var tb: table_t; t: thread_t): domain_t;
+begin
+  if in_inserter(tb, t) then
+    return tb[t].target;
+  end;
+  return tb[t].domain;
 end;
 
 procedure clear_entry(var e: entry_t; t: thread_t);
@@ -160,6 +212,7 @@ begin
   end;
   records[t] := 0;
   e.state := FREE;
+  e.linked := false;
   undefine e.domain;
   undefine e.stamp;
   undefine e.head;
@@ -168,18 +221,12 @@ begin
   undefine e.succ;
   undefine e.turn;
   undefine e.passed;
+  e.turn_pending := false;
   undefine e.retag;
   undefine e.target;
-  undefine e.moving;
-  undefine e.drop_out;
-  undefine e.rejoin;
-end;
-
-procedure raise_turn(t: thread_t; var tb: table_t);
-begin
-  turn_ev[t].valid := true;
-  turn_ev[t].stamp := tb[t].stamp;
-  turn_ev[t].domain := tb[t].domain;
+  undefine e.dropped;
+  undefine e.freed;
+  e.parked := false;
 end;
 
 -- record set of one packet, with the order and exactly-once checks
@@ -187,10 +234,10 @@ procedure emit(var tb: table_t; t: thread_t; d: domain_t; gone: thread_t);
 begin
   for u: thread_t do
     if u != t & u != gone & in_flight(tb, u) then
-      if tb[u].domain = d & !pending_retag(tb, u) & older(tb[u].stamp, tb[t].stamp) then
+      if list_domain(tb, u) = d & !waiting_retag(tb, u) & older(tb[u].stamp, tb[t].stamp) then
         error "record overtakes an older packet of its domain";
       end;
-      if before[t][u] & pending_retag(tb, u) & tb[u].target = d
+      if before[t][u] & waiting_retag(tb, u) & tb[u].target = d
          & older(tb[u].stamp, tb[t].stamp) then
         error "record overtakes an older packet re-tagged into its domain";
       end;
@@ -207,24 +254,32 @@ begin
   end;
 end;
 
--- One-cycle query on a release candidate. The thread released in the same
--- cycle is left out because it is gone by the time the candidate releases.
-function query_blocked(var tb: table_t; c: thread_t; s: stamp_t; e: domain_t;
-                       gone_a: thread_t; gone_b: thread_t; gone_valid: boolean): boolean;
+-- full query, from flops
+function query_pending(var tb: table_t; e: domain_t; s: stamp_t): boolean;
 begin
   return exists p: thread_t do
-    p != c & !(gone_valid & (p = gone_a | p = gone_b)) & pending_retag(tb, p)
-    & tb[p].target = e & older(tb[p].stamp, s)
+    pending_retag(tb, p) & tb[p].target = e & older(tb[p].stamp, s)
   end;
 end;
 
-function query_older(var tb: table_t; c: thread_t; e: domain_t;
-                     gone_a: thread_t; gone_b: thread_t; gone_valid: boolean): boolean;
+function query_older(var tb: table_t; e: domain_t; s: stamp_t): boolean;
 begin
   return exists p: thread_t do
-    p != c & !(gone_valid & (p = gone_a | p = gone_b)) & in_flight(tb, p)
-    & tb[p].domain = e & !pending_retag(tb, p) & older(tb[p].stamp, tb[c].stamp)
+    tb[p].linked & !pending_retag(tb, p) & tb[p].domain = e & older(tb[p].stamp, s)
   end;
+end;
+
+-- short query of the chain and the expiry pair
+function query_short(var tb: table_t; e: domain_t): boolean;
+begin
+  return exists p: thread_t do
+    pending_retag(tb, p) & tb[p].target = e
+  end;
+end;
+
+function held(var i: inserter_t; d: domain_t): boolean;
+begin
+  return i.state != INS_IDLE & i.domain = d;
 end;
 
 startstate
@@ -233,9 +288,6 @@ begin
     th[t].state := FREE;
     records[t] := 0;
     clear_entry(th[t], t);
-    undefine turn_ev[t];
-    turn_ev[t].valid := false;
-    records[t] := 0;
     for z: thread_t do
       before[t][z] := false;
     end;
@@ -248,19 +300,29 @@ begin
   buffer.valid := false;
   undefine link;
   link.valid := false;
-  for p: 0..1 do
+  for p: port_t do
     undefine cmp_q[p];
     cmp_q[p].valid := false;
+    undefine direct[p];
+    direct[p].valid := false;
   end;
-  undefine event_q;
-  event_q.kind := EV_NONE;
-  undefine rel;
-  rel.valid := false;
+  undefine expire_q;
+  expire_q.valid := false;
+  undefine pick_q;
+  pick_q.valid := false;
+  undefine commit_q;
+  commit_q.valid := false;
+  undefine chain_q;
+  chain_q.valid := false;
+  shared_first := false;
+  unpark_q := false;
+  undefine skid;
+  skid.valid := false;
+  pick_rr := 0;
+  undefine step;
+  step.valid := false;
   undefine ins;
-  ins.valid := false;
-  undefine hold;
-  hold.valid := false;
-  rr := 0;
+  ins.state := INS_IDLE;
   drain := false;
   stall := 0;
   released := false;
@@ -272,9 +334,9 @@ begin
 end;
 
 -- Port 0 serves threads 0 and 1, port 1 thread 2. Choice 0 is idle, then
--- plain and re-tag completions per thread. Thread 2 never re-tags, to keep
+-- plain and re-tag completions per thread. Only thread 0 re-tags, to keep
 -- the state count down.
-function completion_ok(choice: 0..4; port: 0..1): boolean;
+function completion_ok(choice: 0..4; port: port_t): boolean;
 var t: thread_t;
 var retag: boolean;
 begin
@@ -290,8 +352,8 @@ begin
     t := 2;
   end;
   retag := choice % 2 = 0;
-  return !pending_completion(t)
-         & (th[t].state = RUN | (th[t].state = QUAR & !th[t].rejoin & !retag));
+  return !pending_completion(t) & !(retag & t != 0)
+         & (th[t].state = RUN | (th[t].state = QUAR & !th[t].freed & !retag));
 end;
 
 -- At most two inputs per cycle, and two only where they meet on shared state:
@@ -324,451 +386,830 @@ begin
     return t = 0;
   end;
   return th[t].state = RUN & !pending_completion(t)
-         & !(event_q.kind != EV_NONE & event_q.thread = t)
+         & !(expire_q.valid & expire_q.thread = t)
          & (kind = EV_EXPIRE | !th[t].passed);
 end;
 
 -- One clock cycle. The environment picks a dispatch, a completion on each
--- port and one watchdog expiry or skip.
+-- port, one watchdog expiry or skip, and whether the enqueue arbiter is ready.
+-- The arbiter is held not ready only in a cycle without other inputs and
+-- never twice in a row, to keep the state count down.
 ruleset dispatch_on: boolean; dispatch_domain: domain_t;
-        port0: 0..4; port1: 0..1; event_kind: event_t; event_thread: thread_t do
+        port0: 0..4; port1: 0..1; event_kind: event_t; event_thread: thread_t;
+        ready: boolean do
 rule "clock"
-  (!drain | (!dispatch_on & port0 = 0 & port1 = 0 & event_kind = EV_NONE))
+  (!drain | (!dispatch_on & port0 = 0 & port1 = 0 & event_kind = EV_NONE & ready))
   & completion_ok(port0, 0) & completion_ok(port1, 1) & event_ok(event_kind, event_thread)
   & inputs_ok(dispatch_on, port0, port1, event_kind, event_thread)
+  & (ready | (!dispatch_on & port0 = 0 & port1 = 0 & event_kind = EV_NONE & !skid.valid
+              & (commit_q.valid | chain_q.valid | direct[0].valid | direct[1].valid)))
 ==>
 var
   pre: table_t;
   nx: table_t;
-  done_now: array[thread_t] of boolean;
-  passing: array[thread_t] of boolean;
-  expired_head: tail_t;
-  gone_a: thread_t;
-  gone_b: thread_t;
-  gone_valid: boolean;
-  chain_next: tail_t;
+  accept: array[port_t] of boolean;
+  late: array[port_t] of boolean;
+  expired: tail_t;
+  skipped: tail_t;
+  t_in: thread_t;
+
+  direct_ok: array[port_t] of boolean;
+  direct_insert: array[port_t] of boolean;
+  chain_ok: boolean;
+  shared_ok: boolean;
+  shared_insert: boolean;
+  others_waiting: boolean;
+  chain_go: boolean;
+  source: source_t;
+  win: thread_t;
+  win_older: boolean;
+  win_retag: boolean;
+  fire: boolean;
+  to_ins: boolean;
+  fire_pair: boolean;
   last: thread_t;
+  head_move: tail_t;
+  gone_a: tail_t;
+  gone_b: tail_t;
+  unpark: boolean;
+  retire: skid_t;
+  hold: inserter_t;
+  skid_busy: boolean;
+
+  written: boolean;
+  written_domain: domain_t;
+  side_write: boolean;
+  needs_side: boolean;
   h: thread_t;
-  n: thread_t;
-  m: thread_t;
-  e: domain_t;
-  pick: tail_t;
-  cand: thread_t;
-  cand_ok: boolean;
-  cand_paired: boolean;
-  cand_action: action_t;
-  cand_chain: 0..CHAIN_LIMIT;
-  new_ins: inserter_t;
-  new_hold: hold_t;
-  link_write: boolean;
-  ins_write: boolean;
-  ins_domain: domain_t;
-  ins_thread: thread_t;
-  link_done: boolean;
-  gone_link: boolean;
-  tl: thread_t;
   p: thread_t;
   found: boolean;
+  head_found: boolean;
+
+  tl: tail_t;
+  in_domain: boolean;
+  link_fire: boolean;
+  link_ready: boolean;
+  old_buffer: buffer_t;
+
+  predicted: source_t;
+  predicted_thread: thread_t;
+  slow_p: boolean;
+  chain_p: boolean;
+  direct_p: array[port_t] of boolean;
+  chain_next: tail_t;
+  chain_found: boolean;
+
+  new_direct: array[port_t] of direct_t;
+  new_pick: pick_t;
+  new_commit: commit_t;
+  new_chain: chain_t;
+  pick_free: boolean;
+  pick_leave: boolean;
+  pick_grant: boolean;
+  expiry_take: boolean;
+  take: tail_t;
+  busy: array[thread_t] of boolean;
+  needs_context: boolean;
+  needs_record: array[port_t] of boolean;
+  e: domain_t;
+  pair_found: boolean;
+
+  taken: tail_t;
+  turn_set: tail_t;
+  park: array[thread_t] of boolean;
+  old_ready: boolean;
+
   free_found: boolean;
   f: thread_t;
   room: boolean;
-  other_waiting: boolean;
-  new_cmp: array[0..1] of completion_t;
-  new_event: update_event_t;
-  t_in: thread_t;
   dispatched: boolean;
-  progress: boolean;
+  new_cmp: array[port_t] of completion_t;
+  new_expire: tail_t;
   drain_input: boolean;
-  ev: array[thread_t] of turn_event_t;
-  ev_taken: tail_t;
+  progress: boolean;
 begin
   pre := th;
   nx := th;
+  hold := ins;
   dispatched := false;
   progress := false;
-  new_ins.valid := false;
-  undefine new_ins.thread;
-  undefine new_ins.domain;
 
-  -- turn engine takes one event per cycle, lowest thread first
-  ev := turn_ev;
-  ev_taken.valid := false;
-  for t: thread_t do
-    if !ev_taken.valid & ev[t].valid then
-      ev_taken.valid := true;
-      ev_taken.thread := t;
-      undefine turn_ev[t];
-      turn_ev[t].valid := false;
-    end;
-  end;
-
-  -- quarantine exit
-  for t: thread_t do
-    if pre[t].state = QUAR & pre[t].drop_out & pre[t].rejoin then
-      clear_entry(nx[t], t);
-    end;
-  end;
-
-  -- state update: completions win over an expiry of the same cycle
-  for t: thread_t do
-    done_now[t] := false;
-    passing[t] := false;
-  end;
-  expired_head.valid := false;
-  for port: 0..1 do
+  -- C1 classification
+  for port: port_t do
+    accept[port] := false;
+    late[port] := false;
     if cmp_q[port].valid then
       t_in := cmp_q[port].thread;
       if pre[t_in].state = RUN then
-        nx[t_in].state := DONE;
-        nx[t_in].passed := true;
-        nx[t_in].retag := cmp_q[port].retag;
-        if cmp_q[port].retag then
-          nx[t_in].target := cmp_q[port].target;
-        end;
-        done_now[t_in] := true;
-        passing[t_in] := !pre[t_in].passed;
-        for x: thread_t do
-          before[t_in][x] := x != t_in & pending_retag(pre, x);
-        end;
+        accept[port] := true;
       elsif pre[t_in].state = QUAR then
-        nx[t_in].rejoin := true;
+        late[port] := true;
       else
         error "completion for a thread that is neither running nor quarantined";
       end;
     end;
   end;
-  if event_q.kind != EV_NONE then
-    t_in := event_q.thread;
-    if event_q.kind = EV_EXPIRE & !done_now[t_in] then
-      if pre[t_in].state != RUN then
-        error "expiry of a thread that is not running";
-      end;
-      nx[t_in].state := QUAR;
-      nx[t_in].passed := true;
-      nx[t_in].drop_out := false;
-      nx[t_in].rejoin := false;
-      undefine nx[t_in].retag;
-      done_now[t_in] := true;
-      passing[t_in] := !pre[t_in].passed;
-      for x: thread_t do
-        before[t_in][x] := x != t_in & pending_retag(pre, x);
-      end;
-      if pre[t_in].head then
-        expired_head.valid := true;
-        expired_head.thread := t_in;
-      end;
-    elsif event_q.kind = EV_SKIP & !done_now[t_in] then
-      nx[t_in].passed := true;
-      passing[t_in] := !pre[t_in].passed;
-    end;
+
+  -- expiry registered last cycle, lost to a completion of this cycle
+  expired.valid := false;
+  if expire_q.valid & pre[expire_q.thread].state = RUN
+     & !(accept[port_of(expire_q.thread)] & cmp_q[port_of(expire_q.thread)].thread = expire_q.thread) then
+    expired := expire_q;
   end;
 
-  -- A thread that passes while it holds the turn starts a walk.
-  for t: thread_t do
-    if passing[t] & pre[t].turn then
-      raise_turn(t, pre);
-    end;
+  -- skip acts in its own cycle
+  skipped.valid := false;
+  if !drain & event_kind = EV_SKIP & pre[event_thread].state = RUN then
+    skipped.valid := true;
+    skipped.thread := event_thread;
   end;
 
-  -- release stage
-  gone_valid := false;
-  undefine gone_a;
-  undefine gone_b;
-  chain_next.valid := false;
-  if rel.valid then
-    h := rel.thread;
-    if !in_list(pre, h) | !pre[h].head | !finished(pre, h) then
-      error "release candidate is not a finished head";
+  -- commit eligibility
+  for port: port_t do
+    direct_ok[port] := false;
+    direct_insert[port] := false;
+    if direct[port].valid then
+      h := direct[port].thread;
+      direct_insert[port] := pending_retag(pre, h) & direct[port].older;
+      direct_ok[port] := !direct[port].blocked & !held(hold, pre[h].domain)
+                         & !(pending_retag(pre, h) & held(hold, pre[h].target))
+                         & (!direct_insert[port] | hold.state = INS_IDLE);
     end;
-    gone_valid := true;
-    gone_a := h;
-    gone_b := h;
-    last := h;
-    if pre[h].state = DONE & pre[h].retag then
-      e := pre[h].target;
-    else
-      e := pre[h].domain;
-    end;
-    if rel.action = INSERT then
-      nx[h].moving := true;
-      nx[h].domain := e;
-      nx[h].retag := false;
-      undefine nx[h].target;
-      nx[h].head := false;
-      nx[h].tail := false;
-      undefine nx[h].next;
-      undefine nx[h].succ;
-      nx[h].turn := false;
-      for z: thread_t do
-        before[z][h] := false;
-      end;
-      new_ins.valid := true;
-      new_ins.thread := h;
-      new_ins.domain := e;
-    else
-      emit(pre, h, e, h);
-      if pre[h].state = DONE then
-        clear_entry(nx[h], h);
-      else
-        nx[h].drop_out := true;
-        undefine nx[h].stamp;
-        undefine nx[h].domain;
-        nx[h].head := false;
-        nx[h].tail := false;
-        undefine nx[h].next;
-        undefine nx[h].succ;
-        nx[h].turn := false;
-      end;
-      if rel.paired then
-        n := pre[h].next;
-        if pre[h].tail | pre[n].state != DONE | pre[n].retag then
-          error "paired successor is not a finished packet";
-        end;
-        emit(pre, n, pre[n].domain, h);
-        clear_entry(nx[n], n);
-        gone_b := n;
-        last := n;
-      end;
-    end;
+  end;
+  chain_ok := chain_q.valid & !held(hold, pre[chain_q.thread].domain);
+  shared_ok := false;
+  shared_insert := false;
+  if commit_q.valid then
+    h := commit_q.thread;
+    shared_insert := !commit_q.expiry & pending_retag(pre, h) & commit_q.older;
+    shared_ok := !commit_q.blocked & !held(hold, pre[h].domain)
+                 & !(!commit_q.expiry & pending_retag(pre, h) & held(hold, pre[h].target))
+                 & (!shared_insert | hold.state = INS_IDLE);
+  end;
+  others_waiting := direct_ok[0] | direct_ok[1] | (shared_ok & !commit_q.expiry);
+  chain_go := chain_ok & (chain_q.index <= CHAIN_LIMIT | !others_waiting);
 
-    -- head moves to the successor
+  -- one slot per cycle, none while the skid is full
+  skid_busy := skid.valid;
+  if skid_busy then
+    source := SRC_NONE;
+  elsif shared_ok & commit_q.expiry then
+    source := SRC_SHARED;
+  elsif chain_go then
+    source := SRC_CHAIN;
+  elsif shared_ok & shared_first then
+    source := SRC_SHARED;
+  elsif direct_ok[0] then
+    source := SRC_DIRECT0;
+  elsif direct_ok[1] then
+    source := SRC_DIRECT1;
+  elsif shared_ok then
+    source := SRC_SHARED;
+  else
+    source := SRC_NONE;
+  end;
+
+  fire := source != SRC_NONE;
+  undefine win;
+  win_older := false;
+  if source = SRC_SHARED then
+    win := commit_q.thread;
+    win_older := commit_q.older;
+  elsif source = SRC_CHAIN then
+    win := chain_q.thread;
+  elsif source = SRC_DIRECT0 then
+    win := direct[0].thread;
+    win_older := direct[0].older;
+  elsif source = SRC_DIRECT1 then
+    win := direct[1].thread;
+    win_older := direct[1].older;
+  end;
+  win_retag := fire & !(source = SRC_SHARED & commit_q.expiry) & pending_retag(pre, win);
+  to_ins := fire & win_retag & win_older;
+  fire_pair := fire & source = SRC_SHARED & commit_q.expiry & commit_q.paired;
+
+  -- commit: unlink, records, head move
+  head_move.valid := false;
+  gone_a.valid := false;
+  gone_b.valid := false;
+  unpark := false;
+  if fire then
+    if !pre[win].linked | !pre[win].head | !finished(pre, win) then
+      error "commit of a thread that is not a finished head";
+    end;
+    gone_a.valid := true;
+    gone_a.thread := win;
+    last := win;
+    if fire_pair then
+      p := commit_q.pair;
+      if pre[win].tail | pre[win].next != p | pre[p].state != DONE | pre[p].retag then
+        error "paired successor is not a finished packet";
+      end;
+      gone_b.valid := true;
+      gone_b.thread := p;
+      last := p;
+    end;
     if !pre[last].tail then
-      m := pre[last].next;
-      nx[m].head := true;
-      nx[m].turn := true;
-      if pre[m].passed | passing[m] then
-        raise_turn(m, pre);
+      head_move.valid := true;
+      head_move.thread := pre[last].next;
+    end;
+    if to_ins then
+      for z: thread_t do
+        before[z][win] := false;
       end;
-      if finished(nx, m) then
-        chain_next.valid := true;
-        chain_next.thread := m;
+    else
+      emit(pre, win, effective_domain(pre, win), win);
+      if fire_pair then
+        emit(pre, commit_q.pair, pre[commit_q.pair].domain, win);
+      end;
+    end;
+    unpark := win_retag & !to_ins;
+  end;
+
+  -- skid and handshake
+  retire.valid := false;
+  if skid.valid then
+    if ready then
+      retire := skid;
+      undefine skid;
+      skid.valid := false;
+    end;
+  elsif fire & !to_ins then
+    if ready then
+      retire.valid := true;
+      retire.thread := win;
+      retire.paired := fire_pair;
+      if fire_pair then
+        retire.pair := commit_q.pair;
+      end;
+    else
+      skid.valid := true;
+      skid.thread := win;
+      skid.paired := fire_pair;
+      if fire_pair then
+        skid.pair := commit_q.pair;
       end;
     end;
   end;
 
-  -- turn engine walk step
-  if ev_taken.valid then
-    t_in := ev_taken.thread;
-    if in_list(pre, t_in) & pre[t_in].stamp = ev[t_in].stamp & pre[t_in].domain = ev[t_in].domain
-       & pre[t_in].turn & pre[t_in].passed & !pre[t_in].tail
-       & !(gone_valid & (t_in = gone_a | t_in = gone_b)) then
-      m := pre[t_in].next;
-      nx[m].turn := true;
-      if pre[m].passed | passing[m] then
-        raise_turn(m, pre);
-      end;
+  -- turn engine: pick a pending thread, step the one picked last cycle
+  taken.valid := false;
+  for f: thread_t do
+    if !taken.valid & pre[f].turn_pending then
+      taken.valid := true;
+      taken.thread := f;
+    end;
+  end;
+  turn_set.valid := false;
+  if step.valid then
+    h := step.thread;
+    if pre[h].linked & pre[h].stamp = step.stamp & pre[h].turn & pre[h].passed & !pre[h].tail then
+      turn_set.valid := true;
+      turn_set.thread := pre[h].next;
     end;
   end;
 
-  -- re-tag inserter: link behind the youngest older packet of the new domain
-  ins_write := false;
-  if ins.valid then
+  -- inserter I0 and I1
+  written := false;
+  side_write := false;
+  undefine written_domain;
+  if ins.state = INS_MATCH then
     h := ins.thread;
     found := false;
+    head_found := false;
     for q: thread_t do
-      if q != h & in_list(pre, q) & pre[q].domain = ins.domain
-         & older(pre[q].stamp, pre[h].stamp)
-         & (pre[q].tail | older(pre[h].stamp, pre[q].succ)) then
-        if found then
-          error "two insertion points";
-        end;
-        found := true;
-        p := q;
-      end;
-    end;
-    if !found then
-      error "re-tag insertion found no older packet in its domain";
-    end;
-    nx[h].moving := false;
-    nx[h].head := false;
-    nx[h].tail := pre[p].tail;
-    if !pre[p].tail then
-      nx[h].next := pre[p].next;
-      nx[h].succ := pre[p].succ;
-    end;
-    nx[p].tail := false;
-    nx[p].next := h;
-    nx[p].succ := pre[h].stamp;
-    nx[h].turn := pre[p].turn & pre[p].passed;
-    if nx[h].turn then
-      raise_turn(h, nx);
-    end;
-    if pre[p].tail then
-      ins_write := true;
-      ins_domain := ins.domain;
-      ins_thread := h;
-    end;
-  end;
-
-  -- dispatch link stage
-  link_write := false;
-  link_done := false;
-  if link.valid then
-    -- stall on a held domain and while an aged buffer entry takes the port
-    if !((hold.valid & hold.domain = link.domain)
-         | (ins.valid & ins.domain = link.domain)
-         | (buffer.valid & buffer.age = 2)) then
-      h := link.thread;
-      gone_link := true;
-      if link.tail.valid then
-        tl := link.tail.thread;
-        if in_list(pre, tl) & pre[tl].domain = link.domain then
-          if !pre[tl].tail then
-            error "domain table points inside its list";
+      if pre[q].linked & pre[q].domain = ins.domain then
+        if older(pre[q].stamp, pre[h].stamp)
+           & (pre[q].tail | !older(pre[q].succ, pre[h].stamp)) then
+          if found then
+            error "two insertion points";
           end;
-          gone_link := gone_valid & (tl = gone_a | tl = gone_b);
+          found := true;
+          ins.pred := q;
+        end;
+        if pre[q].head then
+          if head_found then
+            error "two heads in one domain";
+          end;
+          head_found := true;
+          ins.head := q;
         end;
       end;
-      nx[h].state := RUN;
-      nx[h].tail := true;
-      nx[h].passed := false;
-      nx[h].moving := false;
-      if gone_link then
-        nx[h].head := true;
-        nx[h].turn := true;
-      else
-        nx[h].head := false;
-        nx[tl].tail := false;
-        nx[tl].next := h;
-        nx[tl].succ := pre[h].stamp;
-        nx[h].turn := pre[tl].turn & pre[tl].passed;
-      end;
-      link_write := true;
-      link_done := true;
+    end;
+    ins.pred_found := found;
+    ins.head_found := head_found;
+    if !found then
+      undefine ins.pred;
+    end;
+    if !head_found then
+      undefine ins.head;
+    end;
+    ins.state := INS_WRITE;
+  elsif ins.state = INS_WRITE then
+    h := ins.thread;
+    if ins.pred_found then
+      needs_side := pre[ins.pred].tail;
+    else
+      needs_side := !ins.head_found;
+    end;
+    if !needs_side | !buffer.valid then
+      written := true;
+      written_domain := ins.domain;
+      side_write := needs_side;
     end;
   end;
 
-  -- domain table write port: aged buffer, then dispatch, then re-tag
-  if buffer.valid & buffer.age = 2 then
-    dt[buffer.domain].valid := true;
-    dt[buffer.domain].thread := buffer.thread;
-    undefine buffer;
-    buffer.valid := false;
-    if ins_write then
-      buffer.valid := true;
-      buffer.domain := ins_domain;
-      buffer.thread := ins_thread;
-      buffer.age := 0;
+  -- L1 link
+  link_fire := false;
+  if link.valid & !held(hold, link.domain) then
+    h := link.thread;
+    if buffer.valid & buffer.domain = link.domain then
+      tl.valid := true;
+      tl.thread := buffer.thread;
+    else
+      tl := dt[link.domain];
     end;
-  elsif link_write then
+    in_domain := tl.valid & pre[tl.thread].linked & pre[tl.thread].domain = link.domain;
+    if in_domain & !pre[tl.thread].tail then
+      error "domain table points inside its list";
+    end;
+    if in_domain & ((gone_a.valid & gone_a.thread = tl.thread)
+                    | (gone_b.valid & gone_b.thread = tl.thread)) then
+      in_domain := false;
+    end;
+    link_fire := true;
+  end;
+  link_ready := (!link.valid | link_fire) & !(buffer.valid & buffer.waited);
+
+  -- table update, in the order of the RTL
+  if link_fire then
+    h := link.thread;
+    nx[h].state := RUN;
+    nx[h].linked := true;
+    nx[h].tail := true;
+    undefine nx[h].next;
+    undefine nx[h].succ;
+    nx[h].head := !in_domain;
+    nx[h].turn := !in_domain | (pre[tl.thread].turn & pre[tl.thread].passed);
+    nx[h].passed := false;
+    nx[h].turn_pending := false;
+    nx[h].retag := false;
+    nx[h].dropped := false;
+    nx[h].freed := false;
+    nx[h].parked := false;
+    if in_domain then
+      nx[tl.thread].next := h;
+      nx[tl.thread].succ := pre[h].stamp;
+      nx[tl.thread].tail := false;
+    end;
+  end;
+
+  for port: port_t do
+    if accept[port] then
+      t_in := cmp_q[port].thread;
+      nx[t_in].state := DONE;
+      nx[t_in].passed := true;
+      nx[t_in].retag := cmp_q[port].retag;
+      if cmp_q[port].retag then
+        nx[t_in].target := cmp_q[port].target;
+      end;
+      for x: thread_t do
+        before[t_in][x] := x != t_in & waiting_retag(pre, x);
+      end;
+    end;
+    if late[port] then
+      nx[cmp_q[port].thread].freed := true;
+    end;
+  end;
+
+  if expired.valid then
+    t_in := expired.thread;
+    nx[t_in].state := QUAR;
+    nx[t_in].passed := true;
+    nx[t_in].dropped := false;
+    nx[t_in].freed := false;
+    nx[t_in].retag := false;
+    for x: thread_t do
+      before[t_in][x] := x != t_in & waiting_retag(pre, x);
+    end;
+  end;
+  if skipped.valid then
+    nx[skipped.thread].passed := true;
+  end;
+
+  if gone_a.valid then
+    h := gone_a.thread;
+    nx[h].linked := false;
+    nx[h].head := false;
+    nx[h].tail := false;
+    nx[h].turn := false;
+    nx[h].parked := false;
+    undefine nx[h].next;
+    undefine nx[h].succ;
+    if !to_ins then
+      nx[h].retag := false;
+      undefine nx[h].target;
+      undefine nx[h].domain;
+      undefine nx[h].stamp;
+    end;
+  end;
+  if gone_b.valid then
+    h := gone_b.thread;
+    nx[h].linked := false;
+    nx[h].head := false;
+    nx[h].tail := false;
+    nx[h].turn := false;
+    nx[h].parked := false;
+    undefine nx[h].next;
+    undefine nx[h].succ;
+    nx[h].retag := false;
+    undefine nx[h].target;
+    undefine nx[h].domain;
+    undefine nx[h].stamp;
+  end;
+  if head_move.valid then
+    nx[head_move.thread].head := true;
+    nx[head_move.thread].turn := true;
+  end;
+
+  if retire.valid then
+    if nx[retire.thread].state = QUAR then
+      nx[retire.thread].dropped := true;
+    else
+      clear_entry(nx[retire.thread], retire.thread);
+    end;
+    if retire.paired then
+      clear_entry(nx[retire.pair], retire.pair);
+    end;
+  end;
+  for t: thread_t do
+    if nx[t].state = QUAR & nx[t].dropped & nx[t].freed then
+      clear_entry(nx[t], t);
+    end;
+  end;
+
+  if written then
+    h := ins.thread;
+    nx[h].domain := ins.domain;
+    nx[h].linked := true;
+    nx[h].retag := false;
+    undefine nx[h].target;
+    if ins.pred_found then
+      p := ins.pred;
+      nx[h].head := false;
+      nx[h].tail := pre[p].tail;
+      if pre[p].tail then
+        undefine nx[h].next;
+        undefine nx[h].succ;
+      else
+        nx[h].next := pre[p].next;
+        nx[h].succ := pre[p].succ;
+      end;
+      nx[h].turn := pre[p].turn & pre[p].passed;
+      nx[p].next := h;
+      nx[p].succ := pre[h].stamp;
+      nx[p].tail := false;
+    elsif ins.head_found then
+      nx[h].head := true;
+      nx[h].tail := false;
+      nx[h].next := ins.head;
+      nx[h].succ := pre[ins.head].stamp;
+      nx[h].turn := true;
+      nx[ins.head].head := false;
+    else
+      nx[h].head := true;
+      nx[h].tail := true;
+      undefine nx[h].next;
+      undefine nx[h].succ;
+      nx[h].turn := true;
+    end;
+  end;
+
+  if turn_set.valid & nx[turn_set.thread].linked then
+    nx[turn_set.thread].turn := true;
+  end;
+
+  -- A head held back by the query is parked, unless a pending re-tag went
+  -- away since its query ran.
+  unpark := unpark | written;
+  for t: thread_t do
+    park[t] := false;
+  end;
+  if !unpark_q & !unpark then
+    for port: port_t do
+      if direct[port].valid & direct[port].blocked then
+        park[direct[port].thread] := true;
+      end;
+    end;
+    if commit_q.valid & commit_q.blocked then
+      park[commit_q.thread] := true;
+    end;
+  end;
+  for t: thread_t do
+    if park[t] & nx[t].linked then
+      nx[t].parked := true;
+    end;
+    if unpark & nx[t].state != FREE then
+      nx[t].parked := false;
+    end;
+  end;
+
+  -- a turn step is owed when a listed entry newly holds the turn and has passed
+  for t: thread_t do
+    if nx[t].state != FREE then
+      old_ready := pre[t].linked & pre[t].turn & pre[t].passed;
+      nx[t].turn_pending := nx[t].linked
+        & ((pre[t].turn_pending & !(taken.valid & taken.thread = t))
+           | (nx[t].turn & nx[t].passed & !old_ready));
+    end;
+  end;
+
+  -- domain table write port and side-write buffer (both domains in one bank)
+  old_buffer := buffer;
+  if link_fire then
     dt[link.domain].valid := true;
     dt[link.domain].thread := link.thread;
-    if buffer.valid & buffer.domain = link.domain then
-      undefine buffer;
-      buffer.valid := false;
-    end;
-    if ins_write then
-      if buffer.valid then
-        error "re-tag write finds the buffer full";
+    if buffer.valid then
+      if buffer.domain = link.domain then
+        undefine buffer;
+        buffer.valid := false;
+      else
+        buffer.waited := true;
       end;
-      buffer.valid := true;
-      buffer.domain := ins_domain;
-      buffer.thread := ins_thread;
-      buffer.age := 0;
-    elsif buffer.valid then
-      buffer.age := buffer.age + 1;
     end;
-  elsif ins_write & buffer.valid then
-    dt[buffer.domain].valid := true;
-    dt[buffer.domain].thread := buffer.thread;
-    buffer.domain := ins_domain;
-    buffer.thread := ins_thread;
-    buffer.age := 0;
-  elsif ins_write then
-    dt[ins_domain].valid := true;
-    dt[ins_domain].thread := ins_thread;
   elsif buffer.valid then
     dt[buffer.domain].valid := true;
     dt[buffer.domain].thread := buffer.thread;
     undefine buffer;
     buffer.valid := false;
   end;
-
-  -- select the next release candidate
-  cand_ok := false;
-  undefine cand;
-  cand_paired := false;
-  cand_action := RELEASE;
-  cand_chain := 0;
-  new_hold.valid := false;
-  undefine new_hold.domain;
-  other_waiting := exists t: thread_t do
-    in_list(pre, t) & pre[t].head & finished(nx, t) & !(gone_valid & (t = gone_a | t = gone_b))
+  if side_write then
+    if old_buffer.valid then
+      error "side write while the buffer is full";
+    end;
+    buffer.valid := true;
+    buffer.domain := ins.domain;
+    buffer.thread := ins.thread;
+    buffer.waited := false;
   end;
 
-  -- expired head preempts a chain and takes its finished successor along
-  if expired_head.valid then
-    h := expired_head.thread;
-    if !((hold.valid & hold.domain = pre[h].domain)
-         | (new_ins.valid & new_ins.domain = pre[h].domain)) then
-      if !pre[h].tail & nx[pre[h].next].state = DONE & !nx[pre[h].next].retag then
-        if !query_blocked(pre, h, pre[h].succ, pre[h].domain, gone_a, gone_b, gone_valid) then
-          cand_ok := true;
-          cand := h;
-          cand_paired := true;
+  -- inserter state
+  if written then
+    undefine ins;
+    ins.state := INS_IDLE;
+  end;
+  if to_ins then
+    if ins.state != INS_IDLE then
+      error "inserter started while busy";
+    end;
+    ins.state := INS_MATCH;
+    ins.thread := win;
+    ins.domain := pre[win].target;
+  end;
+
+  -- direct candidates stay until they commit, are held back or lose their place
+  for port: port_t do
+    new_direct[port] := direct[port];
+    if direct[port].valid then
+      h := direct[port].thread;
+      if (port = 0 & source = SRC_DIRECT0) | (port = 1 & source = SRC_DIRECT1)
+         | direct[port].blocked
+         | (gone_a.valid & gone_a.thread = h) | (gone_b.valid & gone_b.thread = h)
+         | (written & written_domain = pre[h].domain) then
+        undefine new_direct[port];
+        new_direct[port].valid := false;
+      end;
+    end;
+    if !new_direct[port].valid & accept[port] then
+      h := cmp_q[port].thread;
+      if (pre[h].head | (head_move.valid & head_move.thread = h))
+         & !(written & written_domain = pre[h].domain) then
+        if cmp_q[port].retag then
+          e := cmp_q[port].target;
+        else
+          e := pre[h].domain;
         end;
-      elsif !query_blocked(pre, h, pre[h].stamp, pre[h].domain, gone_a, gone_b, gone_valid) then
-        cand_ok := true;
-        cand := h;
+        new_direct[port].valid := true;
+        new_direct[port].thread := h;
+        new_direct[port].blocked := query_pending(pre, e, pre[h].stamp);
+        new_direct[port].older := query_older(pre, e, pre[h].stamp);
       end;
     end;
   end;
 
-  -- chain along the domain, up to the limit while others wait
-  if !cand_ok & chain_next.valid then
-    h := chain_next.thread;
-    if rel.chain < CHAIN_LIMIT | !other_waiting then
-      cand := h;
-      cand_ok := true;
-      if rel.chain < CHAIN_LIMIT then
-        cand_chain := rel.chain + 1;
-      else
-        cand_chain := rel.chain;
-      end;
+  -- shared path: pick register, then query and RAM read into the commit register
+  for t: thread_t do
+    busy[t] := false;
+  end;
+  for port: port_t do
+    if direct[port].valid then
+      busy[direct[port].thread] := true;
+    end;
+  end;
+  if chain_q.valid then
+    busy[chain_q.thread] := true;
+  end;
+  if pick_q.valid then
+    busy[pick_q.thread] := true;
+  end;
+  if commit_q.valid then
+    busy[commit_q.thread] := true;
+    if commit_q.paired then
+      busy[commit_q.pair] := true;
     end;
   end;
 
-  -- Round-robin pick from the releasable mask. The pointer moves past the
-  -- pick even when the query blocks it, or a blocked head would starve the
-  -- others.
-  if !cand_ok then
-    pick.valid := false;
-    for k: 0..THREADS-1 do
-      f := (rr + k) % THREADS;
-      if !pick.valid & in_list(pre, f) & pre[f].head & finished(nx, f)
-         & !(gone_valid & (f = gone_a | f = gone_b)) then
-        pick.valid := true;
-        pick.thread := f;
-      end;
-    end;
-    if pick.valid then
-      cand := pick.thread;
-      cand_ok := true;
-      rr := (pick.thread + 1) % THREADS;
-    end;
+  -- expected commit from flops, for the chain lookup
+  slow_p := commit_q.valid & !commit_q.blocked & !held(hold, pre[commit_q.thread].domain);
+  chain_p := chain_q.valid & !held(hold, pre[chain_q.thread].domain);
+  for port: port_t do
+    direct_p[port] := direct[port].valid & !direct[port].blocked
+                      & !held(hold, pre[direct[port].thread].domain);
   end;
 
-  -- query, domain hold and re-tag decision on the candidate
-  if cand_ok & !cand_paired then
-    h := cand;
-    if nx[h].state = DONE & nx[h].retag then
-      e := nx[h].target;
+  if skid_busy then
+    predicted := SRC_NONE;
+  elsif slow_p & commit_q.expiry then
+    predicted := SRC_SHARED;
+  elsif chain_p then
+    predicted := SRC_CHAIN;
+  elsif slow_p & shared_first then
+    predicted := SRC_SHARED;
+  elsif direct_p[0] then
+    predicted := SRC_DIRECT0;
+  elsif direct_p[1] then
+    predicted := SRC_DIRECT1;
+  elsif slow_p then
+    predicted := SRC_SHARED;
+  else
+    predicted := SRC_NONE;
+  end;
+  undefine predicted_thread;
+  undefine chain_next;
+  chain_next.valid := false;
+  if predicted = SRC_SHARED then
+    if commit_q.paired then
+      predicted_thread := commit_q.pair;
     else
-      e := pre[h].domain;
+      predicted_thread := commit_q.thread;
     end;
-    if (hold.valid & (hold.domain = pre[h].domain | hold.domain = e))
-       | (new_ins.valid & (new_ins.domain = pre[h].domain | new_ins.domain = e))
-       | query_blocked(pre, h, pre[h].stamp, e, gone_a, gone_b, gone_valid) then
-      cand_ok := false;
-    elsif nx[h].state = DONE & nx[h].retag
-          & query_older(pre, h, e, gone_a, gone_b, gone_valid) then
-      cand_action := INSERT;
-      new_hold.valid := true;
-      new_hold.domain := e;
+  elsif predicted = SRC_CHAIN then
+    predicted_thread := chain_q.thread;
+  elsif predicted = SRC_DIRECT0 then
+    predicted_thread := direct[0].thread;
+  elsif predicted = SRC_DIRECT1 then
+    predicted_thread := direct[1].thread;
+  end;
+  if predicted != SRC_NONE & pre[predicted_thread].linked & !pre[predicted_thread].tail then
+    chain_next.valid := true;
+    chain_next.thread := pre[predicted_thread].next;
+  end;
+  chain_found := false;
+  if chain_next.valid then
+    h := chain_next.thread;
+    chain_found := pre[h].linked & ((pre[h].state = DONE & !pre[h].retag) | pre[h].state = QUAR)
+                   & !query_short(pre, pre[predicted_thread].domain)
+                   & !(pick_q.valid & pick_q.expiry);
+  end;
+
+  -- successor paired with an expired head
+  pair_found := false;
+  if pick_q.valid & pick_q.expiry then
+    h := pick_q.thread;
+    if !pre[h].tail then
+      p := pre[h].next;
+      pair_found := pre[p].linked & pre[p].state = DONE & !pre[p].retag
+                    & !query_short(pre, pre[h].domain);
     end;
   end;
 
-  -- dispatch read with forwarding of this cycle's table writes
+  -- RAM read ports: the chain first, then the shared path (an expiry never waits)
+  pick_leave := false;
+  pick_grant := false;
+  if pick_q.valid then
+    h := pick_q.thread;
+    pick_leave := (gone_a.valid & gone_a.thread = h) | (gone_b.valid & gone_b.thread = h)
+                  | (written & written_domain = pre[h].domain);
+    needs_context := false;
+    for port: port_t do
+      needs_record[port] := false;
+    end;
+    if pick_q.expiry then
+      needs_context := true;
+      if pair_found then
+        needs_record[port_of(pre[h].next)] := true;
+      end;
+    elsif pre[h].state = QUAR then
+      needs_context := true;
+    else
+      needs_record[port_of(h)] := true;
+    end;
+    pick_grant := !pick_leave;
+    if !pick_q.expiry & chain_found then
+      if pre[chain_next.thread].state = QUAR & needs_context then
+        pick_grant := false;
+      end;
+      if pre[chain_next.thread].state = DONE & needs_record[port_of(chain_next.thread)] then
+        pick_grant := false;
+      end;
+    end;
+  end;
+  pick_free := !pick_q.valid | pick_grant | pick_leave;
+
+  -- next commit register of the shared path
+  undefine new_commit;
+  new_commit.valid := false;
+  if pick_grant then
+    h := pick_q.thread;
+    if pick_q.expiry then
+      e := pre[h].domain;
+    else
+      e := effective_domain(pre, h);
+    end;
+    if !(written & written_domain = pre[h].domain) then
+      new_commit.valid := true;
+      new_commit.thread := h;
+      new_commit.expiry := pick_q.expiry;
+      new_commit.blocked := query_pending(pre, e, pre[h].stamp);
+      new_commit.older := query_older(pre, e, pre[h].stamp);
+      new_commit.paired := pair_found;
+      if pair_found then
+        new_commit.pair := pre[h].next;
+      end;
+    end;
+  end;
+
+  -- Next pick register. An expiry takes it over, then the round-robin pick
+  -- of the releasable mask. The pointer moves past the pick even if the
+  -- query later holds it back, or a blocked head would starve the others.
+  expiry_take := expired.valid
+                 & (pre[expired.thread].head | (head_move.valid & head_move.thread = expired.thread));
+  undefine new_pick;
+  new_pick.valid := false;
+  if !pick_free then
+    new_pick := pick_q;
+  end;
+  if expiry_take then
+    new_pick.valid := true;
+    new_pick.thread := expired.thread;
+    new_pick.expiry := true;
+  elsif pick_free then
+    take.valid := false;
+    for k: 0..THREADS-1 do
+      f := (pick_rr + k) % THREADS;
+      if !take.valid & pre[f].linked & finished(pre, f) & pre[f].head & !pre[f].parked
+         & !busy[f] then
+        take.valid := true;
+        take.thread := f;
+      end;
+    end;
+    if take.valid then
+      new_pick.valid := true;
+      new_pick.thread := take.thread;
+      new_pick.expiry := false;
+      pick_rr := (take.thread + 1) % THREADS;
+    end;
+  end;
+  if new_pick.valid & written & written_domain = pre[new_pick.thread].domain then
+    undefine new_pick;
+    new_pick.valid := false;
+  end;
+
+  -- next chain register
+  undefine new_chain;
+  new_chain.valid := false;
+  if chain_found & fire & source = predicted
+     & !(written & written_domain = pre[chain_next.thread].domain) then
+    new_chain.valid := true;
+    new_chain.thread := chain_next.thread;
+    if predicted = SRC_CHAIN then
+      if chain_q.index > CHAIN_LIMIT then
+        new_chain.index := chain_q.index;
+      else
+        new_chain.index := chain_q.index + 1;
+      end;
+    else
+      new_chain.index := 1;
+    end;
+  end;
+
+  if source = SRC_SHARED then
+    shared_first := false;
+  elsif shared_ok then
+    shared_first := true;
+  end;
+  unpark_q := unpark;
+
+  -- turn step register
+  undefine step;
+  step.valid := false;
+  if taken.valid then
+    step.valid := true;
+    step.thread := taken.thread;
+    step.stamp := pre[taken.thread].stamp;
+  end;
+
+  -- L0, with the stamp-span guard
   free_found := false;
   for t: thread_t do
     if !free_found & pre[t].state = FREE then
@@ -779,58 +1220,40 @@ begin
   room := forall t: thread_t do
     (!(in_flight(pre, t) | pre[t].state = RESERVED)
      | (STAMPS - pre[t].stamp) % STAMPS < HALF)
-    & (!turn_ev[t].valid | (STAMPS - turn_ev[t].stamp) % STAMPS < HALF)
-  end;
-  if link.valid & !link_done then
-    -- snoop writes to the waiting entry's domain
-    if dt[link.domain].valid then
-      link.tail := dt[link.domain];
-    end;
-    if buffer.valid & buffer.domain = link.domain then
-      link.tail.valid := true;
-      link.tail.thread := buffer.thread;
-    end;
-  else
+  end
+  & (!step.valid | (STAMPS - step.stamp) % STAMPS < HALF);
+  if link_fire then
     undefine link;
     link.valid := false;
-    if dispatch_on & free_found & room then
-      link.valid := true;
-      link.thread := f;
-      link.domain := dispatch_domain;
-      link.tail := dt[dispatch_domain];
-      if buffer.valid & buffer.domain = dispatch_domain then
-        link.tail.valid := true;
-        link.tail.thread := buffer.thread;
-      end;
-      dispatched := true;
-      nx[f].state := RESERVED;
-      nx[f].domain := dispatch_domain;
-      nx[f].stamp := 0;
-      nx[f].drop_out := false;
-      nx[f].rejoin := false;
-      nx[f].retag := false;
-      nx[f].moving := false;
-    end;
+  end;
+  if link_ready & dispatch_on & free_found & room then
+    link.valid := true;
+    link.thread := f;
+    link.domain := dispatch_domain;
+    dispatched := true;
+    nx[f].state := RESERVED;
+    nx[f].domain := dispatch_domain;
+    nx[f].stamp := 0;
   end;
 
-  -- handshakes of this cycle enter the state-update stage
-  for port: 0..1 do
+  -- handshakes of this cycle, registered for C1 and the expiry stage
+  for port: port_t do
     undefine new_cmp[port];
     new_cmp[port].valid := false;
   end;
-  undefine new_event;
-  new_event.kind := EV_NONE;
+  undefine new_expire;
+  new_expire.valid := false;
   drain_input := false;
   if drain then
     for t: thread_t do
       if !drain_input & event_ok(EV_EXPIRE, t) then
         drain_input := true;
-        new_event.kind := EV_EXPIRE;
-        new_event.thread := t;
+        new_expire.valid := true;
+        new_expire.thread := t;
       end;
     end;
     for t: thread_t do
-      if !drain_input & pre[t].state = QUAR & !pre[t].rejoin & !pending_completion(t) then
+      if !drain_input & pre[t].state = QUAR & !pre[t].freed & !pending_completion(t) then
         drain_input := true;
         new_cmp[port_of(t)].valid := true;
         new_cmp[port_of(t)].thread := t;
@@ -856,11 +1279,9 @@ begin
     new_cmp[1].thread := 2;
     new_cmp[1].retag := false;
   end;
-  if !drain then
-    new_event.kind := event_kind;
-    if event_kind != EV_NONE then
-      new_event.thread := event_thread;
-    end;
+  if !drain & event_kind = EV_EXPIRE then
+    new_expire.valid := true;
+    new_expire.thread := event_thread;
   end;
 
   -- Stamps are kept relative to the next one to be issued, so every dispatch
@@ -873,13 +1294,13 @@ begin
       if nx[t].state != FREE & !isundefined(nx[t].succ) then
         nx[t].succ := (nx[t].succ + STAMPS - 1) % STAMPS;
       end;
-      if turn_ev[t].valid then
-        turn_ev[t].stamp := (turn_ev[t].stamp + STAMPS - 1) % STAMPS;
-      end;
+    end;
+    if step.valid then
+      step.stamp := (step.stamp + STAMPS - 1) % STAMPS;
     end;
   end;
 
-  -- commit
+  -- clock edge
   th := nx;
   released := false;
   if drain then
@@ -892,31 +1313,11 @@ begin
     end;
   end;
   cmp_q := new_cmp;
-  event_q := new_event;
-  undefine rel;
-  rel.valid := false;
-  if cand_ok then
-    rel.valid := true;
-    rel.thread := cand;
-    rel.action := cand_action;
-    rel.paired := cand_paired;
-    rel.chain := cand_chain;
-  end;
-  if new_ins.valid then
-    ins := new_ins;
-  else
-    undefine ins;
-    ins.valid := false;
-  end;
-  if new_hold.valid then
-    hold := new_hold;
-  elsif new_ins.valid then
-    hold.valid := true;
-    hold.domain := new_ins.domain;
-  else
-    undefine hold;
-    hold.valid := false;
-  end;
+  expire_q := new_expire;
+  direct := new_direct;
+  pick_q := new_pick;
+  commit_q := new_commit;
+  chain_q := new_chain;
 end;
 end;
 
@@ -935,7 +1336,7 @@ var c: 0..THREADS;
 begin
   c := 0;
   for u: thread_t do
-    if u != t & in_list(th, u) & !th[u].tail & th[u].next = t then
+    if u != t & th[u].linked & !th[u].tail & th[u].next = t then
       c := c + 1;
     end;
   end;
@@ -944,41 +1345,44 @@ end;
 
 invariant "every listed thread has one predecessor or is the head"
   forall t: thread_t do
-    !in_list(th, t) | (th[t].head -> predecessors(t) = 0) & (!th[t].head -> predecessors(t) = 1)
+    !th[t].linked | (th[t].head -> predecessors(t) = 0) & (!th[t].head -> predecessors(t) = 1)
   end;
 
 invariant "links stay in the domain and in stamp order without gaps"
   forall t: thread_t do
-    !in_list(th, t) | th[t].tail
-    | (in_list(th, th[t].next) & th[th[t].next].domain = th[t].domain
+    !th[t].linked | th[t].tail
+    | (th[th[t].next].linked & th[th[t].next].domain = th[t].domain
        & th[t].succ = th[th[t].next].stamp
        & older(th[t].stamp, th[th[t].next].stamp)
        & !exists u: thread_t do
-           in_list(th, u) & th[u].domain = th[t].domain
+           th[u].linked & th[u].domain = th[t].domain
            & older(th[t].stamp, th[u].stamp) & older(th[u].stamp, th[th[t].next].stamp)
          end)
   end;
 
+-- A re-tagged packet in the inserter may be older than the head of its new
+-- domain, because the inserter puts it in front when no older packet is left.
+-- The record check still counts it as a member of that domain.
 invariant "head is the oldest and tail the youngest of its domain"
   forall t: thread_t do
-    !in_list(th, t)
+    !th[t].linked
     | ((th[t].head -> !exists u: thread_t do
-          in_flight(th, u) & th[u].domain = th[t].domain & older(th[u].stamp, th[t].stamp)
+          th[u].linked & th[u].domain = th[t].domain & older(th[u].stamp, th[t].stamp)
         end)
        & (th[t].tail -> !exists u: thread_t do
-          in_list(th, u) & th[u].domain = th[t].domain & older(th[t].stamp, th[u].stamp)
+          th[u].linked & th[u].domain = th[t].domain & older(th[t].stamp, th[u].stamp)
         end))
   end;
 
 invariant "domain table names the tail of every non-empty domain"
   forall t: thread_t do
-    !(in_list(th, t) & th[t].tail)
+    !(th[t].linked & th[t].tail)
     | table_names(th[t].domain, t)
   end;
 
 invariant "a thread off its lists is in the inserter"
   forall t: thread_t do
-    !(in_flight(th, t) & th[t].moving) | (ins.valid & ins.thread = t)
+    !in_inserter(th, t) | (ins.state != INS_IDLE & ins.thread = t)
   end;
 
 invariant "linked stamps within half the range"
@@ -991,26 +1395,26 @@ invariant "linked stamps within half the range"
 
 invariant "turn never ahead of an older thread that has not passed"
   forall t: thread_t do
-    !(in_list(th, t) & th[t].turn)
+    !(th[t].linked & th[t].turn)
     | !exists u: thread_t do
-        in_flight(th, u) & th[u].domain = th[t].domain & older(th[u].stamp, th[t].stamp)
+        in_flight(th, u) & list_domain(th, u) = th[t].domain & older(th[u].stamp, th[t].stamp)
         & !th[u].passed
       end
   end;
 
 invariant "head holds the turn"
   forall t: thread_t do
-    !(in_list(th, t) & th[t].head) | th[t].turn
+    !(th[t].linked & th[t].head) | th[t].turn
   end;
 
 invariant "turn reaches every waiting thread once the engine is idle"
-  (exists t: thread_t do turn_ev[t].valid end)
-  | cmp_q[0].valid | cmp_q[1].valid | event_q.kind != EV_NONE
+  (exists t: thread_t do th[t].turn_pending end)
+  | step.valid | cmp_q[0].valid | cmp_q[1].valid | expire_q.valid
   | forall t: thread_t do
       !(th[t].state = RUN & !th[t].passed)
       | th[t].turn
       | exists u: thread_t do
-          in_flight(th, u) & th[u].domain = th[t].domain & older(th[u].stamp, th[t].stamp)
+          in_flight(th, u) & list_domain(th, u) = th[t].domain & older(th[u].stamp, th[t].stamp)
           & !th[u].passed
         end
     end;
@@ -1020,7 +1424,7 @@ invariant "turn reaches every waiting thread once the engine is idle"
 invariant "record count follows thread state"
   forall t: thread_t do
     (in_flight(th, t) -> records[t] = 0)
-    & (th[t].state = QUAR & th[t].drop_out -> records[t] = 1)
+    & (th[t].state = QUAR & !th[t].linked & th[t].dropped -> records[t] = 1)
     & (th[t].state = FREE -> records[t] = 0)
   end;
 
@@ -1035,7 +1439,7 @@ begin
 end;
 
 rule "drained"
-  drain & !link.valid & !rel.valid & !ins.valid
+  drain & !link.valid & !skid.valid & ins.state = INS_IDLE
   & forall t: thread_t do th[t].state = FREE end
 ==>
 begin
