@@ -154,6 +154,8 @@ class adc_tb_env;
     end
     records = qm.sample(cycle);
     if (records != 0) progress();
+    if (records != 0 && model.records_total / 100000 != (model.records_total - records) / 100000)
+      adc_tb_report::note($sformatf("%0d records", model.records_total));
     if (window_on) begin
       window_cycles++;
       window_records += records;

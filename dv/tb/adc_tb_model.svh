@@ -116,6 +116,8 @@ class adc_ref_model;
   int unsigned inflight;
   int unsigned inflight_max;
   bit keep_history;
+  bit keep_class_log;
+  class_e class_log[$];
   adc_packet history[$];
 
   // Copy run in progress on the stream
@@ -143,6 +145,7 @@ class adc_ref_model;
   int unsigned error_exact[ERR_KINDS];
   int unsigned error_either[$];
   int unsigned records_total;
+  int unsigned ambiguous_count;
 
   function new(adc_tb_cfg cfg);
     this.cfg = cfg;
@@ -168,6 +171,7 @@ class adc_ref_model;
     error_exact = '{default: 0};
     error_either.delete();
     records_total = 0;
+    ambiguous_count = 0;
     history.delete();
     limit_change.delete();
     limit_value.delete();
@@ -194,7 +198,7 @@ class adc_ref_model;
     adc_packet packet;
     int unsigned id;
     id = packet_id(desc.handle);
-    if (desc.handle & HANDLE_REWRITE) error($sformatf("source sent handle %h with the rewrite bit", desc.handle));
+    if ((desc.handle & HANDLE_REWRITE) != 0) error($sformatf("source sent handle %h with the rewrite bit", desc.handle));
     if (by_id.exists(id)) error($sformatf("source reused packet id %0d", id));
     packet = new();
     packet.id = id;
@@ -270,6 +274,7 @@ class adc_ref_model;
     by_thread[dispatch.thread] = packet;
     domain_open[packet.domain()].push_back(packet);
     dispatch_count[cls]++;
+    if (keep_class_log) class_log.push_back(dispatch.cls);
     adc_tb_report::trace($sformatf("dispatch %s", packet.name()));
     inflight++;
     if (inflight > inflight_max) inflight_max = inflight;
@@ -323,7 +328,7 @@ class adc_ref_model;
   // Completion handshake on port 0 or 1; returns the packet if it was or may have been accepted
   function adc_packet on_completion(int port, completion_t cmp, cycle_t cycle);
     adc_packet packet;
-    int unsigned wrong_port;
+    bit wrong_port;
     wrong_port = (int'(cmp.thread[THREAD_W-1]) != port);
     packet = by_thread[cmp.thread];
     adc_tb_report::trace($sformatf("completion port %0d thread %0d seq %0d op %s retag %0d/%0d", port, cmp.thread, cmp.seq, cmp.op.name(), cmp.retag, cmp.retag_domain));
@@ -348,6 +353,7 @@ class adc_ref_model;
           if (packet.cmp_status != REC_DROP_MALFORMED && packet.retag) retag_count++;
         end else begin
           packet.state = PKT_AMBIGUOUS;
+          ambiguous_count++;
         end
         if (packet.cmp_status != REC_DROP_MALFORMED) open_retag(packet);
         else packet.retag = 0;
@@ -568,7 +574,7 @@ class adc_ref_model;
     int unsigned index;
     handle_t handle;
     length_t length;
-    queue_t queue;
+    queue_t expected_queue;
     rec_status_e status;
     bit last;
     bit either_handle;
@@ -579,20 +585,20 @@ class adc_ref_model;
       either_handle = packet.cmp_seen;
       handle = packet.desc.handle;
       length = packet.desc.length;
-      queue = '0;
+      expected_queue = '0;
       last = 1;
     end else if (fate == FATE_TIMEOUT) begin
       status = REC_DROP_TIMEOUT;
       handle = packet.desc.handle;
       length = packet.desc.length;
-      queue = '0;
+      expected_queue = '0;
       last = 1;
     end else begin
       status = packet.cmp_status;
       handle = packet.cmp.handle;
       length = packet.cmp.length;
       either_handle = 0;
-      queue = (status == REC_ENQUEUE) ? packet.cmp.queues[index] : '0;
+      expected_queue = (status == REC_ENQUEUE) ? packet.cmp.queues[index] : '0;
       last = (index == packet.copies - 1);
     end
     if (record.status != status) error($sformatf("%s record %0d status %s, expected %s", packet.name(), index, record.status.name(), status.name()));
@@ -604,7 +610,7 @@ class adc_ref_model;
       if (record.handle != handle) error($sformatf("%s record handle %h, expected %h", packet.name(), record.handle, handle));
       if (record.length != length) error($sformatf("%s record length %0d, expected %0d", packet.name(), record.length, length));
     end
-    if (record.queue != queue) error($sformatf("%s record %0d queue %0d, expected %0d", packet.name(), index, record.queue, queue));
+    if (record.queue != expected_queue) error($sformatf("%s record %0d queue %0d, expected %0d", packet.name(), index, record.queue, expected_queue));
     if (record.cls != packet.cls) error($sformatf("%s record class %0d, expected %0d", packet.name(), record.cls, packet.cls));
     if (int'(record.copy) != index) error($sformatf("%s record copy %0d, expected %0d", packet.name(), record.copy, index));
     if (record.last != last) error($sformatf("%s record %0d last %0d, expected %0d", packet.name(), index, record.last, last));
@@ -693,7 +699,7 @@ class adc_ref_model;
       total_counted += counts[k];
       total_expected += error_exact[k];
       if (counts[k] < error_exact[k] || counts[k] > error_exact[k] + either_of[k])
-        error($sformatf("error counter %s is %0d, expected %0d to %0d", err_kind_e'(k), counts[k], error_exact[k], error_exact[k] + either_of[k]));
+        error($sformatf("error counter %0d is %0d, expected %0d to %0d", k, counts[k], error_exact[k], error_exact[k] + either_of[k]));
     end
     if (total_counted != total_expected)
       error($sformatf("error counters add up to %0d, expected %0d", total_counted, total_expected));

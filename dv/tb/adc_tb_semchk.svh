@@ -154,6 +154,14 @@ class adc_sem_checker;
     entry.granted = 1;
     pending.delete(index);
 
+    // Unordered requests for one semaphore are served in request order
+    if (gnt.status == GNT_OK && entry.req.mode == SEM_UNORDERED && entry.outcome == EXPECT_OK)
+      foreach (pending[i])
+        if (pending[i].req_cycle < entry.req_cycle && pending[i].req.sem == gnt.sem && pending[i].req.mode == SEM_UNORDERED &&
+            pending[i].outcome == EXPECT_OK && pending[i].cancel_cycle < 0 && !may_have_expired(pending[i].packet, cycle))
+          error($sformatf("unordered grant of semaphore %0d to thread %0d overtakes the earlier request of thread %0d",
+                          gnt.sem, gnt.thread, pending[i].req.thread));
+
     if (gnt.status == GNT_OK) grants_ok++;
     else grants_error[gnt.status]++;
 

@@ -30,6 +30,16 @@ task automatic finish_after(adc_packet packet, int unsigned wait_cycles, complet
   env.cluster.give(packet.thread, steps);
 endtask
 
+// A hung thread finally completes
+task automatic unhang(adc_packet packet, completion_t cmp);
+  action_t steps[$];
+  env.cluster.ctx[packet.thread].steps.delete();
+  env.cluster.ctx[packet.thread].block = BLOCK_NONE;
+  env.cluster.ctx[packet.thread].cmp = cmp;
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.give(packet.thread, steps);
+endtask
+
 task automatic finish_at(adc_packet packet, cycle_t at, completion_t cmp);
   action_t steps[$];
   env.cluster.ctx[packet.thread].cmp = cmp;
@@ -174,7 +184,7 @@ task automatic test_chains();
     foreach (chain[i]) wait_released(chain[i]);
     for (int i = 1; i < chain.size(); i++) begin
       int unsigned gap;
-      gap = chain[i].first_record_cycle - chain[i-1].first_record_cycle;
+      gap = int'(chain[i].first_record_cycle - chain[i-1].first_record_cycle);
       if (gap > worst) worst = gap;
       if (gap > 1) adc_tb_report::error($sformatf("chain of %0d in domain %0d: %s left %0d cycles after its predecessor", length, domain, chain[i].name(), gap));
     end

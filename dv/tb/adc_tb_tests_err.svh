@@ -297,8 +297,8 @@ task automatic test_murphi_c1();
   for (int round = 0; round < 2; round++) begin
     steps.delete();
     id = env.source.push(CLASS_DATA, 110 + round);
-    steps.push_back(env.cluster.sem_action(ACT_REQUEST_NOWAIT, 40, round ? SEM_ORDERED : SEM_UNORDERED));
-    steps.push_back(env.cluster.sem_action(ACT_REQUEST_NOWAIT, 40, round ? SEM_ORDERED : SEM_UNORDERED));
+    steps.push_back(env.cluster.sem_action(ACT_REQUEST_NOWAIT, 40, (round != 0) ? SEM_ORDERED : SEM_UNORDERED));
+    steps.push_back(env.cluster.sem_action(ACT_REQUEST_NOWAIT, 40, (round != 0) ? SEM_ORDERED : SEM_UNORDERED));
     steps.push_back(env.cluster.wait_action(60));
     steps.push_back(env.cluster.sem_action(ACT_RELEASE, 40, SEM_UNORDERED));
     steps.push_back(env.cluster.simple(ACT_COMPLETE));
@@ -711,9 +711,9 @@ task automatic test_reset_traffic();
     adc_apb_txn access;
     completion_t cmp;
     logic [APB_DATA_W-1:0] data;
-    while (running_threads() < 200) step();
+    while (busy_count() < NUM_THREADS - 8) step();
     step($urandom_range(50, 0));
-    measure($sformatf("reset%0d_running_threads", round), $sformatf("%0d", running_threads()));
+    measure($sformatf("reset%0d_busy_threads", round), $sformatf("%0d", busy_count()));
     reset_dut($urandom_range(6, 1));
     cmp = '0;
     cmp.thread = thread_t'($urandom_range(NUM_THREADS - 1, 0));
@@ -766,6 +766,55 @@ task automatic test_long();
   cfg.gnt_ready_pct = 90;
   cfg.source_valid_pct = 95;
   cfg.stall_limit = 40000;
+  bring_up();
+  finish_traffic();
+endtask
+
+// Few domains, heavy re-tagging, every outcome and heavy backpressure
+task automatic test_torture();
+  cfg.packets = 4000;
+  cfg.domain_hi = 3;
+  cfg.retag_pct = 40;
+  cfg.retag_domain_hi = 3;
+  cfg.run_min = 1;
+  cfg.run_max = 40;
+  cfg.copies_pct = 30;
+  cfg.drop_pct = 10;
+  cfg.malformed_pct = 3;
+  cfg.junk_field_pct = 10;
+  cfg.hang_pct = 3;
+  cfg.wdog_limit = 600;
+  cfg.duplicate_pct = 5;
+  cfg.unknown_pct = 3;
+  cfg.stale_pct = 5;
+  cfg.wrong_port_pct = 3;
+  cfg.sem_pct = 50;
+  cfg.sem_count = 4;
+  cfg.tready_pct = 25;
+  cfg.dsp_ready_pct = 60;
+  cfg.gnt_ready_pct = 50;
+  cfg.cmp_idle_pct = 20;
+  bring_up();
+  finish_traffic();
+endtask
+
+// Thread run lengths around a short watchdog limit, so completions meet expiries
+task automatic test_expiry_storm();
+  cfg.packets = 4000;
+  cfg.domain_hi = 31;
+  cfg.retag_pct = 15;
+  cfg.retag_domain_hi = 31;
+  cfg.wdog_limit = 40;
+  cfg.run_min = 30;
+  cfg.run_max = 50;
+  cfg.late_delay_max = 30;
+  cfg.copies_pct = 20;
+  cfg.sem_pct = 20;
+  cfg.sem_ordered_pct = 70;
+  cfg.sem_hold_max = 3;
+  cfg.tready_pct = 80;
+  cfg.hang_pct = 5;
+  cfg.duplicate_pct = 5;
   bring_up();
   finish_traffic();
 endtask
@@ -882,6 +931,248 @@ task automatic test_regs();
 endtask
 
 `include "adc_tb_tests_murphi.svh"
+`include "adc_tb_parity.svh"
+
+// Parity error in a domain-table entry while other domains keep their traffic
+task automatic test_parity_domain();
+  adc_packet victims[$];
+  adc_packet trigger;
+  int unsigned domain;
+  int unsigned id;
+  logic [APB_DATA_W-1:0] count;
+  cfg.packets = 1500;
+  cfg.domain_lo = 0;
+  cfg.domain_hi = 63;
+  cfg.retag_pct = 0;
+  cfg.run_min = 1;
+  cfg.run_max = 80;
+  cfg.wdog_limit = 3000;
+  bring_up();
+  while (env.model.dispatch_count[0] + env.model.dispatch_count[1] + env.model.dispatch_count[2] < 300) step();
+
+  // Domain 100 lies outside the random traffic; three entries stay running in it
+  domain = 100;
+  for (int i = 0; i < 3; i++) begin
+    adc_packet packet;
+    id = env.source.push(CLASS_DATA, domain);
+    hang_plan(id);
+    wait_dispatch(id, packet);
+    victims.push_back(packet);
+  end
+  env.model.flush_domain[domain] = 1;
+  if (!flip_domain_entry(domain)) begin
+    finish_test("parity injection path not given");
+    return;
+  end
+
+  // The next dispatch into the domain reads the bad entry
+  id = env.source.push(CLASS_DATA, domain);
+  quick_plan(id, 5);
+  wait_dispatch(id, trigger, 20000);
+  foreach (victims[i]) begin
+    wait_released(victims[i], 5000);
+    if (victims[i].records_seen != 1 || !victims[i].flushed)
+      adc_tb_report::error($sformatf("%s: expected one flush drop", victims[i].name()));
+    unhang(victims[i], plain_completion(victims[i], OP_ENQUEUE, 1));
+  end
+  wait_released(trigger, 5000);
+  for (int i = 1; i < victims.size(); i++)
+    if (victims[i].first_record_cycle <= victims[i-1].first_record_cycle)
+      adc_tb_report::error($sformatf("flush drops out of list order: %s before %s", victims[i].name(), victims[i-1].name()));
+  reg_read(REG_CNT_ERR + 4 * ERR_PARITY_DOMAIN, count);
+  if (count == 0) adc_tb_report::error("CNT_ERR parity domain is 0 after a domain-table parity error");
+  finish_traffic(0);
+endtask
+
+// Parity error in the record of a domain's head entry, with running entries behind it.
+// The entry completes behind an older running packet, so its record is read from the
+// RAM when the older one leaves and the entry becomes the head.
+task automatic test_parity_head();
+  adc_packet older;
+  adc_packet head;
+  adc_packet behind[$];
+  int unsigned domain;
+  int unsigned id;
+  logic [APB_DATA_W-1:0] count;
+  cfg.packets = 1500;
+  cfg.domain_hi = 63;
+  cfg.retag_pct = 0;
+  cfg.run_min = 1;
+  cfg.run_max = 80;
+  cfg.wdog_limit = 3000;
+  bring_up();
+  while (env.model.dispatch_count[0] + env.model.dispatch_count[1] + env.model.dispatch_count[2] < 300) step();
+
+  domain = 101;
+  id = env.source.push(CLASS_DATA, domain);
+  hang_plan(id);
+  wait_dispatch(id, older);
+  id = env.source.push(CLASS_DATA, domain);
+  wait_dispatch(id, head);
+  for (int i = 0; i < 2; i++) begin
+    adc_packet packet;
+    id = env.source.push(CLASS_DATA, domain);
+    hang_plan(id);
+    wait_dispatch(id, packet);
+    behind.push_back(packet);
+  end
+  finish_after(head, 0, plain_completion(head, OP_ENQUEUE, 7));
+  while (head.state != PKT_DONE) step();
+  step(10);
+  env.model.flush_domain[domain] = 1;
+  if (!flip_record_entry(head.thread)) begin
+    finish_test("parity injection path not given");
+    return;
+  end
+  unhang(older, plain_completion(older, OP_ENQUEUE, 6));
+  wait_released(head, 5000);
+  foreach (behind[i]) begin
+    wait_released(behind[i], 5000);
+    unhang(behind[i], plain_completion(behind[i], OP_ENQUEUE, 1));
+  end
+  if (older.flushed) adc_tb_report::error($sformatf("%s, ahead of the bad record, was flushed", older.name()));
+  if (!head.flushed) adc_tb_report::error($sformatf("%s left with status other than flush after its record failed parity", head.name()));
+  foreach (behind[i]) if (!behind[i].flushed) adc_tb_report::error($sformatf("%s behind the bad head was not flushed", behind[i].name()));
+  if (!(older.first_record_cycle < head.first_record_cycle && head.first_record_cycle < behind[0].first_record_cycle &&
+        behind[0].first_record_cycle < behind[1].first_record_cycle))
+    adc_tb_report::error("records of the flushed domain left out of list order");
+  reg_read(REG_CNT_ERR + 4 * ERR_PARITY_RECORD, count);
+  if (count == 0) adc_tb_report::error("CNT_ERR parity record is 0 after a record parity error");
+  finish_traffic(0);
+endtask
+
+// Data descriptors wait behind control and timer ones for at most STARVE_LIMIT dispatches
+task automatic test_starvation();
+  int unsigned limits[3] = '{4, 0, 8};
+  int unsigned worst_all;
+  cfg.auto_source = 0;
+  cfg.run_min = 1;
+  cfg.run_max = 30;
+  cfg.retag_pct = 0;
+  bring_up();
+  env.model.keep_class_log = 1;
+  worst_all = 0;
+  foreach (limits[l]) begin
+    int unsigned run;
+    int unsigned worst;
+    int unsigned start;
+    reg_write(REG_STARVE_LIMIT, limits[l]);
+    start = env.model.class_log.size();
+    while (env.model.class_log.size() < start + 600) begin
+      for (int c = 0; c < 3; c++)
+        while (env.source.queued[c].size() < 3) void'(env.source.push(class_e'(c), $urandom_range(4095, 0)));
+      step();
+    end
+
+    // Skip the first dispatches after the limit changed
+    run = 0;
+    worst = 0;
+    for (int i = start + 20; i < env.model.class_log.size(); i++) begin
+      if (env.model.class_log[i] == CLASS_DATA) run = 0;
+      else run++;
+      if (run > worst) worst = run;
+    end
+    measure($sformatf("starve_limit%0d_other_dispatches_max", limits[l]), $sformatf("%0d", worst));
+    if (worst > limits[l] + 1)
+      adc_tb_report::error($sformatf("data waited behind %0d other dispatches with STARVE_LIMIT %0d", worst, limits[l]));
+    if (limits[l] == 8 && worst < 8)
+      adc_tb_report::error($sformatf("data never waited for the limit: control and timer priority missing (%0d)", worst));
+  end
+  env.model.keep_class_log = 0;
+  for (int c = 0; c < 3; c++) env.source.queued[c].delete();
+  reg_write(REG_STARVE_LIMIT, 8);
+  finish_traffic();
+endtask
+
+// The core with the most free threads takes the next packet, lowest thread first
+task automatic test_load_balance();
+  int unsigned ids[$];
+  adc_packet packets[$];
+  directed_mode();
+  bring_up();
+  for (int i = 0; i < NUM_THREADS; i++) ids.push_back(env.source.push(CLASS_DATA, i));
+  foreach (ids[i]) begin
+    adc_packet packet;
+    wait_dispatch(ids[i], packet);
+    packets.push_back(packet);
+  end
+  for (int round = 0; round < THREADS_PER_CORE; round++) begin
+    bit seen[NUM_CORES];
+    seen = '{default: 0};
+    for (int i = round * NUM_CORES; i < (round + 1) * NUM_CORES; i++) begin
+      int unsigned core;
+      core = packets[i].thread / THREADS_PER_CORE;
+      if (seen[core]) adc_tb_report::error($sformatf("dispatch %0d went to core %0d twice in round %0d", i, core, round));
+      seen[core] = 1;
+      if (packets[i].thread % THREADS_PER_CORE != round)
+        adc_tb_report::error($sformatf("dispatch %0d took thread %0d, not the lowest free thread of its core", i, packets[i].thread));
+    end
+  end
+
+  // Free two threads of one core: that core is now the only one with free threads
+  finish_after(packets[5], 0, plain_completion(packets[5], OP_ENQUEUE, 1));
+  wait_released(packets[5]);
+  begin
+    adc_packet next;
+    int unsigned id;
+    id = env.source.push(CLASS_DATA, 300);
+    wait_dispatch(id, next);
+    if (next.thread != packets[5].thread) adc_tb_report::error($sformatf("dispatch took thread %0d, the only free one is %0d", next.thread, packets[5].thread));
+    finish_after(next, 0, plain_completion(next, OP_DROP, 0));
+  end
+  foreach (packets[i]) if (i != 5) finish_after(packets[i], $urandom_range(50, 0), plain_completion(packets[i], OP_ENQUEUE, 2));
+  finish_traffic();
+endtask
+
+// Dispatch stops when an old packet would fall half the stamp range behind
+task automatic test_stamp_guard();
+  int unsigned hung_id;
+  adc_packet hung;
+  cycle_t last_dispatch;
+  int unsigned last_count;
+  int unsigned stalled_at;
+  cfg.auto_source = 0;
+  cfg.wdog_limit = 0;
+  cfg.run_min = 1;
+  cfg.run_max = 6;
+  cfg.retag_pct = 0;
+  cfg.copies_pct = 0;
+  cfg.tready_pct = 100;
+  cfg.stall_limit = 1000000;
+  bring_up();
+  set_limit(0);
+  hung_id = env.source.push(CLASS_DATA, 4095);
+  hang_plan(hung_id);
+  wait_dispatch(hung_id, hung);
+  last_dispatch = cycle;
+  last_count = 0;
+  stalled_at = 0;
+  while (cycle - last_dispatch < 2000) begin
+    int unsigned count;
+    while (env.source.queued[0].size() < 3) void'(env.source.push(CLASS_DATA, $urandom_range(4094, 0)));
+    step();
+    count = env.model.dispatch_count[0];
+    if (count != last_count) begin
+      last_count = count;
+      last_dispatch = cycle;
+    end
+    if (count > (1 << 17) + 4096) break;
+  end
+  stalled_at = env.model.dispatch_count[0];
+  measure("stamp_guard_stall_after_dispatches", $sformatf("%0d", stalled_at));
+  if (stalled_at != (1 << (STAMP_W - 1)))
+    adc_tb_report::error($sformatf("dispatch stalled after %0d dispatches, expected %0d", stalled_at, 1 << (STAMP_W - 1)));
+  env.source.queued[0].delete();
+  unhang(hung, plain_completion(hung, OP_ENQUEUE, 1));
+  wait_released(hung, 5000);
+  for (int i = 0; i < 300; i++) begin
+    while (env.source.queued[0].size() < 3) void'(env.source.push(CLASS_DATA, $urandom_range(4094, 0)));
+    step();
+  end
+  if (env.model.dispatch_count[0] < stalled_at + 100) adc_tb_report::error("dispatch did not resume after the old packet left");
+  env.source.queued[0].delete();
+  finish_traffic();
+endtask
 
 task automatic run_error_test(output bit found);
   found = 1;
@@ -907,6 +1198,13 @@ task automatic run_error_test(output bit found);
     "reset_traffic": test_reset_traffic();
     "long": test_long();
     "regs": test_regs();
+    "starvation": test_starvation();
+    "parity_domain": test_parity_domain();
+    "parity_head": test_parity_head();
+    "torture": test_torture();
+    "expiry_storm": test_expiry_storm();
+    "load_balance": test_load_balance();
+    "stamp_guard": test_stamp_guard();
     default: run_murphi_test(found);
   endcase
 endtask

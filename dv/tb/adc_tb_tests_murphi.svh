@@ -60,7 +60,7 @@ task automatic test_murphi_c3();
     if (!(older.first_record_cycle < moving.first_record_cycle && moving.first_record_cycle <= blocked.first_record_cycle))
       adc_tb_report::error($sformatf("round %0d: order %0d, %0d, %0d, expected W's drop, then X, then Y's drop", round,
                                      older.first_record_cycle, moving.first_record_cycle, blocked.first_record_cycle));
-    if (moving.first_record_cycle - older.first_record_cycle > worst) worst = moving.first_record_cycle - older.first_record_cycle;
+    if (moving.first_record_cycle - older.first_record_cycle > worst) worst = int'(moving.first_record_cycle - older.first_record_cycle);
     only_threads(mask, 0, NUM_THREADS - 1);
     write_enables(mask);
     step(100);
@@ -161,7 +161,7 @@ task automatic test_murphi_v4();
       handover = (second.pass_cycle > first.first_record_cycle) ? second.pass_cycle : first.first_record_cycle;
     end
     wait_released(third, 2000);
-    if (env.semchk.grant_cycle[third.thread] - handover > worst) worst = env.semchk.grant_cycle[third.thread] - handover;
+    if (env.semchk.grant_cycle[third.thread] - handover > worst) worst = int'(env.semchk.grant_cycle[third.thread] - handover);
     while (second.handshake_cycle < 0) step();
     if (env.semchk.grant_cycle[third.thread] >= second.handshake_cycle)
       adc_tb_report::error($sformatf("variant %0d: %s got its ordered grant only after %s completed", variant, third.name(), second.name()));

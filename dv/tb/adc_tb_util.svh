@@ -29,29 +29,29 @@ task automatic watchdog();
 endtask
 
 // Registers
-task automatic reg_access(input bit write, input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
+task automatic reg_access(input bit write, input int unsigned addr, input logic [APB_DATA_W-1:0] data,
                           output logic [APB_DATA_W-1:0] rdata, output bit slverr);
   adc_apb_txn txn;
-  txn = env.apb.post(write, addr, data);
+  txn = env.apb.post(write, APB_ADDR_W'(addr), data);
   while (!txn.done) step();
   rdata = txn.rdata;
   slverr = txn.slverr;
 endtask
 
-task automatic reg_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data);
+task automatic reg_write(input int unsigned addr, input logic [APB_DATA_W-1:0] data);
   logic [APB_DATA_W-1:0] rdata;
   bit slverr;
   reg_access(1, addr, data, rdata, slverr);
   if (slverr) adc_tb_report::error($sformatf("write to %h answered with PSLVERR", addr));
 endtask
 
-task automatic reg_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data);
+task automatic reg_read(input int unsigned addr, output logic [APB_DATA_W-1:0] data);
   bit slverr;
   reg_access(0, addr, '0, data, slverr);
   if (slverr) adc_tb_report::error($sformatf("read of %h answered with PSLVERR", addr));
 endtask
 
-task automatic reg_expect(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] expected, input string name);
+task automatic reg_expect(input int unsigned addr, input logic [APB_DATA_W-1:0] expected, input string name);
   logic [APB_DATA_W-1:0] data;
   reg_read(addr, data);
   if (data !== expected) adc_tb_report::error($sformatf("%s reads %0d (%h), expected %0d", name, data, data, expected));
@@ -102,6 +102,9 @@ task automatic drain(int unsigned limit = 200000);
   start = cycle;
   while (!env.drained()) begin
     step();
+
+    // The limit counts from the end of the stimulus; stalls before it are the progress watchdog's
+    if (!env.source.done()) start = cycle;
     if (cycle - start > limit) begin
       int unsigned busy;
       int unsigned blocked[5];
@@ -130,7 +133,7 @@ task automatic check_registers(bit errors_checked = 1);
   reg_expect(REG_STATUS, 32'h1, "STATUS");
   reg_expect(REG_BUILD, {16'(cfg.num_queues()), 8'(cfg.max_copies()), 7'b0, cfg.build == BUILD_EGRESS}, "BUILD");
   for (int c = 0; c < 3; c++) reg_expect(REG_CNT_DISPATCH + 4 * c, env.model.dispatch_count[c], $sformatf("CNT_DISPATCH class %0d", c));
-  for (int s = 0; s < REC_STATUS_KINDS; s++) reg_expect(REG_CNT_REC + 4 * s, env.model.record_count[s], $sformatf("CNT_REC %s", rec_status_e'(s)));
+  for (int s = 0; s < REC_STATUS_KINDS; s++) reg_expect(REG_CNT_REC + 4 * s, env.model.record_count[s], $sformatf("CNT_REC status %0d", s));
   if (env.model.flush_domain.size() == 0) reg_expect(REG_CNT_RETAG, env.model.retag_count, "CNT_RETAG");
   reg_expect(REG_CNT_SEM_GRANT, env.semchk.grants_ok, "CNT_SEM_GRANT");
   reg_read(REG_CNT_SEM_AUTO_RELEASE, data);
@@ -149,7 +152,7 @@ task automatic check_registers(bit errors_checked = 1);
     foreach (counts[k])
       if ((k == ERR_PARITY_DOMAIN || k == ERR_PARITY_RECORD || k == ERR_PARITY_CONTEXT || k == ERR_TAIL ||
            k == ERR_PARITY_SEM || k == ERR_FLUSH) && counts[k] != 0)
-        adc_tb_report::error($sformatf("error counter %s is %0d with no fault injected", err_kind_e'(k), counts[k]));
+        adc_tb_report::error($sformatf("error counter %0d is %0d with no fault injected", k, counts[k]));
 
   quarantined = 0;
   foreach (env.model.by_thread[t])
@@ -160,6 +163,15 @@ task automatic check_registers(bit errors_checked = 1);
   if (data[24:16] != NUM_THREADS - quarantined)
     adc_tb_report::error($sformatf("THREADS.FREE is %0d, expected %0d", data[24:16], NUM_THREADS - quarantined));
   reg_expect(REG_QUAR_COUNT, quarantined, "QUAR_COUNT");
+  for (int w = 0; w < 8; w++) begin
+    logic [31:0] expected;
+    for (int i = 0; i < 32; i++) begin
+      adc_packet packet;
+      packet = env.model.by_thread[w * 32 + i];
+      expected[i] = packet != null && packet.state == PKT_TIMEOUT && !packet.late_seen;
+    end
+    reg_expect(REG_QUAR_STATUS + 4 * w, expected, $sformatf("QUAR_STATUS%0d", w));
+  end
 endtask
 
 // Drain, then the scoreboard and register checks
@@ -169,6 +181,20 @@ task automatic finish_traffic(bit errors_checked = 1);
   env.semchk.check_drained();
   check_registers(errors_checked);
   measure("records", $sformatf("%0d", env.model.records_total));
+  for (int k = 0; k < REC_STATUS_KINDS; k++) begin
+    rec_status_e status;
+    status = rec_status_e'(k);
+    if (env.model.record_count[k] != 0) measure($sformatf("records_%s", status.name()), $sformatf("%0d", env.model.record_count[k]));
+  end
+  for (int k = 0; k < ERR_KINDS; k++) begin
+    err_kind_e kind;
+    kind = err_kind_e'(k);
+    if (env.model.error_exact[k] != 0) measure($sformatf("events_%s", kind.name()), $sformatf("%0d", env.model.error_exact[k]));
+  end
+  measure("events_either_kind", $sformatf("%0d", env.model.error_either.size()));
+  measure("completions_near_expiry", $sformatf("%0d", env.model.ambiguous_count));
+  measure("semaphore_grants", $sformatf("%0d ok, %0d error", env.semchk.grants_ok,
+          env.semchk.grants_error[1] + env.semchk.grants_error[2] + env.semchk.grants_error[3]));
   measure("cycles", $sformatf("%0d", cycle));
 endtask
 

@@ -1,6 +1,4 @@
 // Top-level testbench of the dispatch and completion engine
-`timescale 1ns / 100ps
-
 module tb_top;
   import adc_pkg::*;
   import adc_tb_pkg::*;
@@ -13,8 +11,12 @@ module tb_top;
 
   localparam int unsigned HALF_PERIOD = 5;
 
-  logic clk = 1'b0;
-  always #(HALF_PERIOD) clk = ~clk;
+  logic clk;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
 
   adc_tb_if vif (.clk_i(clk));
 
@@ -101,7 +103,7 @@ module tb_top;
     else adc_tb_report::error("record beat unknown");
 
   // Outputs quiet while the reset input is low, from its second clock edge on
-  int unsigned reset_edges;
+  int unsigned reset_edges = 0;
   always @(posedge clk) reset_edges <= vif.rst_ni ? 0 : reset_edges + 1;
 
   quiet_in_reset: assert property (@(posedge clk) (!vif.rst_ni && reset_edges >= 1) |->

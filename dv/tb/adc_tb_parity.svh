@@ -1,0 +1,35 @@
+// Parity fault injection into the RAM simulation arrays
+//
+// The RAM wrapper keeps each entry in an array named mem with the parity bit on top, so
+// flipping that bit makes the next read of the entry a parity error. These paths are the
+// only internal names the testbench uses.
+`define ADC_TB_DOMAIN_BANK_MEM(bank) tb_top.u_dut.u_trk.u_dom.u_``bank``_ram.mem
+`define ADC_TB_RECORD_MEM(port) tb_top.u_dut.u_trk.u_rec``port``_ram.mem
+
+// Flips the parity bit of one domain-table entry
+function automatic bit flip_domain_entry(int unsigned domain);
+  int unsigned top;
+  if (domain % 2 == 0) begin
+    top = $bits(`ADC_TB_DOMAIN_BANK_MEM(even)[0]) - 1;
+    `ADC_TB_DOMAIN_BANK_MEM(even)[domain / 2][top] = !`ADC_TB_DOMAIN_BANK_MEM(even)[domain / 2][top];
+  end else begin
+    top = $bits(`ADC_TB_DOMAIN_BANK_MEM(odd)[0]) - 1;
+    `ADC_TB_DOMAIN_BANK_MEM(odd)[domain / 2][top] = !`ADC_TB_DOMAIN_BANK_MEM(odd)[domain / 2][top];
+  end
+  return 1;
+endfunction
+
+// Flips the parity bit of the record of one thread
+function automatic bit flip_record_entry(thread_t thread);
+  int unsigned top;
+  int unsigned index;
+  index = thread % PORT_THREADS;
+  if (thread[THREAD_W-1] == 1'b0) begin
+    top = $bits(`ADC_TB_RECORD_MEM(0)[0]) - 1;
+    `ADC_TB_RECORD_MEM(0)[index][top] = !`ADC_TB_RECORD_MEM(0)[index][top];
+  end else begin
+    top = $bits(`ADC_TB_RECORD_MEM(1)[0]) - 1;
+    `ADC_TB_RECORD_MEM(1)[index][top] = !`ADC_TB_RECORD_MEM(1)[index][top];
+  end
+  return 1;
+endfunction
