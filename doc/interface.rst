@@ -432,8 +432,12 @@ Every request yields exactly one grant unless its thread completes,
 expires or is revoked while the request is pending, in which case the
 request is cancelled and no grant is sent. A grant with ``GNT_OK`` to a
 free semaphore with an empty queue is valid on the port four cycles
-after the request handshake at the earliest. The rules for granting are
-in the specification, section Ordered semaphores, and in
+after the request handshake at the earliest. Grants to one thread leave
+in the order of its requests, while grants to different threads may
+interleave. The one exception is the error grant of a second request
+for another semaphore, which can leave ahead of the grant of the
+thread's first request while that one still waits. The rules for
+granting are in the specification, section Ordered semaphores, and in
 :doc:`semaphores`.
 
 Record stream

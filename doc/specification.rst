@@ -160,12 +160,14 @@ idle. Cycle 0 is the cycle of the handshake named in the first column.
 
 A completion of a domain's head goes through three stages. In cycle 1
 the tracker updates the thread table and the release engine selects the
-thread directly from the completion pipeline. In cycle 2 the thread is
-released, its record is taken from the completion pipeline rather than
-the record RAM (which it has not yet reached), and its successor is
-found done. When the arbiter's queue is empty the release goes straight
-into the output register, so the beat is valid in cycle 3. The
-successor is released in cycle 3 and its beat is valid in cycle 4.
+thread directly from the completion pipeline, if the port's direct
+candidate register is free. Otherwise the thread goes through the mask
+and leaves two cycles later. In cycle 2 the thread is released, its
+record is taken from the completion pipeline rather than the record RAM
+(which it has not yet reached), and its successor is found done. When
+the arbiter's queue is empty the release goes straight into the output
+register, so the beat is valid in cycle 3. The successor is released in
+cycle 3 and its beat is valid in cycle 4.
 
 The dispatch link has three stages. The first reads the domain table,
 the second resolves the tail, links the new entry and writes the thread
@@ -237,9 +239,10 @@ done and has no re-tag, it is released in the next cycle without going
 back through the mask, so a chain of finished packets in one domain
 retires at one per cycle. A successor with a re-tag goes through the
 mask, because its query needs its own target domain. A chain ends after
-8 consecutive chained releases (``CHAIN_LIMIT``) when another release
-candidate is waiting. Its next packet, already done, goes back into the
-mask and takes its turn with the others.
+8 consecutive chained releases (``CHAIN_LIMIT``) in a cycle in which a
+completing head, the mask or the flush could take the slot instead. Its
+next packet, already done, goes back into the mask and takes its turn
+with the others.
 
 A watchdog expiry preempts a chain. The expired head takes the next
 slot, and the interrupted successor waits in the mask. In that slot the
@@ -269,15 +272,14 @@ It asks the one-cycle query whether B has an older packet in flight. If
 not, the packet would be B's head, so it is released at once in its own
 slot and B's list is not touched. If so, the engine hands the packet to
 the re-tag inserter and moves on to A's next packet, so a re-tag costs
-no release slot. The inserter links the packet into B at the point
-found by the compare port. If it lands at B's head it becomes
-releasable, and if it lands at B's tail the inserter writes B's
-domain-table entry. Domain B is held for the two cycles of the
-insertion, from the compare to the write. Dispatches into B, the
+no release slot. The inserter links the packet into B at the point found
+by the compare port. If it lands at B's head it becomes releasable, and
+if it lands at B's tail the inserter writes B's domain-table entry.
+Domain B is held from the compare to the write, two cycles unless the
+write waits for the domain-table write buffer. Dispatches into B, the
 release of B's packets and other insertions into B wait, so nothing
 changes B between the compare and the write. If every older packet of B
-has left by the time of the compare, the packet simply becomes B's
-head.
+has left by the time of the compare, the packet simply becomes B's head.
 
 A packet that has completed with a re-tag to B but has not yet moved
 holds back every younger packet of B. This closes the gap between its
@@ -834,8 +836,9 @@ open:
   cycle is carried on by the predecessor's own turn event.
 * A link that waits on a hold or on the write buffer keeps its tail up
   to date from every write to its domain.
-* The one-cycle query and the link check leave out the threads that the
-  release stage releases or moves in the same cycle.
+* The link check leaves out the threads that the release stage releases
+  or moves in the same cycle. The one-cycle query counts them, which can
+  only hold a candidate back once or send a re-tag through the inserter.
 * An expiry pairing runs the query on the successor's stamp. If it holds
   the successor back, the expired head goes through the mask on its own.
 * Selection sees a thread as finished from the state update of the same

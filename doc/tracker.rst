@@ -333,7 +333,8 @@ The sources differ in when they know their candidate.
      - Query and read
      - Commit
    * - Direct
-     - C1 of its completion (head, or becoming head this cycle)
+     - C1 of its completion (head, or becoming head this cycle), if the
+       port's direct register is free
      - C1, record from the completion
      - C2
    * - Chain
@@ -353,6 +354,11 @@ The sources differ in when they know their candidate.
      - Next cycle, record and context RAM
      - Cycle after
 
+A completing head is taken directly only if its port's direct register
+is empty or its candidate leaves in this cycle, and no insertion is
+written into its domain in this cycle. Otherwise it goes to the mask,
+which releases it two cycles later at the earliest.
+
 For an expiry, the record of the head's successor is read whenever the
 head has a successor, before the table says whether the pair can form.
 The chain does not read in that cycle, so the read costs nothing, and
@@ -367,12 +373,15 @@ Commit
 
 In each cycle the engine commits the first candidate that is valid, not
 held back by its query, not in a held domain, and whose RAM data came
-without a parity error. The order is: an expiry pair, the chain, then
-the direct candidates of port 0 and port 1, and the mask or flush
-candidate, which goes ahead of the direct candidates when it lost in the
-previous cycle. A chain or shared-path candidate that loses is dropped
-from its register. Its thread is still a releasable head, so the mask
-picks it up again.
+without a parity error. The order is: an expiry on the shared path
+(paired with its successor or not), the chain, the direct candidates of
+port 0 and port 1, and then the mask or flush candidate. The mask or
+flush candidate goes ahead of the direct candidates while a flag is set.
+The flag is set in every cycle in which a shared-path candidate could
+commit and did not, and it stays set until the shared path next commits,
+however many cycles later. A chain or shared-path candidate that loses
+is dropped from its register. Its thread is still a releasable head, so
+the mask picks it up again.
 
 A commit of head H:
 
@@ -391,16 +400,23 @@ record whose RAM read fails parity is not committed: the head stays in
 place and its domain is flushed.
 
 The successor S of the last packet of the slot is looked up in the same
-cycle. If S is done (or quarantined with its drop due), has no re-tag,
-passes the short query and the chain limit allows it, S becomes the
-chain candidate for the next cycle. The lookup starts from the
-candidate expected to commit, which is known from flops, and the chain
-is formed only when that candidate does commit. The check of the
-successor is made for every source in parallel, and the expected
-commit only selects among the results. The chain limit ends a
-chain after 8 consecutive chained commits when any other head is
-releasable. A successor with a re-tag, or one held back by the limit,
-waits in the mask.
+cycle. If S is done (or quarantined with its drop due), has no re-tag
+and passes the short query, S becomes the chain candidate for the next
+cycle. The lookup starts from the commit predicted from flops, in the
+order above, and the chain is formed only when the actual commit is the
+predicted one, pair included. The check of the successor is made for
+every source in parallel, and the predicted commit only selects among
+the results. No chain is formed after a flush release, nor while the
+shared path holds an expiry in its query stage, because that expiry
+reads the context RAM and its successor's record in this cycle. A
+successor that is not chained waits in the mask.
+
+The chain limit is applied at commit, not when the chain is formed.
+After 8 consecutive chained commits (``CHAIN_LIMIT``), each further
+chain candidate commits only if no direct candidate and no shared-path
+candidate other than an expiry could commit in this cycle. Otherwise it
+loses, is dropped like any losing chain candidate, and its thread waits
+in the mask.
 
 Output skid
 ~~~~~~~~~~~
@@ -473,40 +489,54 @@ yes, the successor is not chained and goes to the mask, where the full
 query decides. A successor with a re-tag of its own never chains either,
 because its effective domain is only known through its own entry.
 
+The query reads the table flops, so a thread committed in the query
+cycle is still counted. This can only hold a candidate back once, or
+send a re-tag through the inserter when its last older packet of B
+leaves in that cycle. The inserter then finds no predecessor and makes
+the packet B's head.
+
 A candidate is dropped from its register when another commit releases
-its thread (a flush) or when an insertion is written into its domain.
-A direct candidate otherwise keeps its register until it commits,
-because its
-query result stays valid. Every packet that can hold it back completed
-before it did and was already pending when the query ran. Chain and
-shared-path candidates hold RAM data that the next read overwrites, so
-they are dropped when they lose.
+its thread (a flush) or when an insertion is written into its domain. A
+direct candidate held back by ``pending`` leaves its register in its
+first cycle there and is parked. One that passed its query keeps its
+register until it commits, because its query result stays valid. Every
+packet that can hold it back completed before it did and was already
+pending when the query ran. Chain and shared-path candidates hold RAM
+data that the next read overwrites, so they are dropped when they lose.
 
 Parking
 ~~~~~~~
 
 A head held back by ``pending`` is parked: its ``parked`` flag takes it
 out of the releasable mask so that the engine does not pick it again and
-again. Every parked flag is cleared when a pending re-tag goes away (it
-takes effect or is flushed). A head is not parked if such an event
-happened between its query and its commit, because the query may then
-be stale. It is dropped from its register instead and picked again.
+again. Every parked flag is cleared in the cycle a pending re-tag goes
+away: a re-tag released at once by its commit, an insertion written in
+I1, or a flush release of a packet with a pending re-tag. The hand-over
+to the inserter clears nothing, because the packet stays pending there.
+A head is not parked if such an event happens in its query cycle or in
+the cycle it would commit, because the query may then be stale. It is
+dropped from its register instead and picked again.
 
 Re-tag
 ------
 
-A re-tag takes effect when its packet X is committed as the head of its
-old domain A. Either X is released at once (no older packet of B in
+A re-tag is carried out when its packet X is committed as the head of
+its old domain A. Either X is released at once (no older packet of B in
 flight) or it is handed to the inserter, and in both cases A's head
-moves on. ``retag_count_o`` pulses once per re-tag that takes effect.
+moves on and ``retag_count_o`` pulses once. The re-tag takes effect,
+and X stops being pending for the query, when X is released at once or
+when the inserter writes it into B in I1. X stays pending while it
+waits in the inserter, so that younger packets of B are still held
+back.
 
 Inserter and compare port
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The inserter takes one packet at a time and holds domain B for two
-cycles. It accepts a new packet only while idle, because the commit
-that hands it over is decided late in its cycle. Two insertions are
-therefore at least three cycles apart.
+The inserter takes one packet at a time and holds domain B from I0 until
+the write in I1, which is two cycles unless I1 waits. It accepts a new
+packet only while idle, because the commit that hands it over is decided
+late in its cycle. Two insertions are therefore at least three cycles
+apart.
 
 .. list-table::
    :header-rows: 1
@@ -521,7 +551,9 @@ therefore at least three cycles apart.
        is the tail) and B's head.
    * - I1
      - X is written into the list and the hold is released. A side
-       write to the domain table is made when X becomes B's tail.
+       write to the domain table is made when X becomes B's tail. In
+       that case I1 waits, and B stays held, while the side-write
+       buffer is full.
 
 Because the successor stamp is stored in every entry, the predecessor
 is found without reading through a next pointer. The three cases in I1
@@ -553,14 +585,18 @@ Dispatch link, and the turn engine moves it along the list.
 When a thread that holds the turn passes (skip on ``pass_valid_i``,
 accepted completion, expiry or revoke), its ``turn_pending`` flag is
 set. Whenever a commit, a link or an insertion gives the turn to a
-thread that has already passed, the flag is set too. The turn engine
-picks one pending thread per cycle, round-robin, and registers it with
-its stamp. In the next cycle it checks that the thread is still linked
-with that stamp and still has the turn, gives the turn to its successor,
-and sets the successor's ``turn_pending`` if that one has passed too.
-The flag of a thread is cleared when it is picked and when its entry
-leaves the list, so no step can act on a thread that was released and
-dispatched again.
+thread that has already passed, the flag is set too. A skip is applied
+in the cycle of its input, unlike a completion or an expiry, which are
+registered first. It sets ``passed`` of a thread that is running at the
+start of that cycle. The turn engine picks one pending thread per cycle,
+round-robin, and registers it with its stamp. In the next cycle it
+checks that the thread is still linked with that stamp, still has the
+turn, has passed and has a successor, gives the turn to the successor,
+and sets the successor's ``turn_pending`` if that one has passed too. A
+thread committed in the step cycle is not excluded. This is harmless,
+because the commit moves the turn on in that cycle anyway. The flag of a
+thread is cleared when it is picked and when its entry leaves the list,
+so no step can act on a thread that was released and dispatched again.
 
 ``thr_turn_o`` is the turn flag of running threads and ``thr_passed_o``
 the passed flag.
