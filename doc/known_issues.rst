@@ -1,9 +1,12 @@
 Known issues
 ============
 
-Each entry is a missed target, a failing test or a feature not yet
-built, with the reason. An entry leaves the list when its issue is
-fixed and its test passes.
+Each entry is a missed target, a failing or missing test, a weakness
+found in review or a feature not yet built, with its reason. An entry
+leaves the list when it is fixed and its test passes.
+
+Missed targets
+--------------
 
 .. list-table::
    :header-rows: 1
@@ -11,21 +14,83 @@ fixed and its test passes.
 
    * - Issue
      - Reason
-   * - The targets have not been measured yet.
-     - The whole block has only just been assembled, and the top-level
-       tests that measure the targets have not yet produced a recorded
-       figure.
-   * - Five model cases have no directed test yet.
-     - The held-back head starving the mask, the waiting link keeping
-       its tail, the turn event when the head moves to a passed thread,
-       the turn handed to a thread that passes in the same cycle, and
-       the query leaving out released threads have no directed test.
-       Random tests may reach them, but nothing shows that they do.
-   * - The Murphi pipeline model follows the planned release timing, not
-       the RTL's.
-     - The RTL adds a cycle to the mask path of the release engine,
-       uses a short query for chain successors and starts the re-tag
-       hold a cycle later. It also applies the chain limit and the
-       priority of expiries differently. The ordering decisions are the
-       same, but the model does not check the RTL's timing until it is
-       aligned with the tracker chapter.
+   * - The clock of 2.08 ns is not met at the slow corner.
+     - ``make synth`` times the full design of both builds at the slow
+       and fast corners. Setup at the fast corner and hold pass, setup
+       at the slow corner fails (the figures are in the README). Two
+       rounds of RTL changes were made on each failing unit. The paths
+       left are the tracker's link stage, from the domain-table read
+       through the tail check into all 256 thread-table entries
+       (-174 ps in a synthesis of the tracker alone), the tracker's
+       release pick pointer from the chain claim (-69 ps), the
+       semaphore unit's request check and grant stages (-70 ps alone)
+       and the dispatcher's pick-and-clear loop. The next step for the
+       tracker is to apply the link one cycle later with a bypass into
+       the next link, the commit's successor lookup and the compare
+       port. No path was fixed by relaxing the clock.
+
+Verification not yet done
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - Line and branch coverage and formal proofs are not run.
+     - The coverage and formal stages of CI are not built yet. The
+       testbench runs under Verilator, which will measure coverage, but
+       only the unit tests and four top-level tests run there, because
+       its build of the top takes many minutes.
+   * - Place and route, equivalence and a gate-level test are not run.
+     - They belong to a release, which this is not.
+   * - The Murphi pipeline model ran longer than five minutes.
+     - ``make model`` took 706 s on a heavily loaded machine (about
+       2,000 s of processor time over 8 cores). It was not timed on an
+       idle machine, and it has not been cut down further. What it
+       leaves out is listed in the README of ``formal/murphi``.
+   * - Parity errors in the context RAM and in the semaphore table have
+       no top-level test.
+     - Both are tested only in the unit testbenches (``tb_trk``,
+       ``tb_sem``).
+   * - Some top-level checks accept two outcomes.
+     - The reference model accepts either error kind for a duplicate or
+       unknown, a wrong-port or unknown, and a late or unknown
+       completion, and compares only the completion and timeout error
+       counters in random tests. A semaphore request within four cycles
+       of its thread's state change may get either answer. Under a
+       backlog of expired threads the watchdog model gives a window
+       rather than an exact cycle.
+   * - Planted fault m02 is waived.
+     - It changes the reset value of the watchdog's enable flag, which
+       only gates threads that are armed, and arming is reset with it.
+       No test can see it, and the equivalence check could not pair the
+       registers. This is one of the two waivers allowed.
+
+Design weaknesses
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - A flush can release drops of a domain ahead of an older packet
+       re-tagged into it.
+     - A flush cannot wait for a pending re-tag into its domain,
+       because that re-tag waits for the flush. This needs a parity
+       error, and the order of the flushed domain is already lost then.
+   * - A re-tagged successor never chains, and a chain stops while a
+       re-tag into its domain is pending.
+     - Such packets take the mask path, about two cycles more. Order is
+       kept. The latency target is met with re-tags in the measured
+       mix.
+   * - ``adc_sem.sv`` holds about 790 lines of logic.
+     - It is past the team's guide of 600 lines and should be split at
+       its grant stages.
+   * - The semaphore unit keeps 32 bits of sequence number for every
+       pending request in flops.
+     - About 8,000 flops that a RAM behind the wrapper could hold, read
+       at the select stage.

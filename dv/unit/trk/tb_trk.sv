@@ -764,6 +764,142 @@ module tb_trk;
   end
 
   // ---------------------------------------------------------------------
+  // Status outputs against the model
+  // ---------------------------------------------------------------------
+
+  // The model marks a thread running when linked_valid_o pulses, which is the cycle the table
+  // shows it, but marks it free or quarantined a cycle before the table does, because it acts
+  // on the handshakes and expiries the table registers first. The table of cycle i therefore
+  // holds the union of the model's busy masks of steps i and i - 1, and the counts lag it by
+  // two more cycles. Entry 0 of each history is the previous step.
+  localparam int unsigned HISTORY = 3;
+
+  thread_mask_t              busy_history     [HISTORY];
+  thread_mask_t              quar_history     [HISTORY];
+  thread_mask_t              linked_history   [HISTORY];
+  logic         [EPOCHS-1:0] need_history     [HISTORY];
+  logic         [EPOCHS-1:0] held_history     [HISTORY];
+  int unsigned               reset_edges = 0;
+
+  function automatic logic [EPOCH_W-1:0] epoch_of(int unsigned seq);
+    return EPOCH_W'(stamp_of(seq) >> (STAMP_W - EPOCH_W));
+  endfunction
+
+  function automatic void clear_status_history();
+    for (int i = 0; i < HISTORY; i++) begin
+      busy_history[i]   = '0;
+      quar_history[i]   = '0;
+      linked_history[i] = '0;
+      need_history[i]   = '0;
+      held_history[i]   = '0;
+    end
+  endfunction
+
+  function automatic void check_status();
+    thread_mask_t            busy;
+    thread_mask_t            quar;
+    thread_mask_t            linked;
+    thread_mask_t            presented;
+    logic       [EPOCHS-1:0] need;
+    logic       [EPOCHS-1:0] held;
+    int unsigned             inflight_want;
+    int unsigned             quar_want;
+
+    // Reset clears every status output. The first edge of a reset is skipped, because a reset
+    // asserted in the time step of an edge races this check.
+    if (!rst_n) begin
+      reset_edges++;
+      if (reset_edges >= 2) begin
+        check(quar_count == '0, $sformatf("quarantine count %0d in reset", quar_count));
+        check(quar_mask == '0, "quarantine mask not clear in reset");
+        check(inflight_count == '0, $sformatf("in-flight count %0d in reset", inflight_count));
+        check(epoch_live == '0, $sformatf("epochs %b in reset", epoch_live));
+      end
+      clear_status_history();
+      return;
+    end
+    reset_edges = 0;
+
+    // Outputs of this cycle
+    inflight_want = $countones(busy_history[1] | busy_history[2]);
+    quar_want = $countones(quar_history[2]);
+    check(quar_mask == quar_history[0], $sformatf(
+          "quarantine mask %h, expected %h", quar_mask, quar_history[0]));
+    check(int'(quar_count) == quar_want, $sformatf(
+          "quarantine count %0d, expected %0d", quar_count, quar_want));
+    check(int'(inflight_count) == inflight_want, $sformatf(
+          "in-flight count %0d, expected %0d", inflight_count, inflight_want));
+    check((need_history[0] & ~epoch_live) == '0, $sformatf(
+          "epochs %b, linked threads need %b", epoch_live, need_history[0]));
+    check((epoch_live & ~(held_history[0] | held_history[1])) == '0, $sformatf(
+          "epochs %b, packets held only in %b", epoch_live, held_history[0] | held_history[1]));
+
+    // Model after this step. A release presented on rel_o is already unlinked in the table
+    // even while it waits for rel_ready_i.
+    presented = '0;
+    for (int slot = 0; slot < 2; slot++) begin
+      int unsigned seq;
+      seq = {1'b0, rel[slot].handle[30:0]};
+      if (rel_valid[slot] && packets.exists(seq)) presented[packets[seq].thread] = 1'b1;
+    end
+    busy = '0;
+    quar = '0;
+    linked = '0;
+    need = '0;
+    held = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      bit open;
+      busy[t] = (thread_state[t] == M_RUN) || (thread_state[t] == M_DONE);
+      quar[t] = thread_state[t] == M_QUAR;
+      open = (thread_seq[t] >= 0) && packets.exists(thread_seq[t]) &&
+             !packets[thread_seq[t]].released;
+      if (open) held[epoch_of(thread_seq[t])] = 1'b1;
+      linked[t] = open && (busy[t] || quar[t]) && !presented[t];
+      if (linked[t] && linked_history[0][t]) need[epoch_of(thread_seq[t])] = 1'b1;
+    end
+    for (int i = HISTORY - 1; i > 0; i--) begin
+      busy_history[i]   = busy_history[i-1];
+      quar_history[i]   = quar_history[i-1];
+      linked_history[i] = linked_history[i-1];
+      need_history[i]   = need_history[i-1];
+      held_history[i]   = held_history[i-1];
+    end
+    busy_history[0]   = busy;
+    quar_history[0]   = quar;
+    linked_history[0] = linked;
+    need_history[0]   = need;
+    held_history[0]   = held;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------
+
+  // The longest quiet stretch of a passing run is initialization (about 2,050 cycles) or a
+  // drain waiting 1,000 cycles before it times out a stuck thread.
+  localparam int unsigned STALL_LIMIT = 5000;
+  localparam int unsigned TEST_LIMIT = 60000;
+
+  int unsigned stall_cycles = 0;
+  int          test_start = 0;
+  bit          watchdog_fired = 1'b0;
+
+  function automatic void watch_progress();
+    bit progress;
+    progress = (link_valid && link_ready) || (cmp_valid[0] && cmp_ready[0]) ||
+               (cmp_valid[1] && cmp_ready[1]) || ((rel_valid != 2'b00) && rel_ready);
+    stall_cycles = progress ? 0 : stall_cycles + 1;
+    if (stall_cycles > STALL_LIMIT) begin
+      check(1'b0, $sformatf("no handshake for %0d cycles", stall_cycles));
+      watchdog_fired = 1'b1;
+    end
+    if (cycle - test_start > int'(TEST_LIMIT)) begin
+      check(1'b0, $sformatf("test still running after %0d cycles", TEST_LIMIT));
+      watchdog_fired = 1'b1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
   // Monitor, sampled at each rising edge
   // ---------------------------------------------------------------------
 
@@ -918,6 +1054,13 @@ module tb_trk;
       expire_last_thread = expire_thread;
       expire_last_stamp  = expire_stamp;
     end
+    check_status();
+    watch_progress();
+    if (watchdog_fired) begin
+      $display("tb_trk: FAIL %s (watchdog, %0d of %0d checks)", test_name[current],
+               test_errors[current], test_checks[current]);
+      $fatal(1, "tb_trk: watchdog");
+    end
   end
 
   // ---------------------------------------------------------------------
@@ -985,6 +1128,16 @@ module tb_trk;
     qrel_percent = 50;
   endfunction
 
+  // Initialization, bounded in cycles
+  task automatic wait_init();
+    int unsigned waited = 0;
+    while (!init_done && (waited < 3 * INIT_CYCLES)) begin
+      run_cycles(1);
+      waited++;
+    end
+    check(init_done, $sformatf("initialization not done after %0d cycles", waited));
+  endtask
+
   // Reset, then wait for the domain table to be initialized
   task automatic reset_dut(bit check_init);
     rst_n = 1'b0;
@@ -1003,7 +1156,7 @@ module tb_trk;
       check(waited >= INIT_CYCLES - 2, $sformatf("initialization took only %0d cycles", waited));
       check(waited <= INIT_CYCLES + 8, $sformatf("initialization took %0d cycles", waited));
     end else begin
-      wait (init_done);
+      wait_init();
       run_cycles(1);
     end
     quiet_outputs_checked = 1'b0;
@@ -1677,7 +1830,7 @@ module tb_trk;
     rst_n = 1'b1;
     run_cycles(2);
     check(cmp_valid[0] && !cmp_ready[0], "completion not held during initialization");
-    wait (init_done);
+    wait_init();
     run_cycles(3);
     quiet_outputs_checked = 1'b0;
     auto_links = 1'b1;
@@ -1715,6 +1868,7 @@ module tb_trk;
       if ((only != "all") && (only != "unit") && (only != test_name[k])) continue;
       current = test;
       test_run[k] = 1'b1;
+      test_start = cycle;
       case (test)
         T_INIT: test_init();
         T_ONE_DOMAIN: test_one_domain();
@@ -1733,8 +1887,8 @@ module tb_trk;
         T_TURN: test_turn();
         default: test_reset();
       endcase
-      $display("tb_trk: %s done, %0d checks, %0d errors, %0d packets", test_name[k],
-               test_checks[k], test_errors[k], released_total);
+      $display("tb_trk: %s done, %0d checks, %0d errors, %0d packets, %0d cycles", test_name[k],
+               test_checks[k], test_errors[k], released_total, cycle - test_start);
     end
 
     passed = 0;
