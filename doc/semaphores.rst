@@ -80,9 +80,10 @@ in flops.
      - 6
      - Semaphore of the pending request.
    * - ``pend_seq``
-     - 14
-     - Bits 31:18 of the request's sequence number. Bits 17:0 are the
-       thread's stamp, which cannot change while the request is pending.
+     - 32
+     - The request's sequence number, echoed in its grant. Keeping all
+       32 bits costs 4,608 flops but keeps ``thr_stamp_i`` out of the
+       grant path.
    * - ``pend_parity``
      - 1
      - An owed error grant is ``GNT_ERR_PARITY`` rather than
@@ -143,18 +144,28 @@ semaphore and the high bits of the sequence number, and one of three
 things happens in cycle *c* + 1:
 
 * An unordered request, or an ordered request whose thread has its turn,
-  is appended to the semaphore's queue.
+  goes to ``QUEUED`` and is appended to the semaphore's queue in cycle
+  *c* + 2.
 * An ordered request whose thread does not have its turn goes to
   ``WAIT``.
 * A request that may join but whose thread's node is still linked goes
   to ``READY``.
 
 A thread in ``WAIT`` moves to ``READY`` in the cycle after it is seen
-with ``thr_turn_i`` high. One ``READY`` thread per cycle is picked,
-round-robin over threads, and appended in the next cycle. The request
+with ``thr_turn_i`` high. The ``READY`` threads are registered as
+candidates, one of them is picked per cycle, round-robin over threads,
+and it goes to ``QUEUED`` in the next cycle and is appended in the one
+after, so a turn seen in cycle *x* leads to an append in cycle *x* + 4
+at the earliest. The owed-grant and unlink
+pickers below work the same way on registered candidates, because a
+256-way pick does not fit in a cycle together with the logic in front
+of it. Every pick is checked again when it is used. The request
 path and the join step share one append per cycle. The request path
 goes first, and when a join had to wait the request channel is held not
-ready for one cycle so that the join gets its slot.
+ready for one cycle so that the join gets its slot. The append itself is
+registered, so that the table is written from registered operands. An
+end of the thread in the append cycle stops the append, and a parity
+failure of the queue in that cycle turns it into ``GNT_ERR_PARITY``.
 
 Appending thread *a* to semaphore *s* writes ``prev[a] = tail``,
 ``next[tail] = a`` and ``tail = a``, or sets head and tail to *a* when
@@ -174,13 +185,35 @@ from three sources, in round-robin order among those that have one:
   four-entry buffer.
 * Owed error grants, round-robin over threads.
 
+Grants to one thread leave in the order of the thread's requests, with
+one exception: the error grant of a request for another semaphore can
+leave ahead of a request that still waits in a queue or for its turn.
+A second request for the semaphore of a pending request is where this
+matters, because its error grant carries the same semaphore and
+sequence number as the grant of the first. Such an error grant is
+marked when it enters the buffer and is not selected while the first
+request is pending, that is, until its grant or error grant has been
+performed or its thread has ended. The check is registered, so a marked
+error grant waits one cycle after it reaches the head of the buffer and
+one cycle after the first request is answered. Only the head is
+checked, so no error grant is selected while another one is being
+performed, and the buffer issues at most one every two cycles.
+
+For example, a thread sends two unordered requests for a free
+semaphore back to back. The first is checked in cycle *c* and appended
+in *c* + 1, so the semaphore becomes a candidate in *c* + 2. The second
+is rejected in *c* + 1, and without the mark its error grant could be
+selected in *c* + 2 as well and leave first. With the mark it leaves
+after the ``GNT_OK`` of the first.
+
 For a semaphore, the perform stage pops the head *h* (``head = next[h]``,
-or an empty queue if *h* was the tail). If *h* is live, it becomes the
+or an empty queue if *h* was the tail), where *h* was read at the
+selection. If *h* is live, it becomes the
 owner and its grant is issued with status ``GNT_OK``. If *h* belongs to
 a cancelled request, or its thread ends in that cycle, it is only
-dropped and the semaphore stays free for a later selection. If the queue
-was emptied by an unlink since the selection, or the entry now fails
-parity, the slot is given up. An owed grant whose thread ends before it
+dropped and the semaphore stays free for a later selection. If an
+unlink removed *h* since the selection, or the entry now fails parity,
+the slot is given up. An owed grant whose thread ends before it
 is performed is dropped the same way.
 
 Issued grants go into a four-entry output buffer. A grant is selected
@@ -191,7 +224,7 @@ from cycle *g* + 2 at the earliest. A grant on the port is held until
 ``sem_gnt_ready_i`` takes it.
 
 The grant carries the sequence number of its request. For a queued
-request the unit rebuilds it from ``pend_seq`` and the thread's stamp.
+request it comes from ``pend_seq``.
 
 Releases
 ~~~~~~~~
@@ -226,9 +259,9 @@ Timing summary
    * - Event in cycle *c*
      - Effect
    * - Request taken
-     - Thread state sampled in *c*. Checked in *c* + 1. Appended, or
-       error grant buffered, in *c* + 1. Error logged on ``err_o[0]`` in
-       *c* + 2.
+     - Thread state sampled in *c*. Checked in *c* + 1, error grant
+       buffered in *c* + 1, appended in *c* + 2. Error logged on
+       ``err_o[0]`` in *c* + 2.
    * - Release or skip taken
      - Thread state sampled in *c*. Checked in *c* + 1. Semaphore free
        for the selection of *c* + 2. ``pass_valid_o`` in *c* + 2. Error
@@ -236,7 +269,7 @@ Timing summary
    * - ``thread_end_i`` valid
      - Applied in *c* + 1, described below.
    * - ``thr_turn_i`` high for a thread in ``WAIT``
-     - ``READY`` in *c* + 1, appended in *c* + 2 at the earliest.
+     - ``READY`` in *c* + 1, appended in *c* + 4 at the earliest.
    * - Grant selected
      - Performed in *c* + 1, on the grant channel from *c* + 2 at the
        earliest.
@@ -244,7 +277,7 @@ Timing summary
      - ``grant_count_o`` pulses in *c* + 1.
 
 A request to a free semaphore with an empty queue is therefore granted
-on the port four cycles after its handshake when nothing else competes.
+on the port five cycles after its handshake when nothing else competes.
 
 Ordered turn
 ------------
@@ -310,9 +343,8 @@ next, and it is unlinked in the third, all from registered values. At
 the unlink the node must still be linked to that semaphore and must not
 be queued, because it may have been dropped at the head and queued again
 by a new request in the meantime. The unlink waits, and its node is
-picked again later, if a grant pops the same queue in that cycle or a
-request or join for that queue is being checked, so that an append never
-depends on it. A node that keeps waiting is dropped when it reaches the
+picked again later, if a grant pops or an append extends the same queue
+in that cycle, so that neither depends on it. A node that keeps waiting is dropped when it reaches the
 head of a free semaphore at the latest. Unlinking node
 *u* with neighbours *p* and *n* writes ``next[p] = n`` (or
 ``head = n`` if *u* is the head) and ``prev[n] = p`` (or ``tail = p`` if
@@ -414,9 +446,9 @@ wins and the join is dropped.
 Every log entry carries the thread in ``thread`` and the semaphore in
 ``aux``. Error events go out on two slots: ``err_o[0]`` carries request
 errors and ``err_o[1]`` release and skip errors. A revoke or parity
-entry takes whichever slot is free in its cycle, slot 0 first. If both
-slots are busy, both channels are held not ready for one cycle so that
-the entry gets through.
+entry goes out on slot 1 in a cycle without a release or skip error. If
+it has to wait, the release channel is held not ready for one cycle so
+that the entry gets through.
 
 Parity
 ~~~~~~
@@ -435,7 +467,7 @@ instead by comparing every thread's ``link_sem`` with the semaphore:
   and later join the fresh queue.
 
 In the cycle of the failure, a request that would join the semaphore
-gets ``GNT_ERR_PARITY``, a release of it is dropped without a log, an
+and an append to it get ``GNT_ERR_PARITY``, a release of it is dropped without a log, an
 end does not free it (no count and no revoke entry), and no grant of it
 is performed. The former owner is not told. Its later release is logged as
 ``ERR_SEM_REQUEST``, which is the only trace software sees of the lost
@@ -454,7 +486,7 @@ has room. The request channel is held not ready in these cases:
 
 * ``accept_i`` is low (reset and table initialization).
 * The error grant buffer has one free entry or none.
-* A join or a log entry lost its slot in the previous cycle.
+* A join lost its append slot in the previous cycle.
 
 The release channel is held not ready only while ``accept_i`` is low or
 after a log entry lost its slot. The holds are registered and never
@@ -476,7 +508,7 @@ Cases that meet in one cycle
      - Outcome
    * - Request and release of one semaphore, different threads
      - The release frees it at the end of the check cycle. The request is
-       appended in the same cycle and is granted by a later selection,
+       appended in the next cycle and is granted by a later selection,
        behind any earlier waiter.
    * - Request and release of one semaphore by its owner
      - The request is checked against the state before the release, so
@@ -596,6 +628,9 @@ checks are these:
 * An ordered grant goes to a thread whose older threads in its domain
   have all passed, and no older thread of the domain has an ordered
   request for the same semaphore still pending.
+* Grants to one thread come in request order in the directed cases of
+  a double request and of a request followed by an ordered request
+  after passing.
 * Error grants of rejected requests come in request order, and every
   owed and parity grant comes exactly once.
 * A free semaphore with a waiter is granted within 3,000 cycles.
@@ -652,6 +687,12 @@ errors are injected by flipping one stored bit of a table entry.
      - Reset in mid-traffic, then a request in the first cycle after it.
 
 All twelve tests pass on seeds 1 to 16 under Verilator with
-``--x-initial unique`` and random reset values, and on seeds 1 and 7 in
-the simulator in four-state and in two-state random start. Line and
-branch coverage have not been measured yet.
+``--x-initial unique`` and random reset values, and in the simulator on
+seed 1 in four-state and on seeds 1 and 7 from a random two-state start.
+Line and branch coverage have not been measured yet.
+
+Synthesis of the unit alone at the slow corner gives about 122,000
+cells, 21,500 flops and -70 ps of setup slack at 2.08 ns. The failing
+paths run from the request check into the per-thread state, through the
+owed-grant pointer, and into the parity of a popped entry. The fast
+corner has 800 ps of setup slack and 10 ps of hold slack.

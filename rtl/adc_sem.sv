@@ -55,12 +55,17 @@ module adc_sem
   localparam int unsigned OUT_GRANTS = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_GRANTS + 1);
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_GRANTS + 1);
-  localparam int unsigned SEQ_HIGH_W = SEQ_W - STAMP_W;
   localparam int unsigned AUTO_W = 8;
   localparam int unsigned SOURCES = 3;
   localparam int unsigned SRC_SEM = 0;
   localparam int unsigned SRC_REJECT = 1;
   localparam int unsigned SRC_OWED = 2;
+
+  // Error grant, and whether it waits for the answer to the pending request of its thread
+  typedef struct packed {
+    logic     behind;
+    sem_gnt_t grant;
+  } reject_t;
 
   typedef enum logic [2:0] {
     PEND_NONE   = 3'd0,
@@ -70,7 +75,6 @@ module adc_sem
     PEND_OWED   = 3'd4
   } pend_e;
 
-  typedef logic [SEQ_HIGH_W-1:0] seq_high_t;
 
   function automatic thread_t thread_index(thread_mask_t onehot);
     thread_t index;
@@ -196,24 +200,24 @@ module adc_sem
   // Per-thread state and the semaphore table
   // ---------------------------------------------------------------------------------------------
 
-  pend_e                       pend_q          [NUM_THREADS];
-  pend_e                       pend_d          [NUM_THREADS];
-  sem_t                        pend_sem_q      [NUM_THREADS];
-  sem_t                        pend_sem_d      [NUM_THREADS];
-  seq_high_t                   pend_seq_q      [NUM_THREADS];
-  seq_high_t                   pend_seq_d      [NUM_THREADS];
+  pend_e                       pend_q           [NUM_THREADS];
+  pend_e                       pend_d           [NUM_THREADS];
+  sem_t                        pend_sem_q       [NUM_THREADS];
+  sem_t                        pend_sem_d       [NUM_THREADS];
+  seq_t                        pend_seq_q       [NUM_THREADS];
+  seq_t                        pend_seq_d       [NUM_THREADS];
   thread_mask_t                pend_parity_q;
   thread_mask_t                pend_parity_d;
   thread_mask_t                skipped_q;
   thread_mask_t                skipped_d;
 
   logic         [NUM_SEMS-1:0] owned;
-  thread_t                     owner           [   NUM_SEMS];
+  thread_t                     owner            [   NUM_SEMS];
   logic         [NUM_SEMS-1:0] waiting;
-  thread_t                     head            [   NUM_SEMS];
+  thread_t                     head             [   NUM_SEMS];
   logic         [NUM_SEMS-1:0] parity_fail;
   thread_mask_t                linked;
-  sem_t                        link_sem        [NUM_THREADS];
+  sem_t                        link_sem         [NUM_THREADS];
 
   logic                        pop_valid;
   sem_t                        pop_sem;
@@ -222,9 +226,11 @@ module adc_sem
   thread_t                     unlink_thread_q;
   sem_t                        unlink_sem_q;
   logic                        unlink_go;
-  logic                        append_valid    [          2];
-  thread_t                     append_thread   [          2];
-  sem_t                        append_sem      [          2];
+  logic                        append_valid_q;
+  thread_t                     append_thread_q;
+  sem_t                        append_sem_q;
+  logic                        append_go;
+  logic                        append_to_parity;
   logic         [NUM_SEMS-1:0] free_mask;
   logic                        clear_valid;
   sem_t                        clear_sem;
@@ -245,19 +251,21 @@ module adc_sem
       .unlink_valid_i (unlink_go),
       .unlink_thread_i(unlink_thread_q),
       .unlink_sem_i   (unlink_sem_q),
-      .append_valid_i (append_valid),
-      .append_thread_i(append_thread),
-      .append_sem_i   (append_sem),
+      .append_valid_i (append_go),
+      .append_thread_i(append_thread_q),
+      .append_sem_i   (append_sem_q),
       .free_i         (free_mask),
       .clear_valid_i  (clear_valid),
       .clear_sem_i    (clear_sem)
   );
 
   thread_mask_t queued;
+  thread_mask_t appending;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      queued[t] = pend_q[t] == PEND_QUEUED;
+      queued[t]    = pend_q[t] == PEND_QUEUED;
+      appending[t] = append_valid_q && (append_thread_q == thread_t'(t));
     end
   end
 
@@ -335,7 +343,8 @@ module adc_sem
   logic         join_valid_q;
   thread_t      join_thread_q;
   sem_t         join_sem;
-  thread_mask_t join_cand;
+  thread_mask_t join_cand_d;
+  thread_mask_t join_cand_q;
   thread_mask_t join_pick;
   logic         join_load;
   logic         join_alive;
@@ -343,12 +352,17 @@ module adc_sem
   logic         join_append;
   logic         join_lost;
 
+  // The 256-way pickers work on candidates registered a cycle earlier, and each pick is checked
+  // again when it is used.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      join_cand[t] = (pend_q[t] == PEND_READY) && !linked[t];
+      join_cand_d[t] = (pend_q[t] == PEND_READY) && !linked[t];
     end
     if (join_valid_q) begin
-      join_cand[join_thread_q] = 1'b0;
+      join_cand_d[join_thread_q] = 1'b0;
+    end
+    if (join_load) begin
+      join_cand_d &= ~join_pick;
     end
   end
 
@@ -367,45 +381,64 @@ module adc_sem
   ) u_join_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (join_cand),
+      .req_i   (join_cand_q),
       .accept_i(join_load),
       .grant_o (join_pick)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      join_cand_q   <= '0;
       join_valid_q  <= 1'b0;
       join_thread_q <= '0;
-    end else if (join_load) begin
-      join_valid_q  <= |join_cand;
-      join_thread_q <= thread_index(join_pick);
+    end else begin
+      join_cand_q <= join_cand_d;
+      if (join_load) begin
+        join_valid_q  <= |join_cand_q;
+        join_thread_q <= thread_index(join_pick);
+      end
     end
   end
 
-  // One append per cycle, the request path first
-  assign append_valid[0]  = req_append;
-  assign append_thread[0] = req_thread;
-  assign append_sem[0]    = req_sem;
-  assign append_valid[1]  = join_append;
-  assign append_thread[1] = join_thread_q;
-  assign append_sem[1]    = join_sem;
+  // One append per cycle, the request path first. The append is registered and done in the next
+  // cycle, where its thread is already QUEUED. An end or a parity failure of the queue in that
+  // cycle stops it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      append_valid_q  <= 1'b0;
+      append_thread_q <= '0;
+      append_sem_q    <= '0;
+    end else begin
+      append_valid_q  <= req_append || join_append;
+      append_thread_q <= req_append ? req_thread : join_thread_q;
+      append_sem_q    <= req_append ? req_sem : join_sem;
+    end
+  end
+
+  assign append_go = append_valid_q && !ends_now(
+      append_thread_q, end_q
+  ) && !parity_fail[append_sem_q];
+  assign append_to_parity = append_valid_q && !ends_now(
+      append_thread_q, end_q
+  ) && parity_fail[append_sem_q];
 
   // ---------------------------------------------------------------------------------------------
   // Unlink of cancelled nodes: pick, read the node's semaphore, unlink
   // ---------------------------------------------------------------------------------------------
 
-  thread_mask_t unlink_cand;
+  thread_mask_t unlink_cand_d;
+  thread_mask_t unlink_cand_q;
   thread_mask_t unlink_pick;
   logic         unlink_pick_valid_q;
   thread_t      unlink_pick_q;
 
   always_comb begin
-    unlink_cand = linked & ~queued;
+    unlink_cand_d = linked & ~queued & ~unlink_pick;
     if (unlink_pick_valid_q) begin
-      unlink_cand[unlink_pick_q] = 1'b0;
+      unlink_cand_d[unlink_pick_q] = 1'b0;
     end
     if (unlink_valid_q) begin
-      unlink_cand[unlink_thread_q] = 1'b0;
+      unlink_cand_d[unlink_thread_q] = 1'b0;
     end
   end
 
@@ -414,27 +447,28 @@ module adc_sem
   ) u_unlink_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (unlink_cand),
+      .req_i   (unlink_cand_q),
       .accept_i(1'b1),
       .grant_o (unlink_pick)
   );
 
   // A node popped and queued again between the pick and the unlink is live, and is left alone.
-  // The unlink also waits while a request or join for the same queue is checked, so that the
-  // append never depends on it. A node that keeps waiting is dropped at the head at the latest.
+  // The unlink also waits for an append to the same queue, so that the append never depends on
+  // it. A node that keeps waiting is dropped at the head at the latest.
   assign unlink_go = unlink_valid_q && !queued[unlink_thread_q]
-      && !(req_valid_q && (req_sem == unlink_sem_q))
-      && !(join_valid_q && (join_sem == unlink_sem_q));
+      && !(append_valid_q && (append_sem_q == unlink_sem_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      unlink_cand_q       <= '0;
       unlink_pick_valid_q <= 1'b0;
       unlink_pick_q       <= '0;
       unlink_valid_q      <= 1'b0;
       unlink_thread_q     <= '0;
       unlink_sem_q        <= '0;
     end else begin
-      unlink_pick_valid_q <= |unlink_cand;
+      unlink_cand_q       <= unlink_cand_d;
+      unlink_pick_valid_q <= |unlink_cand_q;
       unlink_pick_q       <= thread_index(unlink_pick);
       unlink_valid_q      <= unlink_pick_valid_q;
       unlink_thread_q     <= unlink_pick_q;
@@ -508,7 +542,8 @@ module adc_sem
 
   logic         [   NUM_SEMS-1:0] sem_cand;
   logic         [   NUM_SEMS-1:0] sem_pick;
-  thread_mask_t                   owed_cand;
+  thread_mask_t                   owed_cand_d;
+  thread_mask_t                   owed_cand_q;
   thread_mask_t                   owed_pick;
   logic         [    SOURCES-1:0] source_req;
   logic         [    SOURCES-1:0] source_pick;
@@ -518,8 +553,10 @@ module adc_sem
   logic                           out_push;
   sem_gnt_t                       out_data;
   logic                           reject_empty;
-  sem_gnt_t                       reject_head;
-  sem_gnt_t                       reject_grant;
+  reject_t                        reject_head;
+  reject_t                        reject_entry;
+  logic                           reject_fresh_q;
+  logic                           reject_hold_q;
   logic                           reject_push;
   logic                           reject_take;
 
@@ -528,6 +565,7 @@ module adc_sem
   logic         [    SOURCES-1:0] grant_source_q;
   sem_t                           grant_sem_q;
   thread_t                        grant_thread_q;
+  thread_t                        grant_head_q;
   logic                           grant_pop;
   thread_t                        grant_head;
   logic                           grant_live;
@@ -543,17 +581,26 @@ module adc_sem
       sem_cand[grant_sem_q] = 1'b0;
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      owed_cand[t] = (pend_q[t] == PEND_OWED) && !ending[t];
+      owed_cand_d[t] = (pend_q[t] == PEND_OWED) && !ending[t];
     end
     if (grant_valid_q && grant_source_q[SRC_OWED]) begin
-      owed_cand[grant_thread_q] = 1'b0;
+      owed_cand_d[grant_thread_q] = 1'b0;
+    end
+    if (select_go && source_pick[SRC_OWED]) begin
+      owed_cand_d &= ~owed_pick;
     end
   end
 
   assign source_req[SRC_SEM] = |sem_cand;
-  assign source_req[SRC_REJECT] = 32'(reject_count)
-      > ((grant_valid_q && grant_source_q[SRC_REJECT]) ? 32'd1 : 32'd0);
-  assign source_req[SRC_OWED] = |owed_cand;
+  // A reject of a second request for the semaphore of a pending request carries the same
+  // semaphore and sequence number as the grant of the first, so it is held until the first is
+  // answered. The hold is registered from the head of the buffer to keep the 256-way read of the
+  // pending state off the select path, so such a reject waits one more cycle when it becomes the
+  // head. No reject is selected while another one is in flight.
+  assign source_req[SRC_REJECT] = !reject_empty
+      && !(reject_head.behind && (reject_fresh_q || reject_hold_q))
+      && !(grant_valid_q && grant_source_q[SRC_REJECT]);
+  assign source_req[SRC_OWED] = |owed_cand_q;
   assign select_go = (out_count <= OUT_COUNT_W'(OUT_GRANTS - 2)) && (|source_req);
 
   adc_rr_arb #(
@@ -581,30 +628,34 @@ module adc_sem
   ) u_owed_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (owed_cand),
+      .req_i   (owed_cand_q),
       .accept_i(select_go && source_pick[SRC_OWED]),
       .grant_o (owed_pick)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      owed_cand_q    <= '0;
       grant_valid_q  <= 1'b0;
       grant_source_q <= '0;
       grant_sem_q    <= '0;
       grant_thread_q <= '0;
+      grant_head_q   <= '0;
     end else begin
+      owed_cand_q    <= owed_cand_d;
       grant_valid_q  <= select_go;
       grant_source_q <= source_pick;
       grant_sem_q    <= sem_index(sem_pick);
       grant_thread_q <= thread_index(owed_pick);
+      grant_head_q   <= head[sem_index(sem_pick)];
     end
   end
 
-  // Perform. A queue emptied by an unlink or an entry failing parity since the select gives up
-  // the slot. A head whose request was cancelled, or whose thread ends now, is only dropped.
+  // Perform. The head is read at the select, so a queue whose head an unlink removed since then,
+  // or an entry failing parity, gives up the slot. A head whose request was cancelled, or whose thread ends now, is only dropped.
   assign grant_pop = grant_valid_q && grant_source_q[SRC_SEM] && waiting[grant_sem_q]
-      && !parity_fail[grant_sem_q];
-  assign grant_head = head[grant_sem_q];
+      && !parity_fail[grant_sem_q] && (head[grant_sem_q] == grant_head_q);
+  assign grant_head = grant_head_q;
   assign grant_live = grant_pop && (pend_q[grant_head] == PEND_QUEUED) && !ends_now(
       grant_head, end_q
   );
@@ -626,38 +677,50 @@ module adc_sem
       out_push        = 1'b1;
       out_data.status = GNT_OK;
       out_data.sem    = grant_sem_q;
-      out_data.seq    = {pend_seq_q[grant_head], thr_stamp_i[grant_head]};
+      out_data.seq    = pend_seq_q[grant_head];
       out_data.thread = grant_head;
     end else if (reject_take) begin
       out_push = 1'b1;
-      out_data = reject_head;
+      out_data = reject_head.grant;
     end else if (owed_live) begin
       out_push        = 1'b1;
       out_data.status = pend_parity_q[grant_thread_q] ? GNT_ERR_PARITY : GNT_ERR_REQUEST;
       out_data.sem    = pend_sem_q[grant_thread_q];
-      out_data.seq    = {pend_seq_q[grant_thread_q], thr_stamp_i[grant_thread_q]};
+      out_data.seq    = pend_seq_q[grant_thread_q];
       out_data.thread = grant_thread_q;
     end
   end
 
   // Error grants of rejected requests, in request order
   always_comb begin
-    reject_grant.status = req_match ? GNT_ERR_REQUEST : GNT_ERR_THREAD;
-    reject_grant.sem    = req_sem;
-    reject_grant.seq    = req_q.seq;
-    reject_grant.thread = req_thread;
+    reject_entry.behind       = req_match && (pend_q[req_thread] != PEND_NONE)
+        && (pend_sem_q[req_thread] == req_sem);
+    reject_entry.grant.status = req_match ? GNT_ERR_REQUEST : GNT_ERR_THREAD;
+    reject_entry.grant.sem = req_sem;
+    reject_entry.grant.seq = req_q.seq;
+    reject_entry.grant.thread = req_thread;
   end
 
   assign reject_push = req_reject;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reject_fresh_q <= 1'b0;
+      reject_hold_q  <= 1'b0;
+    end else begin
+      reject_fresh_q <= reject_take || (reject_push && reject_empty);
+      reject_hold_q  <= reject_head.behind && (pend_q[reject_head.grant.thread] != PEND_NONE);
+    end
+  end
+
   adc_fifo #(
-      .WIDTH($bits(sem_gnt_t)),
+      .WIDTH($bits(reject_t)),
       .DEPTH(ERR_GRANTS)
   ) u_reject_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (reject_push),
-      .data_i (reject_grant),
+      .data_i (reject_entry),
       // The ready rule keeps two places free, so the full flag is not needed.
       /* verilator lint_off PINCONNECTEMPTY */
       .full_o (),
@@ -733,7 +796,7 @@ module adc_sem
 
     if (req_ok) begin
       pend_sem_d[req_thread]    = req_sem;
-      pend_seq_d[req_thread]    = req_q.seq[SEQ_W-1:STAMP_W];
+      pend_seq_d[req_thread]    = req_q.seq;
       pend_parity_d[req_thread] = 1'b1;
       if (req_to_parity) begin
         pend_d[req_thread] = PEND_OWED;
@@ -744,6 +807,11 @@ module adc_sem
       end else begin
         pend_d[req_thread] = PEND_WAIT;
       end
+    end
+
+    if (append_to_parity) begin
+      pend_d[append_thread_q]        = PEND_OWED;
+      pend_parity_d[append_thread_q] = 1'b1;
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -786,7 +854,6 @@ module adc_sem
   logic       report_parity;
   sem_t       report_sem;
   err_event_t report_event;
-  logic       report_slot0;
   logic       report_slot1;
   logic       report_lost;
   err_event_t err_d         [2];
@@ -807,7 +874,9 @@ module adc_sem
     end
   end
 
-  // One parity or revoke entry per cycle, lowest semaphore first, parity before revoke
+  // One parity or revoke entry per cycle, lowest semaphore first, parity before revoke. It uses
+  // slot 1 in a cycle without a release or skip error, because the request path is too late to
+  // decide on.
   always_comb begin
     report_valid  = 1'b0;
     report_parity = 1'b0;
@@ -827,19 +896,18 @@ module adc_sem
     end
     report_event = report_parity ? make_event(ERR_PARITY_SEM, '0, report_sem) :
         make_event(ERR_SEM_REVOKE, revoke_thread_q[report_sem], report_sem);
-    report_slot0 = report_valid && !req_event.valid;
-    report_slot1 = report_valid && req_event.valid && !rel_event.valid;
-    report_lost = report_valid && req_event.valid && rel_event.valid;
+    report_slot1 = report_valid && !rel_event.valid;
+    report_lost = report_valid && rel_event.valid;
   end
 
   always_comb begin
-    err_d[0] = report_slot0 ? report_event : req_event;
+    err_d[0] = req_event;
     err_d[1] = report_slot1 ? report_event : rel_event;
 
     revoke_pend_d   = revoke_pend_q;
     revoke_thread_d = revoke_thread_q;
     parity_log_d    = parity_log_q;
-    if (report_slot0 || report_slot1) begin
+    if (report_slot1) begin
       if (report_parity) begin
         parity_log_d[report_sem] = 1'b0;
       end else begin
@@ -858,8 +926,8 @@ module adc_sem
 
     auto_pend_d = auto_pend_q + auto_add - AUTO_W'(auto_pend_q != '0);
 
-    // A log entry or join that lost its slot gets it back by holding the channels
-    req_hold_d  = join_lost || report_lost;
+    // A join or log entry that lost its slot gets it back by holding its channel
+    req_hold_d  = join_lost;
     rel_hold_d  = report_lost;
   end
 
@@ -909,7 +977,7 @@ module adc_sem
   `ADC_NEVER(RejectFromEmpty, reject_take && reject_empty)
   `ADC_NEVER(GrantOfOwned, grant_pop && owned[grant_sem_q])
   `ADC_NEVER(RejectOverflow, reject_push && (reject_count == ERR_COUNT_W'(ERR_GRANTS)))
-  `ADC_NEVER(QueuedNotLinked, (queued & ~linked) != '0)
+  `ADC_NEVER(QueuedNotLinked, (queued & ~linked & ~appending) != '0)
   `ADC_NEVER(TwoAppends, req_append && join_append)
   `ADC_NEVER(AutoCountOverflow, 32'(auto_pend_q) + 32'(auto_add) >= (32'(1) << AUTO_W))
   `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped_q[rel_thread]))

@@ -2,15 +2,12 @@
 //
 // Each semaphore entry holds its owner and the head and tail of a waiter queue, with one parity
 // bit, and the queues are doubly linked through per-thread next and prev pointers. In one cycle
-// the table takes one pop, one unlink and one append. The append comes on one of two ports,
-// prepared in parallel so that the late choice between them only gates the writes. The unlink
+// the table takes one pop, one unlink and one append, all from registered operands. The unlink
 // never meets the others on one queue, and an append to a queue that pops in the same cycle is
 // applied after the pop.
 module adc_sem_table
   import adc_pkg::*;
-#(
-    parameter int unsigned APPENDS = 2
-) (
+(
     input logic clk_i,
     // The assertion macros also sample the reset, in disable iff.
     /* verilator lint_off SYNCASYNCNET */
@@ -39,9 +36,9 @@ module adc_sem_table
     input sem_t    unlink_sem_i,
 
     // Append at a queue tail
-    input logic    append_valid_i [APPENDS],
-    input thread_t append_thread_i[APPENDS],
-    input sem_t    append_sem_i   [APPENDS],
+    input logic    append_valid_i,
+    input thread_t append_thread_i,
+    input sem_t    append_sem_i,
 
     // Semaphores freed by releases and thread ends
     input logic [NUM_SEMS-1:0] free_i,
@@ -108,16 +105,14 @@ module adc_sem_table
   assign unlink_prev = prev_q[unlink_thread_i];
 
   // Append, on the queue as it is after this cycle's pop
-  logic    append_waiting[APPENDS];
-  thread_t append_tail   [APPENDS];
+  logic    append_waiting;
+  thread_t append_tail;
 
   always_comb begin
-    for (int port = 0; port < APPENDS; port++) begin
-      append_waiting[port] = entry_q[append_sem_i[port]].waiting;
-      append_tail[port]    = entry_q[append_sem_i[port]].tail;
-      if (pop_valid_i && (pop_sem_i == append_sem_i[port]) && pop_last) begin
-        append_waiting[port] = 1'b0;
-      end
+    append_waiting = entry_q[append_sem_i].waiting;
+    append_tail    = entry_q[append_sem_i].tail;
+    if (pop_valid_i && (pop_sem_i == append_sem_i) && pop_last) begin
+      append_waiting = 1'b0;
     end
   end
 
@@ -172,17 +167,15 @@ module adc_sem_table
         end
       end
 
-      for (int port = 0; port < APPENDS; port++) begin
-        if (append_valid_i[port] && (append_sem_i[port] == sem_t'(s))) begin
-          touched = 1'b1;
-          if (!append_waiting[port]) begin
-            entry.waiting = 1'b1;
-            entry.head    = append_thread_i[port];
-            head_parity   = ^append_thread_i[port];
-          end
-          entry.tail  = append_thread_i[port];
-          tail_parity = ^append_thread_i[port];
+      if (append_valid_i && (append_sem_i == sem_t'(s))) begin
+        touched = 1'b1;
+        if (!append_waiting) begin
+          entry.waiting = 1'b1;
+          entry.head    = append_thread_i;
+          head_parity   = ^append_thread_i;
         end
+        entry.tail  = append_thread_i;
+        tail_parity = ^append_thread_i;
       end
 
       if (free_i[s]) begin
@@ -224,14 +217,12 @@ module adc_sem_table
       end
     end
 
-    for (int port = 0; port < APPENDS; port++) begin
-      if (append_valid_i[port]) begin
-        linked_d[append_thread_i[port]]   = 1'b1;
-        link_sem_d[append_thread_i[port]] = append_sem_i[port];
-        if (append_waiting[port]) begin
-          next_d[append_tail[port]]     = append_thread_i[port];
-          prev_d[append_thread_i[port]] = append_tail[port];
-        end
+    if (append_valid_i) begin
+      linked_d[append_thread_i]   = 1'b1;
+      link_sem_d[append_thread_i] = append_sem_i;
+      if (append_waiting) begin
+        next_d[append_tail]     = append_thread_i;
+        prev_d[append_thread_i] = append_tail;
       end
     end
 
@@ -277,22 +268,13 @@ module adc_sem_table
   // Operations only on healthy entries, and never a pop and an unlink on one queue
   `ADC_NEVER(PopBadEntry, pop_valid_i && (!entry_q[pop_sem_i].waiting || parity_fail[pop_sem_i]))
   `ADC_NEVER(PopOwned, pop_valid_i && pop_own_i && entry_q[pop_sem_i].owned)
-  `ADC_ASSERT(OneAppend, $onehot0({append_valid_i[1], append_valid_i[0]}))
-  `ADC_NEVER(
-      AppendBadEntry,
-      append_valid_i[0] && parity_fail[append_sem_i[0]] || append_valid_i[1] && parity_fail[append_sem_i[1]])
-  `ADC_NEVER(
-      AppendLinked,
-      append_valid_i[0] && linked_q[append_thread_i[0]] || append_valid_i[1] && linked_q[append_thread_i[1]])
+  `ADC_NEVER(AppendBadEntry, append_valid_i && parity_fail[append_sem_i])
+  `ADC_NEVER(AppendLinked, append_valid_i && linked_q[append_thread_i])
   `ADC_NEVER(FreeBadEntry, (free_i & parity_fail) != '0)
-  `ADC_NEVER(
-      UnlinkAppendOneQueue,
-      unlink_go && (append_valid_i[0] && (unlink_sem_i == append_sem_i[0]) || append_valid_i[1] && (unlink_sem_i == append_sem_i[1])))
-  `ADC_NEVER(
-      PopAppendOneThread,
-      pop_valid_i && (append_valid_i[0] && (pop_head == append_thread_i[0]) || append_valid_i[1] && (pop_head == append_thread_i[1])))
-  `ADC_ASSERT(OpsKnown, !$isunknown({pop_valid_i, unlink_valid_i, append_valid_i[0],
-                                     append_valid_i[1], free_i, clear_valid_i}))
+  `ADC_NEVER(UnlinkAppendOneQueue, unlink_go && append_valid_i && (unlink_sem_i == append_sem_i))
+  `ADC_NEVER(PopAppendOneThread, pop_valid_i && append_valid_i && (pop_head == append_thread_i))
+  `ADC_ASSERT(OpsKnown, !$isunknown({pop_valid_i, unlink_valid_i, append_valid_i, free_i,
+                                     clear_valid_i}))
 
 `ifndef SYNTHESIS
   // Queue shape: every waiting queue runs from its head to its tail through linked nodes of that

@@ -1449,6 +1449,24 @@ module tb_sem;
     end
   endfunction
 
+  function automatic void expect_thread_order(int t, gnt_status_e order[$]);
+    gnt_status_e seen[$];
+    foreach (grant_log[i]) begin
+      if (grant_log[i].thread == t && grant_log[i].seq == thread_seq[t]) begin
+        seen.push_back(grant_log[i].status);
+      end
+    end
+    expect_true(seen.size() == order.size(), $sformatf(
+                "thread %0d: %0d grants, expected %0d", t, seen.size(), order.size()));
+    foreach (order[i]) begin
+      if (i < seen.size()) begin
+        expect_true(seen[i] == order[i], $sformatf(
+                    "thread %0d grant %0d is %s, expected %s", t, i, seen[i].name(), order[i].name()
+                    ));
+      end
+    end
+  endfunction
+
   function automatic int count_status(int t, gnt_status_e status);
     int n;
     n = 0;
@@ -1615,6 +1633,48 @@ module tb_sem;
                 "request with a skip in one cycle");
     send_rel(22, thread_seq[22], 10, SEM_RELEASE);
     step(6);
+    finish_test();
+  endtask
+
+  // Grants to one thread leave in request order, also when the second request is rejected at once
+  // while the grant of the first is still on its way. Another thread takes a semaphore just
+  // before, so that the source arbiter favours the reject in the cycle where both compete.
+  task automatic test_thread_order();
+    int t;
+    int other;
+    start_test("thread_order");
+    cfg_msg_gap = 0;
+    for (int round = 0; round < 4; round++) begin
+      t = 40 + round;
+      other = 80 + round;
+      dispatch(t, round);
+      dispatch(other, round);
+      step(3 + round % 2);
+
+      // double request of one semaphore
+      send_req(other, thread_seq[other], 50 + round, SEM_UNORDERED);
+      step(8);
+      send_req(t, thread_seq[t], 20 + round, SEM_UNORDERED);
+      send_req(t, thread_seq[t], 20 + round, SEM_UNORDERED);
+      step(12);
+      expect_thread_order(t, '{GNT_OK, GNT_ERR_REQUEST});
+      send_rel(t, thread_seq[t], 20 + round, SEM_RELEASE);
+      send_rel(other, thread_seq[other], 50 + round, SEM_RELEASE);
+      step(4);
+
+      // after passing, a request and an ordered request right behind it
+      send_rel(t, thread_seq[t], 0, SEM_SKIP);
+      step(6);
+      send_req(other, thread_seq[other], 50 + round, SEM_UNORDERED);
+      step(8);
+      send_req(t, thread_seq[t], 30 + round, SEM_UNORDERED);
+      send_req(t, thread_seq[t], 30 + round, SEM_ORDERED);
+      step(12);
+      expect_thread_order(t, '{GNT_OK, GNT_ERR_REQUEST, GNT_OK, GNT_ERR_REQUEST});
+      send_rel(t, thread_seq[t], 30 + round, SEM_RELEASE);
+      send_rel(other, thread_seq[other], 50 + round, SEM_RELEASE);
+      step(4);
+    end
     finish_test();
   endtask
 
@@ -1847,6 +1907,7 @@ module tb_sem;
     test_unordered_fifo();
     test_ordered_turn();
     test_request_errors();
+    test_thread_order();
     test_stale();
     test_end_cancel();
     test_parity();
