@@ -75,7 +75,7 @@ elab-%:
 
 # Planted RTL faults, each run against the unit test that must catch it
 mutants:
-	python3 dv/mutants/run.py dv/mutants/mutants.tsv --out $(OUT)/mutants --jobs $(JOBS) \
+	python3 dv/mutants/run.py dv/mutants/mutants.tsv $(MUTANTS) --out $(OUT)/mutants --jobs $(JOBS) \
 	  --build-cmd '$(SIM_BUILD_$(SIM_TEAM))' --run-cmd '$(SIM_RUN_$(SIM_TEAM))'
 
 # Murphi models of the ordering protocol, outside CI
