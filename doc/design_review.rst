@@ -184,7 +184,7 @@ breaking a rule.
      - high
      - Whenever a release, link or insertion gives the turn to a thread
        that has already passed, a new turn event is raised for it.
-     - ``tb_trk turn``, tracker pipeline model
+     - ``tb_trk turn``, ``tb_top murphi_v4_turn_handover``, tracker pipeline model
    * - 15
      - A chain of 200 finished packets in one domain retires at one per
        cycle while releasable heads of other domains wait for all of it.
