@@ -15,19 +15,22 @@ Missed targets
    * - Issue
      - Reason
    * - The clock of 2.08 ns is not met at the slow corner.
-     - ``make synth`` times the full design of both builds at the slow
-       and fast corners. Setup at the fast corner and hold pass, setup
-       at the slow corner fails (the figures are in the README). Two
-       rounds of RTL changes were made on each failing unit. The paths
-       left are the tracker's link stage, from the domain-table read
-       through the tail check into all 256 thread-table entries
-       (-174 ps in a synthesis of the tracker alone), the tracker's
-       release pick pointer from the chain claim (-69 ps), the
-       semaphore unit's request check and grant stages (-70 ps alone)
-       and the dispatcher's pick-and-clear loop. The next step for the
-       tracker is to apply the link one cycle later with a bypass into
-       the next link, the commit's successor lookup and the compare
-       port. No path was fixed by relaxing the clock.
+     - ``make synth`` times the full design of both builds. Setup at the
+       fast corner and hold at the fast corner pass, setup at the slow
+       corner fails by 257.5 ps (ingress) and 128.1 ps (egress). The
+       worst paths are in the order tracker (the release engine's direct
+       candidate into its shared-path register, and the re-tag
+       inserter's domain into the free-thread set). The dispatcher's
+       pick-and-clear loop (-142 ps) and the semaphore unit's unlink
+       pick and grant selection (-118 ps) also fail in the ingress
+       build. In a synthesis of the tracker alone the link stage, from
+       the domain-table read through the tail check into all 256
+       thread-table entries, misses by 174 ps, and the semaphore unit
+       alone misses by 36 ps. Two rounds of RTL changes were made on
+       each of these units. The next step for the tracker is to apply
+       the link one cycle later, with a bypass into the next link, the
+       commit's successor lookup and the compare port. No path was fixed
+       by relaxing the clock.
 
 Verification not yet done
 -------------------------
