@@ -70,7 +70,7 @@ the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`.
 | Same with 10% re-tags and 10% drops (egress build) | reported | 0.9946 | `make test` (throughput_retag) |
 | Enqueue latency after the last predecessor's completion | at most 4 cycles | 3 (maximum) | `make test` (latency) |
 | Successors released after a watchdog expiry | within 16 cycles | 14 (maximum) | `make test` (expiry_latency) |
-| Order violations, losses and duplicates | zero over one million packets | zero over 1,000,000 packets in each build (1,664,681 records egress, 1,000,000 ingress) | `make test-long` (long) |
+| Order violations, losses and duplicates | zero over one million packets | zero over 1,000,000 packets in each build (1,665,943 records egress, 1,000,000 ingress) | `make test-long` (long) |
 
 `make test` runs the same long test with 20,000 packets. `make test-long` is not part of CI.
 
