@@ -45,7 +45,10 @@ def fields(entry_top, build, work):
     top, folder = split_top(entry_top)
     bench = "dv/tb/files.f" if top == "tb_top" else f"dv/unit/{folder}/files.f"
     define = "ADC_EGRESS" if build == "egress" else "ADC_INGRESS"
-    return dict(top=top, build=build, work=work, bench=bench, define=define)
+    # The top level compiles to one very large function, which the C++ compiler takes many
+    # minutes to optimize, so it is built without optimization and the units with it.
+    optimize = "-O0" if top == "tb_top" else "-O1"
+    return dict(top=top, build=build, work=work, bench=bench, define=define, optimize=optimize)
 
 
 def build_image(args, sim, top, build):
