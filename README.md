@@ -67,7 +67,7 @@ the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`.
 | Target | Required | Measured | Make target (test) |
 |---|---|---|---|
 | Records per cycle, 256 threads busy, random completion order, 10% TREADY low | at least 0.95 | 0.9997 | `make test` (throughput) |
-| Same with 10% re-tags and 10% drops (egress build) | reported | 0.9946 | `make test` (throughput_retag) |
+| Same with 10% re-tags and 10% drops (egress build) | reported | 0.9944 | `make test` (throughput_retag) |
 | Enqueue latency after the last predecessor's completion | at most 4 cycles | 3 (maximum) | `make test` (latency) |
 | Successors released after a watchdog expiry | within 16 cycles | 14 (maximum) | `make test` (expiry_latency) |
 | Order violations, losses and duplicates | zero over one million packets | zero over 1,000,000 packets in each build (1,665,943 records egress, 1,000,000 ingress) | `make test-long` (long) |
