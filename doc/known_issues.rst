@@ -48,11 +48,6 @@ Verification not yet done
        its build of the top takes many minutes.
    * - Place and route, equivalence and a gate-level test are not run.
      - They belong to a release, which this is not.
-   * - The Murphi pipeline model ran longer than five minutes.
-     - ``make model`` took 706 s on a heavily loaded machine (about
-       2,000 s of processor time over 8 cores). It was not timed on an
-       idle machine, and it has not been cut down further. What it
-       leaves out is listed in the README of ``formal/murphi``.
    * - Parity errors in the context RAM and in the semaphore table have
        no top-level test.
      - Both are tested only in the unit testbenches (``tb_trk``,
