@@ -24,13 +24,17 @@ KNOWN_FAILS := dv/known_fails.txt
 
 all: lint test elab
 
-# Lint of each shipped build
+# Lint of each shipped build at full and reduced size, and the RTL's formatting
 lint:
-	@set -e; for build in $(BUILDS); do \
-	  echo "lint $$build"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl -F rtl/adc_$$build.f --top adc_top; \
-	  $(SLANG) -q -Irtl -F rtl/adc_$$build.f --top adc_top; \
-	done
+	@set -e; for build in $(BUILDS); do for size in "" "-F rtl/adc_reduced.f"; do \
+	  echo "lint $$build $${size:+reduced}"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl $$size -F rtl/adc_$$build.f --top adc_top; \
+	  $(SLANG) -q -Irtl $$size -F rtl/adc_$$build.f --top adc_top; \
+	done; done
+	@for file in rtl/*.sv; do \
+	  verible-verilog-format --flagfile=rtl/verible_format.flags $$file | cmp -s - $$file \
+	  || { echo "$$file: not formatted by rtl/verible_format.flags"; exit 1; }; \
+	done; echo "RTL formatting matches rtl/verible_format.flags"
 
 # Unit and top-level tests: every list on the team simulator, units and a top-level subset on
 # Verilator, which also serves coverage

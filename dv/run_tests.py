@@ -24,11 +24,21 @@ def read_list(path, sim):
             if len(words) != 5:
                 sys.exit(f"{path}:{number}: expected 4 or 5 fields, got {len(words)}")
             top, test, build, seed, packets = words
-            if build not in ("ingress", "egress"):
+            if build not in BUILDS:
                 sys.exit(f"{path}:{number}: unknown build {build}")
             tests.append(dict(sim=sim, top=top, test=test, build=build, seed=int(seed),
                               packets=int(packets)))
     return tests
+
+
+BUILDS = ("ingress", "egress", "ingress_reduced", "egress_reduced")
+
+
+def reduced_defines():
+    """The reduced sizes, joined for one +define+ option, from the RTL's own list."""
+    with open("rtl/adc_reduced.f", encoding="utf-8") as handle:
+        words = [line.split("#", 1)[0].strip() for line in handle]
+    return "".join(word[len("+define"):] for word in words if word.startswith("+define+"))
 
 
 def expand(template, **values):
@@ -44,7 +54,9 @@ def split_top(field):
 def fields(entry_top, build, work):
     top, folder = split_top(entry_top)
     bench = "dv/tb/files.f" if top == "tb_top" else f"dv/unit/{folder}/files.f"
-    define = "ADC_EGRESS" if build == "egress" else "ADC_INGRESS"
+    define = "ADC_EGRESS" if build.startswith("egress") else "ADC_INGRESS"
+    if build.endswith("_reduced"):
+        define += reduced_defines()
     # The top level compiles to one very large function, which the C++ compiler takes many
     # minutes to optimize, so it is built without optimization and the units with it.
     optimize = "-O0" if top == "tb_top" else "-O1"

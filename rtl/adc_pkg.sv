@@ -17,9 +17,23 @@ package adc_pkg;
     return (build == BUILD_EGRESS) ? 8 : 1;
   endfunction
 
+  // Sizes, full by default. A reduced build overrides them with defines (rtl/adc_reduced.f).
+`ifndef ADC_NUM_CORES
+  `define ADC_NUM_CORES 64
+`endif
+`ifndef ADC_THREADS_PER_CORE
+  `define ADC_THREADS_PER_CORE 4
+`endif
+`ifndef ADC_NUM_DOMAINS
+  `define ADC_NUM_DOMAINS 4096
+`endif
+`ifndef ADC_NUM_SEMS
+  `define ADC_NUM_SEMS 64
+`endif
+
   // Threads and cores
-  localparam int unsigned NUM_CORES = 64;
-  localparam int unsigned THREADS_PER_CORE = 4;
+  localparam int unsigned NUM_CORES = `ADC_NUM_CORES;
+  localparam int unsigned THREADS_PER_CORE = `ADC_THREADS_PER_CORE;
   localparam int unsigned NUM_THREADS = NUM_CORES * THREADS_PER_CORE;
   localparam int unsigned THREAD_W = $clog2(NUM_THREADS);
   localparam int unsigned CORE_W = $clog2(NUM_CORES);
@@ -27,7 +41,7 @@ package adc_pkg;
   localparam int unsigned PORT_THREAD_W = $clog2(PORT_THREADS);
 
   // Domains, sequence numbers and stamps
-  localparam int unsigned NUM_DOMAINS = 4096;
+  localparam int unsigned NUM_DOMAINS = `ADC_NUM_DOMAINS;
   localparam int unsigned DOMAIN_W = $clog2(NUM_DOMAINS);
   localparam int unsigned DOMAIN_BANK_DEPTH = NUM_DOMAINS / 2;
   localparam int unsigned SEQ_W = 32;
@@ -46,7 +60,7 @@ package adc_pkg;
   localparam int unsigned NCOPIES_W = COPY_W + 1;
 
   // Semaphores
-  localparam int unsigned NUM_SEMS = 64;
+  localparam int unsigned NUM_SEMS = `ADC_NUM_SEMS;
   localparam int unsigned SEM_W = $clog2(NUM_SEMS);
 
   // Output stream
@@ -109,15 +123,15 @@ package adc_pkg;
 
   // Completion, one per beat on each completion port
   typedef struct packed {
-    queue_list_t             queues;
-    logic [NCOPIES_W-1:0]    copies;
-    length_t                 length;
-    handle_t                 handle;
-    domain_t                 retag_domain;
-    logic                    retag;
-    op_e                     op;
-    seq_t                    seq;
-    thread_t                 thread;
+    queue_list_t          queues;
+    logic [NCOPIES_W-1:0] copies;
+    length_t              length;
+    handle_t              handle;
+    domain_t              retag_domain;
+    logic                 retag;
+    op_e                  op;
+    seq_t                 seq;
+    thread_t              thread;
   } completion_t;
 
   // Semaphore channels
@@ -161,10 +175,10 @@ package adc_pkg;
 
   // Output record status
   typedef enum logic [2:0] {
-    REC_ENQUEUE       = 3'd0,
-    REC_DROP          = 3'd1,
-    REC_DROP_TIMEOUT  = 3'd2,
-    REC_DROP_FLUSH    = 3'd3,
+    REC_ENQUEUE        = 3'd0,
+    REC_DROP           = 3'd1,
+    REC_DROP_TIMEOUT   = 3'd2,
+    REC_DROP_FLUSH     = 3'd3,
     REC_DROP_MALFORMED = 3'd4
   } rec_status_e;
 
@@ -172,17 +186,17 @@ package adc_pkg;
 
   // Output record, 64 bits, two per beat with the lower one first
   typedef struct packed {
-    logic          reserved;
-    rec_status_e   status;
-    logic          last;
+    logic              reserved;
+    rec_status_e       status;
+    logic              last;
     logic [COPY_W-1:0] copy;
-    class_e        cls;
+    class_e            cls;
     // The field keeps the interface document's name; Verilator only renames it in its C++.
     /* verilator lint_off SYMRSVDWORD */
-    queue_t        queue;
+    queue_t            queue;
     /* verilator lint_on SYMRSVDWORD */
-    length_t       length;
-    handle_t       handle;
+    length_t           length;
+    handle_t           handle;
   } record_t;
 
   // Release handed from the tracker to the enqueue arbiter
@@ -215,32 +229,32 @@ package adc_pkg;
 
   // Error kinds, each with its own counter and interrupt status bit
   typedef enum logic [3:0] {
-    ERR_DUPLICATE     = 4'd0,
-    ERR_LATE          = 4'd1,
-    ERR_UNKNOWN       = 4'd2,
-    ERR_WRONG_PORT    = 4'd3,
-    ERR_MALFORMED     = 4'd4,
-    ERR_TIMEOUT       = 4'd5,
-    ERR_PARITY_DOMAIN = 4'd6,
-    ERR_PARITY_RECORD = 4'd7,
+    ERR_DUPLICATE      = 4'd0,
+    ERR_LATE           = 4'd1,
+    ERR_UNKNOWN        = 4'd2,
+    ERR_WRONG_PORT     = 4'd3,
+    ERR_MALFORMED      = 4'd4,
+    ERR_TIMEOUT        = 4'd5,
+    ERR_PARITY_DOMAIN  = 4'd6,
+    ERR_PARITY_RECORD  = 4'd7,
     ERR_PARITY_CONTEXT = 4'd8,
-    ERR_TAIL          = 4'd9,
-    ERR_PARITY_SEM    = 4'd10,
-    ERR_SEM_THREAD    = 4'd11,
-    ERR_SEM_STALE     = 4'd12,
-    ERR_SEM_REQUEST   = 4'd13,
-    ERR_SEM_REVOKE    = 4'd14,
-    ERR_FLUSH         = 4'd15
+    ERR_TAIL           = 4'd9,
+    ERR_PARITY_SEM     = 4'd10,
+    ERR_SEM_THREAD     = 4'd11,
+    ERR_SEM_STALE      = 4'd12,
+    ERR_SEM_REQUEST    = 4'd13,
+    ERR_SEM_REVOKE     = 4'd14,
+    ERR_FLUSH          = 4'd15
   } err_kind_e;
 
   localparam int unsigned ERR_KINDS = 16;
 
   // Error event from a unit to the error log
   typedef struct packed {
-    logic          valid;
-    err_kind_e     kind;
-    thread_t       thread;
-    logic [15:0]   aux;
+    logic        valid;
+    err_kind_e   kind;
+    thread_t     thread;
+    logic [15:0] aux;
   } err_event_t;
 
   // Error log entry as read over the register interface

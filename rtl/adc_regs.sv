@@ -71,6 +71,8 @@ module adc_regs
   localparam int unsigned IRQ_W = ERR_KINDS + 1;
   localparam int unsigned IRQ_OVERFLOW = ERR_KINDS;
   localparam int unsigned THREAD_WORDS = NUM_THREADS / WORD_W;
+  localparam int unsigned WORD_INDEX_W = 3;
+  localparam int unsigned WORD_SLOTS = 2 ** WORD_INDEX_W;
   localparam int unsigned CNT_SLOTS = 32;
   localparam int unsigned CNT_SLOT_W = $clog2(CNT_SLOTS);
   localparam int unsigned INC_W = 3;
@@ -141,58 +143,60 @@ module adc_regs
   endfunction
 
   // APB state
-  logic                               ready_q;
-  logic                               ready_d;
-  word_t                              rdata_q;
-  word_t                              rdata_d;
-  logic                               slverr_q;
-  logic                               slverr_d;
-  logic                               capture;
-  logic                               write;
+  logic                       ready_q;
+  logic                       ready_d;
+  word_t                      rdata_q;
+  word_t                      rdata_d;
+  logic                       slverr_q;
+  logic                       slverr_d;
+  logic                       capture;
+  logic                       write;
 
   // Decode
-  logic                               hit;
-  word_t                              read_value;
-  logic                               sel_ctrl;
-  logic                               sel_starve;
-  logic                               sel_wdog;
-  logic                               sel_qrel;
-  logic                               sel_irq_status;
-  logic                               sel_irq_enable;
-  logic                               sel_log_pop;
-  logic                               sel_log_status;
-  logic                               sel_thread_en;
-  logic                               sel_counter;
-  logic    [$clog2(THREAD_WORDS)-1:0] word_index;
-  logic    [          CNT_SLOT_W-1:0] slot_index;
+  logic                       hit;
+  word_t                      read_value;
+  logic                       sel_ctrl;
+  logic                       sel_starve;
+  logic                       sel_wdog;
+  logic                       sel_qrel;
+  logic                       sel_irq_status;
+  logic                       sel_irq_enable;
+  logic                       sel_log_pop;
+  logic                       sel_log_status;
+  logic                       sel_thread_en;
+  logic                       sel_counter;
+  logic    [WORD_INDEX_W-1:0] word_index;
+  logic    [  CNT_SLOT_W-1:0] slot_index;
 
   // Configuration and interrupt registers
-  logic                               dispatch_en_q;
-  logic                               dispatch_en_d;
-  logic    [            STARVE_W-1:0] starve_q;
-  logic    [            STARVE_W-1:0] starve_d;
-  logic    [              WDOG_W-1:0] wdog_q;
-  logic    [              WDOG_W-1:0] wdog_d;
-  word_t                              thread_en_q     [THREAD_WORDS];
-  word_t                              thread_en_d     [THREAD_WORDS];
-  logic    [               IRQ_W-1:0] irq_status_q;
-  logic    [               IRQ_W-1:0] irq_status_d;
-  logic    [               IRQ_W-1:0] irq_enable_q;
-  logic    [               IRQ_W-1:0] irq_enable_d;
-  logic    [               IRQ_W-1:0] irq_set_q;
-  logic    [               IRQ_W-1:0] irq_set_d;
-  logic                               irq_q;
-  logic                               overflow_seen_q;
-  logic                               qrel_valid_q;
-  logic                               qrel_valid_d;
-  thread_t                            qrel_thread_q;
-  thread_t                            qrel_thread_d;
+  logic                       dispatch_en_q;
+  logic                       dispatch_en_d;
+  logic    [    STARVE_W-1:0] starve_q;
+  logic    [    STARVE_W-1:0] starve_d;
+  logic    [      WDOG_W-1:0] wdog_q;
+  logic    [      WDOG_W-1:0] wdog_d;
+  word_t                      thread_en_q     [THREAD_WORDS];
+  word_t                      thread_en_d     [THREAD_WORDS];
+  word_t                      thread_en_word  [  WORD_SLOTS];
+  word_t                      quar_word       [  WORD_SLOTS];
+  logic    [       IRQ_W-1:0] irq_status_q;
+  logic    [       IRQ_W-1:0] irq_status_d;
+  logic    [       IRQ_W-1:0] irq_enable_q;
+  logic    [       IRQ_W-1:0] irq_enable_d;
+  logic    [       IRQ_W-1:0] irq_set_q;
+  logic    [       IRQ_W-1:0] irq_set_d;
+  logic                       irq_q;
+  logic                       overflow_seen_q;
+  logic                       qrel_valid_q;
+  logic                       qrel_valid_d;
+  thread_t                    qrel_thread_q;
+  thread_t                    qrel_thread_d;
 
   // Counters
-  logic    [               INC_W-1:0] inc_d           [   CNT_SLOTS];
-  logic    [               INC_W-1:0] inc_q           [   CNT_SLOTS];
-  word_t                              count_q         [   CNT_SLOTS];
-  word_t                              count_d         [   CNT_SLOTS];
+  logic    [       INC_W-1:0] inc_d           [   CNT_SLOTS];
+  logic    [       INC_W-1:0] inc_q           [   CNT_SLOTS];
+  word_t                      count_q         [   CNT_SLOTS];
+  word_t                      count_d         [   CNT_SLOTS];
 
   // Access timing
   always_comb begin
@@ -205,7 +209,7 @@ module adc_regs
 
   // Address decode
   always_comb begin
-    word_index     = apb_paddr_i[2+:$clog2(THREAD_WORDS)];
+    word_index     = apb_paddr_i[2+:WORD_INDEX_W];
     slot_index     = apb_paddr_i[2+:CNT_SLOT_W];
     sel_ctrl       = 1'b0;
     sel_starve     = 1'b0;
@@ -224,9 +228,9 @@ module adc_regs
       hit = 1'b0;
     end else if (apb_paddr_i[APB_ADDR_W-1:5] == ADDR_THREAD_EN[APB_ADDR_W-1:5]) begin
       sel_thread_en = 1'b1;
-      read_value    = thread_en_q[word_index];
+      read_value    = thread_en_word[word_index];
     end else if (apb_paddr_i[APB_ADDR_W-1:5] == ADDR_QUAR_STATUS[APB_ADDR_W-1:5]) begin
-      read_value = quar_mask_i[WORD_W*word_index+:WORD_W];
+      read_value = quar_word[word_index];
     end else if (apb_paddr_i[APB_ADDR_W-1:7] == ADDR_COUNTERS[APB_ADDR_W-1:7]) begin
       sel_counter = SLOT_USED[slot_index];
       hit         = SLOT_USED[slot_index];
@@ -275,7 +279,6 @@ module adc_regs
     starve_d      = starve_q;
     wdog_d        = wdog_q;
     irq_enable_d  = irq_enable_q;
-    thread_en_d   = thread_en_q;
     qrel_valid_d  = write && sel_qrel;
     qrel_thread_d = qrel_valid_d ? apb_pwdata_i[THREAD_W-1:0] : qrel_thread_q;
 
@@ -290,9 +293,6 @@ module adc_regs
     end
     if (write && sel_irq_enable) begin
       irq_enable_d = IRQ_W'(merge_bytes(WORD_W'(irq_enable_q), apb_pwdata_i, apb_pstrb_i));
-    end
-    if (write && sel_thread_en) begin
-      thread_en_d[word_index] = merge_bytes(thread_en_q[word_index], apb_pwdata_i, apb_pstrb_i);
     end
   end
 
@@ -379,7 +379,30 @@ module adc_regs
     end
   end
 
+  // The thread registers hold whole words of at most 256 threads
+  if (NUM_THREADS % WORD_W != 0 || THREAD_WORDS > WORD_SLOTS) begin : gen_size_check
+    $error("thread count must be a multiple of %0d and at most %0d", WORD_W, WORD_W * WORD_SLOTS);
+  end
+
+  // Thread enable and quarantine words, the ones past the build's threads read as zero
+  for (genvar w = 0; w < WORD_SLOTS; w++) begin : gen_thread_word
+    if (w < THREAD_WORDS) begin : gen_live
+      assign thread_en_word[w] = thread_en_q[w];
+      assign quar_word[w]      = quar_mask_i[WORD_W*w+:WORD_W];
+    end else begin : gen_absent
+      assign thread_en_word[w] = '0;
+      assign quar_word[w]      = '0;
+    end
+  end
+
   for (genvar w = 0; w < THREAD_WORDS; w++) begin : gen_thread_en
+    always_comb begin
+      thread_en_d[w] = thread_en_q[w];
+      if (write && sel_thread_en && word_index == WORD_INDEX_W'(w)) begin
+        thread_en_d[w] = merge_bytes(thread_en_q[w], apb_pwdata_i, apb_pstrb_i);
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         thread_en_q[w] <= RESET_THREAD_EN;
