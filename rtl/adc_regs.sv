@@ -142,6 +142,22 @@ module adc_regs
     return result;
   endfunction
 
+  // Error log entry in its register layout, whatever the thread width of the build
+  localparam int unsigned LOG_KIND_LSB = 28;
+  localparam int unsigned LOG_RESERVED_LSB = 24;
+  localparam int unsigned LOG_THREAD_LSB = 16;
+  localparam int unsigned LOG_THREAD_W = 8;
+
+  function automatic word_t log_word(err_log_t entry);
+    word_t result;
+    result                               = '0;
+    result[LOG_KIND_LSB+:4]              = entry.kind;
+    result[LOG_RESERVED_LSB+:4]          = entry.reserved;
+    result[LOG_THREAD_LSB+:LOG_THREAD_W] = LOG_THREAD_W'(entry.thread);
+    result[0+:$bits(entry.aux)]          = entry.aux;
+    return result;
+  endfunction
+
   // APB state
   logic                       ready_q;
   logic                       ready_d;
@@ -262,7 +278,7 @@ module adc_regs
           sel_irq_enable = 1'b1;
           read_value     = WORD_W'(irq_enable_q);
         end
-        ADDR_ERRLOG_DATA:  read_value = log_valid_i ? WORD_W'(log_entry_i) : '0;
+        ADDR_ERRLOG_DATA:  read_value = log_valid_i ? log_word(log_entry_i) : '0;
         ADDR_ERRLOG_POP:   sel_log_pop = 1'b1;
         ADDR_ERRLOG_STATUS: begin
           sel_log_status = 1'b1;
