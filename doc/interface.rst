@@ -610,6 +610,12 @@ Registers
 Offsets are in bytes. Every register is 32 bits wide and unlisted bits
 read as zero.
 
+The sizes can be reduced for verification (``rtl/adc_reduced.f`` gives
+32 threads, 256 domains and 8 semaphores). The register map and every
+field position stay the same in such a build. Bits of ``THREAD_EN`` and
+``QUAR_STATUS`` for threads that do not exist read 0 and ignore writes,
+and ``THREAD`` and ``AUX`` fields are zero-extended.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 22 9 43 14

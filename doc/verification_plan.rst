@@ -158,7 +158,12 @@ Top-level tests
 ---------------
 
 Each top-level test runs on a fixed seed in the build or builds given in
-its test list. The first group exercises the normal data path and
+its test list. The testbench and the model take every size from
+``adc_pkg``, so the same tests run in the reduced builds
+(``ingress_reduced`` and ``egress_reduced``, 32 threads, 256 domains and
+8 semaphores). The list runs ``smoke``, ``random``, ``latency``,
+``chains``, ``one_domain_256`` (all 32 threads in one domain),
+``load_balance`` and ``regs`` there, which take a few seconds each. The first group exercises the normal data path and
 measures the targets, and the second the errors, semaphores and resets.
 
 .. list-table::

@@ -20,7 +20,7 @@ class adc_tb_env;
   bit     gnt_noted;
 
   // Domain table initialization, in cycles after the reset input rises
-  int unsigned init_cycles = 2048;
+  int unsigned init_cycles = DOMAIN_BANK_DEPTH;
 
   // Software release of threads that hang for good
   cycle_t release_due[NUM_THREADS];
@@ -100,7 +100,7 @@ class adc_tb_env;
         if (txn.addr >= REG_THREAD_EN && txn.addr < REG_THREAD_EN + 32) begin
           int unsigned word;
           word = (txn.addr - REG_THREAD_EN) / 4;
-          for (int i = 0; i < 32; i++) model.thread_enable[word * 32 + i] = txn.data[i];
+          for (int i = 0; i < 32; i++) if (word * 32 + i < NUM_THREADS) model.thread_enable[word * 32 + i] = txn.data[i];
           model.enable_change_cycle = txn.done_cycle;
         end
     endcase

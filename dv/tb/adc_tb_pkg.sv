@@ -27,6 +27,9 @@ package adc_tb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_SEM_AUTO_RELEASE = 12'h138;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_ERR = 12'h140;
 
+  // Register words of THREAD_EN and QUAR_STATUS that hold threads
+  localparam int unsigned THREAD_WORDS = (NUM_THREADS + 31) / 32;
+
   // Handles issued by the source carry bit 31 clear, and a thread that
   // rewrites the handle sets it, so the low 31 bits always name the packet.
   localparam logic [HANDLE_W-1:0] HANDLE_REWRITE = 32'h8000_0000;

@@ -193,7 +193,7 @@ task automatic test_bad_completions();
   cfg.stale_pct = 0;
   cfg.wrong_port_pct = 0;
   cfg.auto_quar_release = 0;
-  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, (w == 0) ? 32'h0000_0020 : 32'h0);
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, (w == 0) ? 32'h0000_0020 : 32'h0);
   step(10);
   id = env.source.push(CLASS_DATA, 900);
   wait_dispatch(id, first);
@@ -226,7 +226,7 @@ task automatic test_bad_completions();
   if (second.state != PKT_RUNNING) adc_tb_report::error("a late completion after reuse ended the new packet");
   finish_after(second, 0, plain_completion(second, OP_ENQUEUE, 3));
   wait_released(second);
-  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
   reg_read(REG_ERRLOG_STATUS, data);
   if (data[5:0] == 0) adc_tb_report::error("error log is empty after bad completions");
   finish_traffic();
@@ -267,7 +267,7 @@ task automatic quarantine_held(int unsigned mode);
   if (!head.timed_out) adc_tb_report::error($sformatf("%s did not time out", head.name()));
 
   // Only the hung thread may take the next packet
-  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, (w == head.thread / 32) ? (32'h1 << (head.thread % 32)) : 32'h0);
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, (w == head.thread / 32) ? (32'h1 << (head.thread % 32)) : 32'h0);
   after_id = env.source.push(CLASS_DATA, 51);
   quick_plan(after_id, 1);
   step(20);
@@ -281,7 +281,7 @@ task automatic quarantine_held(int unsigned mode);
   cfg.tready_pct = 100;
   wait_dispatch(after_id, after, 5000);
   wait_released(after);
-  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
   if (head.records_seen != 1 || !head.timed_out) adc_tb_report::error($sformatf("%s: expected exactly one timeout drop", head.name()));
   finish_traffic();
 endtask
@@ -422,7 +422,7 @@ task automatic test_sem_protocol();
   // Old sequence numbers after the thread is reused
   reg_read(REG_CNT_ERR + 4 * ERR_SEM_STALE, stale_before);
   old = waiter;
-  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, (w == old.thread / 32) ? (32'h1 << (old.thread % 32)) : 32'h0);
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, (w == old.thread / 32) ? (32'h1 << (old.thread % 32)) : 32'h0);
   steps.delete();
   id = env.source.push(CLASS_DATA, 72);
   steps.push_back(env.cluster.sem_action(ACT_REQUEST, 11, SEM_ORDERED));
@@ -439,7 +439,7 @@ task automatic test_sem_protocol();
   step(30);
   if (waiter.pass_cycle >= 0) adc_tb_report::error("a stale skip passed the new packet's turn");
   wait_released(waiter, 2000);
-  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
   finish_traffic();
   reg_read(REG_CNT_ERR + 4 * ERR_SEM_STALE, stale_after);
   if (stale_after - stale_before != 2)
@@ -837,7 +837,9 @@ task automatic test_regs();
   reg_expect(REG_ERRLOG_STATUS, 0, "ERRLOG_STATUS");
   reg_expect(REG_QUAR_RELEASE, 0, "QUAR_RELEASE");
   for (int w = 0; w < 8; w++) begin
-    reg_expect(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF, $sformatf("THREAD_EN%0d", w));
+    logic [31:0] present;
+    for (int i = 0; i < 32; i++) present[i] = (w * 32 + i < NUM_THREADS);
+    reg_expect(REG_THREAD_EN + 4 * w, present, $sformatf("THREAD_EN%0d", w));
     reg_expect(REG_QUAR_STATUS + 4 * w, 0, $sformatf("QUAR_STATUS%0d", w));
   end
 
@@ -872,7 +874,7 @@ task automatic test_regs();
 
   // One unknown completion: counter, status bit, interrupt and log entry
   cmp = '0;
-  cmp.thread = 8'd17;
+  cmp.thread = thread_t'(17 % PORT_THREADS);
   cmp.seq = 32'h8000_0001;
   cmp.op = OP_ENQUEUE;
   cmp.copies = 1;
@@ -890,14 +892,15 @@ task automatic test_regs();
   if (vif.irq) adc_tb_report::error("irq_o high after the status bit was cleared");
   reg_expect(REG_ERRLOG_STATUS, 1, "ERRLOG_STATUS with one entry");
   reg_read(REG_ERRLOG_DATA, data);
-  if (data[31:28] != ERR_UNKNOWN || data[23:16] != 17) adc_tb_report::error($sformatf("log entry %h for an unknown completion of thread 17", data));
+  if (data[31:28] != ERR_UNKNOWN || data[23:16] != cmp.thread)
+    adc_tb_report::error($sformatf("log entry %h for an unknown completion of thread %0d", data, cmp.thread));
   reg_write(REG_ERRLOG_POP, 0);
   reg_expect(REG_ERRLOG_STATUS, 0, "ERRLOG_STATUS after a pop");
   reg_expect(REG_ERRLOG_DATA, 0, "ERRLOG_DATA when empty");
 
   // Overflow of the 32-entry log
   for (int i = 0; i < 40; i++) begin
-    cmp.thread = thread_t'(i % 128);
+    cmp.thread = thread_t'(i % PORT_THREADS);
     env.cluster.send_completion(0, cmp, cycle + 2 + i);
   end
   step(80);
@@ -1060,7 +1063,7 @@ task automatic test_starvation();
     start = env.model.class_log.size();
     while (env.model.class_log.size() < start + 600) begin
       for (int c = 0; c < 3; c++)
-        while (env.source.queued[c].size() < 3) void'(env.source.push(class_e'(c), $urandom_range(4095, 0)));
+        while (env.source.queued[c].size() < 3) void'(env.source.push(class_e'(c), $urandom_range(NUM_DOMAINS - 1, 0)));
       step();
     end
 
@@ -1141,7 +1144,7 @@ task automatic test_stamp_guard();
   cfg.stall_limit = 1000000;
   bring_up();
   set_limit(0);
-  hung_id = env.source.push(CLASS_DATA, 4095);
+  hung_id = env.source.push(CLASS_DATA, NUM_DOMAINS - 1);
   hang_plan(hung_id);
   wait_dispatch(hung_id, hung);
   last_dispatch = cycle;
@@ -1149,7 +1152,7 @@ task automatic test_stamp_guard();
   stalled_at = 0;
   while (cycle - last_dispatch < 2000) begin
     int unsigned count;
-    while (env.source.queued[0].size() < 3) void'(env.source.push(CLASS_DATA, $urandom_range(4094, 0)));
+    while (env.source.queued[0].size() < 3) void'(env.source.push(CLASS_DATA, $urandom_range(NUM_DOMAINS - 2, 0)));
     step();
     count = env.model.dispatch_count[0];
     if (count != last_count) begin
@@ -1166,7 +1169,7 @@ task automatic test_stamp_guard();
   unhang(hung, plain_completion(hung, OP_ENQUEUE, 1));
   wait_released(hung, 5000);
   for (int i = 0; i < 300; i++) begin
-    while (env.source.queued[0].size() < 3) void'(env.source.push(CLASS_DATA, $urandom_range(4094, 0)));
+    while (env.source.queued[0].size() < 3) void'(env.source.push(CLASS_DATA, $urandom_range(NUM_DOMAINS - 2, 0)));
     step();
   end
   if (env.model.dispatch_count[0] < stalled_at + 100) adc_tb_report::error("dispatch did not resume after the old packet left");

@@ -6,7 +6,7 @@ function automatic void only_threads(ref thread_mask_t mask, input int unsigned 
 endfunction
 
 task automatic write_enables(thread_mask_t mask);
-  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, mask[w * 32 +: 32]);
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, 32'(mask >> (w * 32)));
 endtask
 
 function automatic completion_t retag_completion(adc_packet packet, int unsigned domain);

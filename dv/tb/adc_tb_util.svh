@@ -163,9 +163,10 @@ task automatic check_registers(bit errors_checked = 1);
   if (data[24:16] != NUM_THREADS - quarantined)
     adc_tb_report::error($sformatf("THREADS.FREE is %0d, expected %0d", data[24:16], NUM_THREADS - quarantined));
   reg_expect(REG_QUAR_COUNT, quarantined, "QUAR_COUNT");
-  for (int w = 0; w < 8; w++) begin
+  for (int w = 0; w < THREAD_WORDS; w++) begin
     logic [31:0] expected;
-    for (int i = 0; i < 32; i++) begin
+    expected = '0;
+    for (int i = 0; i < 32 && w * 32 + i < NUM_THREADS; i++) begin
       adc_packet packet;
       packet = env.model.by_thread[w * 32 + i];
       expected[i] = packet != null && packet.state == PKT_TIMEOUT && !packet.late_seen;
