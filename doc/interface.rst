@@ -428,6 +428,18 @@ grant per cycle.
        (nothing was queued), or it skipped while its ordered request was
        still waiting for the turn (the request was cancelled).
 
+A request, release or skip is judged against its thread's state in the
+cycle of its handshake. A thread counts as ended from the second cycle
+after its completion handshake or its expiry cycle. A message in that
+cycle or later is from a thread that is not running (``GNT_ERR_THREAD``
+or ``ERR_SEM_STALE``). A message in an earlier cycle is handled as from
+a running thread, and a request that it leaves pending is then cancelled
+by the end without a grant. A skip counts from its own handshake cycle,
+so an ordered request of the same thread in that cycle or later gets
+``GNT_ERR_REQUEST``. For example, a thread that completes in cycle 200
+and requests a semaphore in cycle 201 has the request taken and then
+cancelled, while a request in cycle 202 gets ``GNT_ERR_THREAD``.
+
 Every request yields exactly one grant unless its thread completes,
 expires or is revoked while the request is pending, in which case the
 request is cancelled and no grant is sent. A grant with ``GNT_OK`` to a
@@ -856,6 +868,20 @@ A log entry (``err_log_t``) has ``KIND`` in [31:28], zero in [27:24],
 ``THREAD`` in [23:16] and ``AUX`` in [15:0]. ``AUX`` holds the domain
 for tracker errors and the semaphore for semaphore errors.
 
+For a completion event (kinds 0 to 4) ``THREAD`` is the thread named in
+the completion and ``AUX`` is the domain that the tracker holds for that
+thread. This is the domain of its latest dispatch, or the re-tag target
+once the packet has been moved into it, and 0 for a thread not
+dispatched since reset. A thread that has just returned to the pool can
+already hold the domain of its next dispatch, which is linked a few
+cycles before it is presented on the dispatch bus. The tracker's other
+events carry the thread of their packet and its domain. A flush logs
+its cause and ``ERR_FLUSH`` with the thread of the cause (the linking
+thread for a domain-table error, the tail for a tail error, the head for
+a record error). ``ERR_PARITY_SEM`` has ``THREAD`` 0, and the other
+semaphore events carry the thread of the message or of the revoked
+owner.
+
 .. list-table::
    :header-rows: 1
    :widths: 7 24 14 55
@@ -978,6 +1004,13 @@ the statement that the order between them is free.
    * - Completion of a thread in the cycle its predecessor is released
      - The thread is selected for release directly from the completion,
        so the four-cycle latency holds.
+   * - Second completion of a done thread, or second late completion of
+       a quarantined thread
+     - Dropped. It is logged as ``ERR_DUPLICATE`` (``ERR_LATE``) while
+       the tracker still holds the thread and as ``ERR_UNKNOWN`` once
+       the thread is back in the pool. The order is free, because the
+       ports do not show when the thread returns (see the specification,
+       section Completion classification).
    * - Two completions of one thread in one cycle (one on the wrong port)
      - The one on the wrong port is logged as ``ERR_WRONG_PORT`` and
        dropped. The other is classified as if it were alone.
@@ -1038,10 +1071,11 @@ the statement that the order between them is free.
        reported. A request already queued stays queued.
    * - Semaphore request or release and completion, expiry or revoke of
        its thread
-     - A request checked once the thread has ended gets
-       ``GNT_ERR_THREAD``, and such a release is logged as
-       ``ERR_SEM_STALE``. A pending request is cancelled without a
-       grant.
+     - A request with its handshake two or more cycles after the
+       completion handshake or expiry cycle gets ``GNT_ERR_THREAD``, and
+       such a release or skip is logged as ``ERR_SEM_STALE``. An earlier
+       message is handled as from a running thread. A pending request is
+       cancelled without a grant.
    * - Grant and the end of its thread
      - A grant made before the end is applied is still delivered, and
        the semaphore is then released (completion) or revoked (expiry,

@@ -71,14 +71,17 @@ Verification not yet done
        no top-level test.
      - Both are tested only in the unit testbenches (``tb_trk``,
        ``tb_sem``).
-   * - Some top-level checks accept two outcomes.
-     - The reference model accepts either error kind for a duplicate or
-       unknown, a wrong-port or unknown, and a late or unknown
-       completion, and compares only the completion and timeout error
-       counters in random tests. A semaphore request within four cycles
-       of its thread's state change may get either answer. Under a
-       backlog of expired threads the watchdog model gives a window
-       rather than an exact cycle.
+   * - Error log entries that find the log full are checked only
+       through the counters.
+     - The testbench reads one entry per four cycles over APB. Tests
+       with a higher error rate (``expiry_storm``, ``torture``,
+       ``wdog_limit_lower``, ``long``) overflow the log, and the model
+       cannot tell which events were left out. Every entry that was read
+       is still matched, and every counter is compared exactly.
+   * - A semaphore revoke by a flush is optional in the model.
+     - The model does not know the cycle in which the flush revokes a
+       running thread, so a grant delivered after that may or may not be
+       revoked. Only the parity tests flush.
    * - Planted fault m27 survives and is waived.
      - It changes the semaphore unit's unlink candidate mask so that a
        thread in the last unlink stage can be picked again. No unit or

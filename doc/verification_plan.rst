@@ -81,12 +81,35 @@ order of two records is free (different domains, or a re-tag hold that
 the rules do not require), the scoreboard accepts either order.
 
 The watchdog is the one place where the model needs cycle timing. It
-computes each thread's expiry cycle from its dispatch handshake and the
-limit, or a window of cycles while a new limit takes effect, and decides
-between completion and expiry by the rule that a completion with its
-handshake in or before the expiry cycle wins. A completion that falls
-inside the window may go either way, and the model accepts both
-outcomes.
+applies the specification's rule cycle by cycle. Every thread is armed
+from its dispatch handshake until its end reaches the watchdog (three
+cycles after the completion handshake), becomes due against the limit
+in effect three cycles earlier, and the lowest due thread takes the
+slot of each cycle. The model therefore knows every expiry cycle, also
+under a backlog of expired threads and while a new limit takes effect,
+and decides between completion and expiry by the rule that a completion
+with its handshake in or before the expiry cycle wins.
+
+The semaphore checker judges every request, release and skip against
+its thread's state in the cycle of its handshake, with the thread ended
+from the second cycle after its completion handshake or expiry cycle,
+as the interface document gives it. Each message therefore has one
+expected answer and one expected log entry or none.
+
+Every test except ``regs`` also reads the error log while it runs. The
+APB agent polls ``ERRLOG_STATUS`` whenever it is otherwise idle, then
+reads and pops each entry. Each entry must match an event that the model
+expects, by kind, thread and ``AUX``, and at the end of the test every
+expected event must have been read. Two cases are given a set instead of
+one value. A second completion of a done or quarantined thread may be
+logged under either of two kinds (the specification leaves this free
+until the packet's record has left), and ``AUX`` of a completion event
+for a thread that has just returned to the pool may be the domain of any
+descriptor waiting for dispatch, because the thread can already be
+linked to it. The agent reads one entry per four cycles. Tests with
+more error events than that overflow the log, and the events that found
+it full are then checked only through the counters, which the model
+predicts exactly for every kind.
 
 Unit testbenches
 ----------------
@@ -258,6 +281,12 @@ measures the targets, and the second the errors, semaphores and resets.
    * - ``regs``
      - Register map, counters against the model, interrupt and error log
        from the top.
+   * - ``parity_domain``
+     - A domain-table parity error found by a dispatch into a domain with
+       three running entries, which are flushed in list order.
+   * - ``parity_head``
+     - A record parity error on a domain's head, with running entries
+       behind it, flushing the domain.
    * - ``long``
      - Every outcome, hangs, bad completions, semaphores and
        backpressure. ``make test`` runs it with 20,000 packets in the
@@ -267,7 +296,8 @@ measures the targets, and the second the errors, semaphores and resets.
 Parity errors are injected in the tracker and semaphore unit
 testbenches (``tb_trk parity_head``, ``parity_domain``,
 ``parity_context`` and ``tb_sem parity``), where a bit of a stored entry
-can be flipped directly.
+can be flipped directly, and in the top-level ``parity_domain`` and
+``parity_head``.
 
 Model cases
 -----------

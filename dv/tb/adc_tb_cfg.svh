@@ -55,11 +55,13 @@ class adc_tb_cfg;
 
   // Watchdog as the model sees it
   int unsigned wdog_limit = 32'h10000;
-  int unsigned thread_end_delay = 8;
 
   // Software release of threads that hang for good
   bit auto_quar_release = 1;
   int unsigned quar_release_delay_max = 64;
+
+  // Error log read during the test and compared with the model
+  bit check_log = 1;
 
   // Progress watchdog of the testbench
   int unsigned stall_limit = 20000;

@@ -31,6 +31,11 @@ class adc_tb_env;
   cycle_t      window_cycles;
   int unsigned window_records;
 
+  // Error log reader: polls ERRLOG_STATUS, then reads and pops each entry
+  adc_apb_txn  log_txn;
+  int unsigned log_left;
+  cycle_t      log_next_poll;
+
   // Dispatch enable as last written
   bit     dispatch_enabled = 1;
   cycle_t disable_cycle;
@@ -57,6 +62,8 @@ class adc_tb_env;
     foreach (release_due[t]) release_due[t] = -1;
     gnt_noted = 0;
     dispatch_enabled = 1;
+    log_txn = null;
+    log_left = 0;
   endfunction
 
   function void reset_released(cycle_t cycle);
@@ -88,7 +95,7 @@ class adc_tb_env;
     if (!txn.write || txn.slverr) return;
     case (txn.addr)
       REG_WDOG_LIMIT: model.set_limit(txn.data & 32'hF_FFFF, txn.done_cycle);
-      REG_QUAR_RELEASE: model.on_quar_release(thread_t'(txn.data));
+      REG_QUAR_RELEASE: model.on_quar_release(thread_t'(txn.data), txn.done_cycle);
       REG_CTRL: begin
         if (dispatch_enabled && !txn.data[0]) begin
           disable_cycle = txn.done_cycle;
@@ -115,6 +122,7 @@ class adc_tb_env;
     check_quiet_in_reset();
 
     source.sample(cycle);
+    if (vif.dsp_valid) model.note_presented(vif.dsp_data);
     if (vif.dsp_valid && vif.dsp_ready) begin
       adc_packet packet;
       packet = model.on_dispatch(vif.dsp_data, cycle);
@@ -135,12 +143,13 @@ class adc_tb_env;
       if (packet != null) semchk.on_completion(packet, cycle);
       progress();
     end
-    if (vif.sem_req_valid && vif.sem_req_ready) begin
-      semchk.on_request(vif.sem_req_data, cycle);
-      progress();
-    end
+    // Releases first, because the request of the same cycle must see a skip but not a release
     if (vif.sem_rel_valid && vif.sem_rel_ready) begin
       semchk.on_release(vif.sem_rel_data, cycle);
+      progress();
+    end
+    if (vif.sem_req_valid && vif.sem_req_ready) begin
+      semchk.on_request(vif.sem_req_data, cycle);
       progress();
     end
     if (vif.sem_gnt_valid && !gnt_noted) begin
@@ -161,8 +170,11 @@ class adc_tb_env;
       window_records += records;
     end
     txn = apb.sample(cycle);
-    if (txn != null) on_apb_done(txn);
+    if (txn != null && txn == log_txn) on_log_txn(txn, cycle);
+    else if (txn != null) on_apb_done(txn);
+    if (cfg.check_log && !in_reset && cycle >= ready_allowed_cycle) poll_log(cycle);
     model.tick(cycle);
+    semchk.tick(cycle);
     cluster.sample(cycle);
     release_hung(cycle);
 
@@ -177,6 +189,41 @@ class adc_tb_env;
     cluster.drive();
     qm.drive();
     apb.drive();
+  endfunction
+
+  // The log is read only while the APB agent has nothing else to do, so tests keep their timing
+  function void poll_log(cycle_t cycle);
+    if (log_txn != null || !apb.idle() || cycle < log_next_poll) return;
+    log_txn = apb.post(0, REG_ERRLOG_STATUS, '0);
+    log_left = 0;
+    log_next_poll = cycle + 8;
+  endfunction
+
+  function void on_log_txn(adc_apb_txn txn, cycle_t cycle);
+    log_txn = null;
+    if (txn.addr == REG_ERRLOG_STATUS) begin
+      // Above one event per four cycles the reader falls behind, and the counters account
+      // for the events that found the log full
+      if (txn.rdata[8] && !model.log_lossy) begin
+        model.log_lossy = 1;
+        adc_tb_report::note("error log overflowed, so events missing from it are left to the counters");
+      end
+      log_left = txn.rdata[5:0];
+      if (log_left != 0) log_txn = apb.post(0, REG_ERRLOG_DATA, '0);
+    end else if (txn.addr == REG_ERRLOG_DATA) begin
+      err_log_t entry;
+      entry.kind = err_kind_e'(txn.rdata[31:28]);
+      entry.reserved = txn.rdata[27:24];
+      entry.thread = thread_t'(txn.rdata[23:16]);
+      entry.aux = txn.rdata[15:0];
+      if (txn.rdata[27:24] != 0 || txn.rdata[23:16] >= NUM_THREADS)
+        adc_tb_report::error($sformatf("ERRLOG_DATA %h has bits set outside its fields", txn.rdata));
+      model.on_log_entry(entry, cycle);
+      log_txn = apb.post(1, REG_ERRLOG_POP, '0);
+    end else begin
+      log_left--;
+      if (log_left != 0) log_txn = apb.post(0, REG_ERRLOG_DATA, '0);
+    end
   endfunction
 
   // Threads that never complete are handed back through QUAR_RELEASE

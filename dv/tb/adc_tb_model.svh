@@ -26,7 +26,6 @@ typedef enum {
   PKT_QUEUED,
   PKT_RUNNING,
   PKT_DONE,
-  PKT_AMBIGUOUS,
   PKT_TIMEOUT
 } pkt_state_e;
 
@@ -50,13 +49,11 @@ class adc_packet;
   thread_t thread;
   cycle_t  dispatch_cycle;
 
-  // Watchdog: due from due_cycle, expiry issued somewhere in [expiry_lo, expiry_hi]
-  bit     wdog_on;
+  // Watchdog: due from due_cycle, expiry in expiry_cycle
   bit     due;
   cycle_t due_cycle = -1;
   bit     due_taken;
-  cycle_t expiry_lo = -1;
-  cycle_t expiry_hi = -1;
+  cycle_t expiry_cycle = -1;
 
   // First completion handshake with the right stamp, accepted or late
   cycle_t      handshake_cycle = -1;
@@ -70,10 +67,14 @@ class adc_packet;
   bit          retag;
   domain_t     retag_domain;
   bit          late_seen;
+  cycle_t      late_cycle = -1;
   bit          held_semaphore;
 
   // Ordered turn
   cycle_t pass_cycle = -1;
+  cycle_t skip_cycle = -1;
+  sem_t   skip_sem;
+  bit     revokes_noted;
 
   // Records
   bit          released;
@@ -84,7 +85,6 @@ class adc_packet;
   int unsigned records_expected;
   cycle_t      first_record_cycle = -1;
   cycle_t      last_record_cycle = -1;
-  adc_packet   released_before[$];
 
   function domain_t domain();
     return desc.domain;
@@ -97,6 +97,41 @@ class adc_packet;
 
   function string name();
     return $sformatf("packet %0d (thread %0d seq %0d domain %0d)", id, thread, seq, desc.domain);
+  endfunction
+
+  // Cycle in which the thread end reaches the watchdog, or -1
+  function cycle_t end_cycle();
+    if (cmp_seen) return cmp_cycle + 3;
+    return -1;
+  endfunction
+endclass
+
+// Error log entry the model expects: any of the kinds in the mask, and one of the AUX values
+class adc_log_entry;
+  int unsigned kinds;
+  thread_t     thread;
+  int unsigned aux[$];
+  bit          optional;
+  cycle_t      cycle;
+
+  function bit fits(err_log_t entry);
+    if (!kinds[entry.kind] || entry.thread != thread) return 0;
+    if (aux.size() == 0) return 1;
+    foreach (aux[i]) if (aux[i] == entry.aux) return 1;
+    return 0;
+  endfunction
+
+  function string name();
+    string text;
+    text = "";
+    for (int k = 0; k < ERR_KINDS; k++) if (kinds[k]) begin
+      err_kind_e kind;
+      kind = err_kind_e'(k);
+      text = {text, (text == "") ? "" : "/", kind.name()};
+    end
+    text = $sformatf("%s thread %0d aux", text, thread);
+    foreach (aux[i]) text = $sformatf("%s %0d", text, aux[i]);
+    return text;
   endfunction
 endclass
 
@@ -123,8 +158,17 @@ class adc_ref_model;
   // Copy run in progress on the stream
   adc_packet copy_packet;
 
-  // Expiry slots that a completed thread may have taken in the current backlog
-  int unsigned unsure_slots;
+  // Dispatch shown on the bus but not yet taken, per thread
+  bit      presented[NUM_THREADS];
+  domain_t presented_domain[NUM_THREADS];
+
+  // Error log entries expected and entries read but not yet explained
+  adc_log_entry log_expected[$];
+  err_log_t     log_unmatched[$];
+  cycle_t       log_unmatched_cycle[$];
+  int unsigned  log_read;
+  bit           log_lossy;
+  int unsigned  log_missing;
 
   // WDOG_LIMIT as seen by the watchdog: value from each change cycle on
   cycle_t      limit_change[$];
@@ -144,8 +188,8 @@ class adc_ref_model;
   int unsigned auto_release_count;
   int unsigned error_exact[ERR_KINDS];
   int unsigned error_either[$];
+  int unsigned error_optional[$];
   int unsigned records_total;
-  int unsigned ambiguous_count;
 
   function new(adc_tb_cfg cfg);
     this.cfg = cfg;
@@ -170,27 +214,135 @@ class adc_ref_model;
     auto_release_count = 0;
     error_exact = '{default: 0};
     error_either.delete();
+    error_optional.delete();
     records_total = 0;
-    ambiguous_count = 0;
+    presented = '{default: 0};
+    log_expected.delete();
+    log_unmatched.delete();
+    log_unmatched_cycle.delete();
+    log_read = 0;
+    log_lossy = 0;
+    log_missing = 0;
     history.delete();
     limit_change.delete();
     limit_value.delete();
     limit_change.push_back(0);
     limit_value.push_back(32'h10000);
-    unsure_slots = 0;
   endfunction
 
   function void error(string message);
     adc_tb_report::error(message);
   endfunction
 
-  // Errors whose kind depends on internal timing count against a set of kinds
-  function void log_either(int unsigned kinds);
-    error_either.push_back(kinds);
+  // Error event for the counters and the log. Several kinds in the mask mean that the
+  // specification leaves the kind free; an optional event may not happen at all.
+  function void log_event(int unsigned kinds, thread_t thread, int unsigned aux[$], bit optional = 0);
+    adc_log_entry entry;
+    int unsigned kind;
+    entry = new();
+    entry.kinds = kinds;
+    entry.thread = thread;
+    entry.aux = aux;
+    entry.optional = optional;
+    entry.cycle = now;
+    log_expected.push_back(entry);
+    if (optional) error_optional.push_back(kinds);
+    else if ($countones(kinds) > 1) error_either.push_back(kinds);
+    else begin
+      kind = 0;
+      while (!kinds[kind]) kind++;
+      error_exact[kind]++;
+    end
+    adc_tb_report::trace($sformatf("error event %s", entry.name()));
   endfunction
 
-  function void log_exact(err_kind_e kind);
-    error_exact[kind]++;
+  function void log_exact(err_kind_e kind, thread_t thread, int unsigned aux);
+    int unsigned values[$];
+    values.push_back(aux);
+    log_event(1 << kind, thread, values);
+  endfunction
+
+  // Domains the tracker can hold for a thread in its table: the last packet's domain, its
+  // re-tag target, and the domain of a new dispatch being linked
+  function void table_domains(thread_t thread, ref int unsigned domains[$]);
+    adc_packet packet;
+    packet = by_thread[thread];
+    domains.delete();
+    if (packet != null) begin
+      domains.push_back(packet.domain());
+      if (packet.cmp_seen && packet.retag) domains.push_back(packet.retag_domain);
+    end else begin
+      domains.push_back(0);
+    end
+    if (presented[thread]) domains.push_back(presented_domain[thread]);
+
+    // A thread returns to the pool before its record leaves, and can then be linked to a
+    // descriptor some cycles before the dispatch is shown on the bus
+    if (packet == null || packet.state == PKT_DONE || (packet.state == PKT_TIMEOUT && packet.late_seen))
+      foreach (waiting[c, i]) domains.push_back(waiting[c][i].domain());
+  endfunction
+
+  function void log_completion(int unsigned kinds, thread_t thread);
+    int unsigned domains[$];
+    table_domains(thread, domains);
+    log_event(kinds, thread, domains);
+  endfunction
+
+  function void note_presented(dispatch_t dispatch);
+    presented[dispatch.thread] = 1;
+    presented_domain[dispatch.thread] = dispatch.desc.domain;
+  endfunction
+
+  // Entry read from ERRLOG_DATA
+  function void on_log_entry(err_log_t entry, cycle_t cycle);
+    log_read++;
+    adc_tb_report::trace($sformatf("log entry kind %s thread %0d aux %0d", entry.kind.name(), entry.thread, entry.aux));
+    if (!match_log(entry)) begin
+      log_unmatched.push_back(entry);
+      log_unmatched_cycle.push_back(cycle);
+    end
+  endfunction
+
+  // The oldest event with a single kind and value is taken first, so that a loose event
+  // cannot take the entry of an exact one
+  function bit match_log(err_log_t entry);
+    for (int pass = 0; pass < 2; pass++)
+      foreach (log_expected[i])
+        if (log_expected[i].fits(entry) &&
+            (pass == 1 || ($countones(log_expected[i].kinds) == 1 && log_expected[i].aux.size() == 1 && !log_expected[i].optional))) begin
+          log_expected.delete(i);
+          return 1;
+        end
+    return 0;
+  endfunction
+
+  // An entry may be read before the model sees its cause (a grant held by backpressure)
+  function void retry_log(cycle_t cycle, bit final_check);
+    for (int i = log_unmatched.size() - 1; i >= 0; i--) begin
+      if (match_log(log_unmatched[i])) begin
+        log_unmatched.delete(i);
+        log_unmatched_cycle.delete(i);
+      end else if (final_check || cycle - log_unmatched_cycle[i] > 2000) begin
+        error($sformatf("error log entry kind %s thread %0d aux %0d, which the model does not expect",
+                        log_unmatched[i].kind.name(), log_unmatched[i].thread, log_unmatched[i].aux));
+        log_unmatched.delete(i);
+        log_unmatched_cycle.delete(i);
+      end
+    end
+  endfunction
+
+  // After the drain every expected entry has been read
+  function void check_log_drained();
+    int unsigned shown;
+    retry_log(now, 1);
+    shown = 0;
+    foreach (log_expected[i])
+      if (log_lossy && !log_expected[i].optional) begin
+        log_missing++;
+      end else if (!log_expected[i].optional) begin
+        if (shown < 8) error($sformatf("error event %s from cycle %0d never reached the log", log_expected[i].name(), log_expected[i].cycle));
+        shown++;
+      end
   endfunction
 
   // Descriptor accepted on a stream
@@ -272,6 +424,7 @@ class adc_ref_model;
     packet.order = next_order++;
     packet.state = PKT_RUNNING;
     by_thread[dispatch.thread] = packet;
+    presented[dispatch.thread] = 0;
     domain_open[packet.domain()].push_back(packet);
     dispatch_count[cls]++;
     if (keep_class_log) class_log.push_back(dispatch.cls);
@@ -325,19 +478,17 @@ class adc_ref_model;
     if (packet.pass_cycle < 0 || cycle < packet.pass_cycle) packet.pass_cycle = cycle;
   endfunction
 
-  // Completion handshake on port 0 or 1; returns the packet if it was or may have been accepted
+  // Completion handshake on port 0 or 1; returns the packet if it was accepted
   function adc_packet on_completion(int port, completion_t cmp, cycle_t cycle);
     adc_packet packet;
-    bit wrong_port;
-    wrong_port = (int'(cmp.thread[THREAD_W-1]) != port);
     packet = by_thread[cmp.thread];
     adc_tb_report::trace($sformatf("completion port %0d thread %0d seq %0d op %s retag %0d/%0d", port, cmp.thread, cmp.seq, cmp.op.name(), cmp.retag, cmp.retag_domain));
-    if (wrong_port) begin
-      log_either((1 << ERR_WRONG_PORT) | (1 << ERR_UNKNOWN));
+    if (int'(cmp.thread[THREAD_W-1]) != port) begin
+      log_completion(1 << ERR_WRONG_PORT, cmp.thread);
       return null;
     end
     if (packet == null || packet.seq[STAMP_W-1:0] != cmp.seq[STAMP_W-1:0]) begin
-      log_exact(ERR_UNKNOWN);
+      log_completion(1 << ERR_UNKNOWN, cmp.thread);
       return null;
     end
     if (packet.handshake_cycle < 0) packet.handshake_cycle = cycle;
@@ -347,26 +498,32 @@ class adc_ref_model;
         packet.cmp_cycle = cycle;
         decode(packet, cmp);
         mark_passed(packet, cycle);
-        if (packet.expiry_lo < 0 || cycle <= packet.expiry_lo) begin
-          packet.state = PKT_DONE;
-          if (packet.cmp_status == REC_DROP_MALFORMED) log_exact(ERR_MALFORMED);
-          if (packet.cmp_status != REC_DROP_MALFORMED && packet.retag) retag_count++;
+        packet.state = PKT_DONE;
+        if (packet.cmp_status == REC_DROP_MALFORMED) begin
+          log_exact(ERR_MALFORMED, cmp.thread, packet.domain());
+          packet.retag = 0;
         end else begin
-          packet.state = PKT_AMBIGUOUS;
-          ambiguous_count++;
+          if (packet.retag) retag_count++;
+          open_retag(packet);
         end
-        if (packet.cmp_status != REC_DROP_MALFORMED) open_retag(packet);
-        else packet.retag = 0;
         return packet;
       end
-      PKT_DONE: log_either((1 << ERR_DUPLICATE) | (1 << ERR_UNKNOWN));
-      PKT_AMBIGUOUS: log_either((1 << ERR_DUPLICATE) | (1 << ERR_LATE) | (1 << ERR_UNKNOWN));
+
+      // The thread returns to the pool when its release is handed to the enqueue arbiter,
+      // which the ports do not show; once its first record is out it is surely free.
+      PKT_DONE: begin
+        if (packet.released) log_completion(1 << ERR_UNKNOWN, cmp.thread);
+        else log_completion((1 << ERR_DUPLICATE) | (1 << ERR_UNKNOWN), cmp.thread);
+      end
       PKT_TIMEOUT: begin
         if (!packet.late_seen) begin
           packet.late_seen = 1;
-          log_exact(ERR_LATE);
+          packet.late_cycle = cycle;
+          log_completion(1 << ERR_LATE, cmp.thread);
+        end else if (packet.released && cycle > packet.late_cycle) begin
+          log_completion(1 << ERR_UNKNOWN, cmp.thread);
         end else begin
-          log_either((1 << ERR_LATE) | (1 << ERR_UNKNOWN));
+          log_completion((1 << ERR_LATE) | (1 << ERR_UNKNOWN), cmp.thread);
         end
       end
       default: error($sformatf("completion for %s in state %s", packet.name(), packet.state.name()));
@@ -374,21 +531,22 @@ class adc_ref_model;
     return null;
   endfunction
 
-  // Software release through QUAR_RELEASE
-  function void on_quar_release(thread_t thread);
+  // Software release through QUAR_RELEASE, acting from the cycle after the write
+  function void on_quar_release(thread_t thread, cycle_t cycle);
     adc_packet packet;
     packet = by_thread[thread];
-    if (packet != null && packet.state == PKT_TIMEOUT) packet.late_seen = 1;
+    if (packet != null && packet.state == PKT_TIMEOUT && !packet.late_seen) begin
+      packet.late_seen = 1;
+      packet.late_cycle = cycle + 1;
+    end
   endfunction
 
   function void expire(adc_packet packet, cycle_t cycle);
     packet.state = PKT_TIMEOUT;
     packet.timed_out = 1;
-    if (packet.expiry_lo < 0) packet.expiry_lo = cycle;
-    packet.expiry_hi = cycle;
-    packet.wdog_on = 1;
-    mark_passed(packet, packet.expiry_lo);
-    log_exact(ERR_TIMEOUT);
+    packet.expiry_cycle = cycle;
+    mark_passed(packet, cycle);
+    log_exact(ERR_TIMEOUT, packet.thread, packet.domain());
   endfunction
 
   function int unsigned limit_at(cycle_t cycle);
@@ -403,52 +561,34 @@ class adc_ref_model;
     adc_tb_report::trace($sformatf("watchdog limit %0d from cycle %0d", limit, cycle + 1));
   endfunction
 
-  // A completed thread stays armed until its thread end reaches the watchdog
-  function bit maybe_armed(adc_packet packet, cycle_t cycle);
-    if (packet.state == PKT_RUNNING) return 1;
-    if (packet.state == PKT_DONE || packet.state == PKT_AMBIGUOUS)
-      return packet.cmp_seen && cycle - packet.cmp_cycle <= cycle_t'(cfg.thread_end_delay);
-    return 0;
-  endfunction
-
-  // End of cycle: the watchdog rule, one expiry per cycle, lowest due thread first.
-  // A due thread that completed a few cycles ago may still take a slot, because
-  // its thread end has not reached the watchdog yet. We let it take the slot and
-  // widen the expiry window of every thread issued after it, until the backlog
-  // of due threads is gone.
+  // The watchdog rule of the specification. A thread is armed from its dispatch until its
+  // thread end (three cycles after the completion handshake) or its expiry slot. In every
+  // cycle the lowest-numbered due thread takes the slot. It expires unless its end comes
+  // in that cycle, and the tracker drops the expiry when the completion came first.
   function void tick(cycle_t cycle);
     int unsigned limit;
-    bit issued;
     now = cycle;
+    retry_log(cycle, 0);
     limit = limit_at(cycle - 3);
     foreach (by_thread[t]) begin
       adc_packet packet;
       packet = by_thread[t];
-      if (packet == null || packet.due || !maybe_armed(packet, cycle)) continue;
+      if (packet == null || packet.due || packet.due_taken || packet.state == PKT_QUEUED) continue;
+      if (packet.end_cycle() >= 0 && packet.end_cycle() < cycle) continue;
       if (limit != 0 && cycle >= packet.dispatch_cycle + 3 && cycle - packet.dispatch_cycle >= cycle_t'(limit)) begin
         packet.due = 1;
         packet.due_cycle = cycle;
       end
     end
-    issued = 0;
     foreach (by_thread[t]) begin
       adc_packet packet;
       packet = by_thread[t];
-      if (packet == null || !packet.due || packet.due_taken || !maybe_armed(packet, cycle)) continue;
-      if (issued) begin
-        if (packet.state == PKT_RUNNING && packet.expiry_lo < 0) packet.expiry_lo = packet.due_cycle;
-        continue;
-      end
-      issued = 1;
+      if (packet == null || !packet.due || packet.due_taken) continue;
+      if (packet.end_cycle() >= 0 && packet.end_cycle() < cycle) continue;
       packet.due_taken = 1;
-      if (packet.state == PKT_RUNNING) begin
-        if (packet.expiry_lo < 0) packet.expiry_lo = (cycle - unsure_slots > packet.due_cycle) ? cycle - unsure_slots : packet.due_cycle;
-        expire(packet, cycle);
-      end else begin
-        unsure_slots++;
-      end
+      if (packet.end_cycle() != cycle && packet.state == PKT_RUNNING) expire(packet, cycle);
+      return;
     end
-    if (!issued) unsure_slots = 0;
   endfunction
 
   // Ordering rule between a released packet and an older one still open
@@ -461,15 +601,13 @@ class adc_ref_model;
     if (older_fate == FATE_COMPLETED && older.retag) begin
       if (final_domain != older.retag_domain) return 0;
       if (older.domain() == dispatch_domain) return 1;
-      younger_event = (younger_fate == FATE_COMPLETED) ? younger.cmp_cycle : younger.expiry_lo;
+      younger_event = (younger_fate == FATE_COMPLETED) ? younger.cmp_cycle : younger.expiry_cycle;
       return older.cmp_cycle < younger_event;
     end
     return older.domain() == dispatch_domain || older.domain() == final_domain;
   endfunction
 
   function void check_pair(adc_packet younger, pkt_fate_e younger_fate, adc_packet older);
-    bit as_completed;
-    bit as_timeout;
     if (flush_domain.exists(older.domain()) || flush_domain.exists(younger.domain())) return;
     case (older.state)
       PKT_RUNNING: begin
@@ -479,14 +617,6 @@ class adc_ref_model;
       PKT_DONE, PKT_TIMEOUT: begin
         if (must_follow(younger, younger_fate, older, older.state == PKT_DONE ? FATE_COMPLETED : FATE_TIMEOUT))
           error($sformatf("%s released ahead of older %s", younger.name(), older.name()));
-      end
-      PKT_AMBIGUOUS: begin
-        as_completed = must_follow(younger, younger_fate, older, FATE_COMPLETED);
-        as_timeout = must_follow(younger, younger_fate, older, FATE_TIMEOUT);
-        if (as_completed && as_timeout)
-          error($sformatf("%s released ahead of older %s", younger.name(), older.name()));
-        else if (as_completed || as_timeout)
-          older.released_before.push_back(younger);
       end
       default: ;
     endcase
@@ -542,28 +672,8 @@ class adc_ref_model;
     end
     case (packet.state)
       PKT_RUNNING: begin
-        if (record.status == REC_DROP_TIMEOUT && (packet.due || packet.expiry_lo >= 0)) begin
-          if (packet.expiry_lo < 0) packet.expiry_lo = packet.due_cycle;
-          packet.due_taken = 1;
-          expire(packet, now);
-          return FATE_TIMEOUT;
-        end
-        error($sformatf("record %s for %s, which has not completed", record.status.name(), packet.name()));
+        error($sformatf("record %s for %s, which has neither completed nor expired", record.status.name(), packet.name()));
         return FATE_RUNNING;
-      end
-      PKT_AMBIGUOUS: begin
-        if (record.status == REC_DROP_TIMEOUT) begin
-          packet.state = PKT_TIMEOUT;
-          packet.timed_out = 1;
-          packet.late_seen = 1;
-          log_exact(ERR_TIMEOUT);
-          log_exact(ERR_LATE);
-          return FATE_TIMEOUT;
-        end
-        packet.state = PKT_DONE;
-        if (packet.cmp_status == REC_DROP_MALFORMED) log_exact(ERR_MALFORMED);
-        if (packet.retag) retag_count++;
-        return FATE_COMPLETED;
       end
       PKT_TIMEOUT: return FATE_TIMEOUT;
       default: return FATE_COMPLETED;
@@ -644,13 +754,6 @@ class adc_ref_model;
       check_order(packet, fate);
       packet.released = 1;
       close_domain(packet);
-      foreach (packet.released_before[i]) begin
-        adc_packet younger;
-        younger = packet.released_before[i];
-        if (must_follow(younger, younger.state == PKT_DONE ? FATE_COMPLETED : FATE_TIMEOUT, packet, fate))
-          error($sformatf("%s was released ahead of older %s", younger.name(), packet.name()));
-      end
-      packet.released_before.delete();
     end else begin
       fate = (packet.state == PKT_DONE) ? FATE_COMPLETED : FATE_TIMEOUT;
     end
@@ -691,9 +794,14 @@ class adc_ref_model;
     int unsigned total_expected;
     either_of = '{default: 0};
     total_counted = 0;
-    total_expected = error_either.size();
-    foreach (error_either[i])
+    total_expected = 0;
+    foreach (error_either[i]) begin
+      if ((error_either[i] & checked_kinds) == 0) continue;
+      total_expected++;
       for (int k = 0; k < ERR_KINDS; k++) if (error_either[i][k]) either_of[k]++;
+    end
+    foreach (error_optional[i])
+      for (int k = 0; k < ERR_KINDS; k++) if (error_optional[i][k]) either_of[k]++;
     for (int k = 0; k < ERR_KINDS; k++) begin
       if (!checked_kinds[k]) continue;
       total_counted += counts[k];
@@ -701,7 +809,8 @@ class adc_ref_model;
       if (counts[k] < error_exact[k] || counts[k] > error_exact[k] + either_of[k])
         error($sformatf("error counter %0d is %0d, expected %0d to %0d", k, counts[k], error_exact[k], error_exact[k] + either_of[k]));
     end
-    if (total_counted != total_expected)
-      error($sformatf("error counters add up to %0d, expected %0d", total_counted, total_expected));
+    if (total_counted < total_expected || total_counted > total_expected + error_optional.size())
+      error($sformatf("error counters add up to %0d, expected %0d to %0d", total_counted, total_expected,
+                      total_expected + error_optional.size()));
   endfunction
 endclass

@@ -3,8 +3,7 @@
 typedef enum {
   EXPECT_OK,
   EXPECT_ERR_THREAD,
-  EXPECT_ERR_REQUEST,
-  EXPECT_ANY
+  EXPECT_ERR_REQUEST
 } grant_expect_e;
 
 class adc_sem_request;
@@ -40,7 +39,6 @@ class adc_sem_checker;
   int unsigned grants_error[4];
   int unsigned ordered_grants;
   int unsigned auto_release_exact;
-  int unsigned auto_release_either;
 
   function new(adc_tb_cfg cfg, adc_ref_model model);
     this.cfg = cfg;
@@ -55,7 +53,6 @@ class adc_sem_checker;
     grants_error = '{default: 0};
     ordered_grants = 0;
     auto_release_exact = 0;
-    auto_release_either = 0;
   endfunction
 
   function void error(string message);
@@ -69,15 +66,29 @@ class adc_sem_checker;
     return packet;
   endfunction
 
-  // End of the packet's run as seen at a port, or -1 while it runs
+  // Completion handshake or expiry cycle of the packet, or -1 while it runs. The unit sees
+  // the thread as ended from two cycles later.
   function cycle_t end_cycle(adc_packet packet);
     if (packet.cmp_seen) return packet.cmp_cycle;
-    if (packet.state == PKT_TIMEOUT || packet.flushed) return packet.expiry_hi;
+    if (packet.expiry_cycle >= 0) return packet.expiry_cycle;
+    if (packet.flushed) return packet.first_record_cycle;
     return -1;
   endfunction
 
+  function bit ended_at(adc_packet packet, cycle_t cycle);
+    cycle_t ended;
+    ended = end_cycle(packet);
+    return ended >= 0 && cycle >= ended + 2;
+  endfunction
+
   function bit may_have_expired(adc_packet packet, cycle_t cycle);
-    return packet.expiry_lo >= 0 && packet.expiry_lo <= cycle;
+    return packet.expiry_cycle >= 0 && packet.expiry_cycle <= cycle;
+  endfunction
+
+  function void log_sem(err_kind_e kind, thread_t thread, sem_t sem, bit optional = 0);
+    int unsigned aux[$];
+    aux.push_back(sem);
+    model.log_event(1 << kind, thread, aux, optional);
   endfunction
 
   function bit has_pending(adc_packet packet, cycle_t cycle);
@@ -89,24 +100,27 @@ class adc_sem_checker;
   function void on_request(sem_req_t req, cycle_t cycle);
     adc_sem_request entry;
     adc_packet packet;
-    cycle_t ended;
     entry = new();
     entry.req = req;
     entry.req_cycle = cycle;
     packet = match(req.thread, req.seq);
     entry.packet = packet;
-    if (packet == null) begin
+    if (packet == null || ended_at(packet, cycle)) begin
       entry.outcome = EXPECT_ERR_THREAD;
+      entry.packet = null;
+      log_sem(ERR_SEM_THREAD, req.thread, req.sem);
     end else begin
-      ended = end_cycle(packet);
-      if (ended >= 0) entry.outcome = (ended + margin < cycle) ? EXPECT_ERR_THREAD : EXPECT_ANY;
-      else if (may_have_expired(packet, cycle + margin)) entry.outcome = EXPECT_ANY;
-      else if (has_pending(packet, cycle)) entry.outcome = EXPECT_ERR_REQUEST;
-      else if (owner[req.sem] != null && owner[req.sem].packet == packet && owner[req.sem].release_cycle < 0)
+      // A skip counts before a request checked in the same cycle, and a release after it
+      if (has_pending(packet, cycle)) entry.outcome = EXPECT_ERR_REQUEST;
+      else if (req.mode == SEM_ORDERED && packet.skip_cycle >= 0 && packet.skip_cycle <= cycle) entry.outcome = EXPECT_ERR_REQUEST;
+      else if (owner[req.sem] != null && owner[req.sem].packet == packet &&
+               (owner[req.sem].release_cycle < 0 || owner[req.sem].release_cycle >= cycle))
         entry.outcome = EXPECT_ERR_REQUEST;
-      else if (req.mode == SEM_ORDERED && packet.pass_cycle >= 0)
-        entry.outcome = (packet.pass_cycle + margin < cycle) ? EXPECT_ERR_REQUEST : EXPECT_ANY;
       else entry.outcome = EXPECT_OK;
+      if (entry.outcome == EXPECT_ERR_REQUEST) log_sem(ERR_SEM_REQUEST, req.thread, req.sem);
+
+      // Checked while the thread still runs, then cancelled by its end
+      if (end_cycle(packet) >= 0) entry.cancel_cycle = end_cycle(packet);
     end
     pending.push_back(entry);
   endfunction
@@ -175,15 +189,20 @@ class adc_sem_checker;
     end
     case (entry.outcome)
       EXPECT_OK:
-        if (gnt.status != GNT_OK && entry.cancel_cycle < 0)
+        if (gnt.status == GNT_ERR_REQUEST && entry.req.mode == SEM_ORDERED && entry.packet.skip_cycle > entry.req_cycle) begin
+          int unsigned aux[$];
+          aux.push_back(gnt.sem);
+          aux.push_back(entry.packet.skip_sem);
+          model.log_event(1 << ERR_SEM_REQUEST, gnt.thread, aux);
+        end else if (gnt.status != GNT_OK && entry.cancel_cycle < 0) begin
           error($sformatf("unjustified error grant %s to %s for semaphore %0d", gnt.status.name(), entry.packet.name(), gnt.sem));
+        end
       EXPECT_ERR_THREAD:
         if (gnt.status != GNT_ERR_THREAD)
           error($sformatf("grant %s to thread %0d seq %0d, which is not running that packet", gnt.status.name(), gnt.thread, gnt.seq));
       EXPECT_ERR_REQUEST:
         if (gnt.status != GNT_ERR_REQUEST)
           error($sformatf("grant %s to %s, expected GNT_ERR_REQUEST", gnt.status.name(), entry.packet.name()));
-      default: ;
     endcase
     if (gnt.status != GNT_OK) return;
 
@@ -205,22 +224,37 @@ class adc_sem_checker;
     owner[gnt.sem].packet = entry.packet;
     owner[gnt.sem].ordered = (entry.req.mode == SEM_ORDERED);
     owner[gnt.sem].grant_cycle = cycle;
-    if (ended >= 0) owner[gnt.sem].release_cycle = cycle;
+
+    // A grant made before the thread's end is delivered and then freed with the others
+    if (ended >= 0) begin
+      owner[gnt.sem].release_cycle = cycle;
+      if (entry.packet.cmp_seen) auto_release_exact++;
+      else if (entry.packet.expiry_cycle >= 0) log_sem(ERR_SEM_REVOKE, gnt.thread, gnt.sem);
+      else if (entry.packet.flushed) log_sem(ERR_SEM_REVOKE, gnt.thread, gnt.sem, 1);
+    end
   endfunction
 
   function void on_release(sem_rel_t rel, cycle_t cycle);
     adc_packet packet;
     packet = match(rel.thread, rel.seq);
-    if (packet == null || packet.state != PKT_RUNNING) return;
+    if (packet == null || ended_at(packet, cycle)) begin
+      log_sem(ERR_SEM_STALE, rel.thread, rel.sem);
+      return;
+    end
     if (rel.op == SEM_SKIP) begin
+      if (packet.skip_cycle >= 0 || (packet.pass_cycle >= 0 && packet.pass_cycle < cycle)) return;
+      packet.skip_cycle = cycle;
+      packet.skip_sem = rel.sem;
       model.mark_passed(packet, cycle);
       return;
     end
     if (owner[rel.sem] != null && owner[rel.sem].packet == packet && owner[rel.sem].release_cycle < 0)
       owner[rel.sem].release_cycle = cycle;
+    else
+      log_sem(ERR_SEM_REQUEST, rel.thread, rel.sem);
   endfunction
 
-  // A completion handshake that was, or may have been, accepted
+  // A completion handshake that was accepted
   function void on_completion(adc_packet packet, cycle_t cycle);
     bit held;
     held = 0;
@@ -228,15 +262,32 @@ class adc_sem_checker;
       if (owner[s] != null && owner[s].packet == packet && owner[s].release_cycle < 0) begin
         owner[s].release_cycle = cycle;
         held = 1;
-        if (packet.state == PKT_DONE) auto_release_exact++;
-        else auto_release_either++;
+        auto_release_exact++;
       end
-    if (held) begin
-      packet.held_semaphore = 1;
-    end else if (has_pending(packet, cycle)) begin
-      auto_release_either++;
-    end
+    if (held) packet.held_semaphore = 1;
     foreach (pending[i]) if (pending[i].packet == packet && pending[i].cancel_cycle < 0) pending[i].cancel_cycle = cycle;
+  endfunction
+
+  // Semaphores still held when an expiry reaches the unit are revoked. A release checked
+  // before that still frees its semaphore.
+  function void tick(cycle_t cycle);
+    foreach (model.by_thread[t]) begin
+      adc_packet packet;
+      bit revoked;
+      packet = model.by_thread[t];
+      if (packet == null || packet.revokes_noted) continue;
+      revoked = packet.flushed && !packet.cmp_seen && packet.expiry_cycle < 0;
+      if (!revoked && (packet.expiry_cycle < 0 || cycle < packet.expiry_cycle + 2)) continue;
+      packet.revokes_noted = 1;
+      foreach (owner[s])
+        if (owner[s] != null && owner[s].packet == packet && owner[s].release_cycle < 0) begin
+          owner[s].release_cycle = cycle;
+          log_sem(ERR_SEM_REVOKE, packet.thread, sem_t'(s), revoked);
+        end
+      foreach (pending[i])
+        if (pending[i].packet == packet && pending[i].cancel_cycle < 0)
+          pending[i].cancel_cycle = revoked ? packet.first_record_cycle : packet.expiry_cycle;
+    end
   endfunction
 
   // Requests that are still owed a grant when traffic has stopped

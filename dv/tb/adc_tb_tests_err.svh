@@ -134,10 +134,10 @@ function automatic int unsigned note_expiry(adc_packet head, adc_packet next, in
     adc_tb_report::error($sformatf("%s did not time out (%s)", head.name(), label));
     return worst;
   end
-  if (head.expiry_lo != head.expiry_hi || head.expiry_hi != head.dispatch_cycle + effective_limit(cfg.wdog_limit))
-    adc_tb_report::error($sformatf("%s expiry window %0d..%0d, expected %0d", head.name(), head.expiry_lo, head.expiry_hi,
+  if (head.expiry_cycle != head.dispatch_cycle + effective_limit(cfg.wdog_limit))
+    adc_tb_report::error($sformatf("%s expired in cycle %0d, expected %0d", head.name(), head.expiry_cycle,
                                    head.dispatch_cycle + effective_limit(cfg.wdog_limit)));
-  gap = int'(next.first_record_cycle - head.expiry_hi);
+  gap = int'(next.first_record_cycle - head.expiry_cycle);
   if (gap > int'(worst)) worst = gap;
   if (gap > 16) adc_tb_report::error($sformatf("%s released %0d cycles after its head expired (%s)", next.name(), gap, label));
   return worst;
@@ -227,9 +227,8 @@ task automatic test_bad_completions();
   finish_after(second, 0, plain_completion(second, OP_ENQUEUE, 3));
   wait_released(second);
   for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
-  reg_read(REG_ERRLOG_STATUS, data);
-  if (data[5:0] == 0) adc_tb_report::error("error log is empty after bad completions");
   finish_traffic();
+  if (env.model.log_read == 0) adc_tb_report::error("error log was empty after bad completions");
 endtask
 
 // A late completion or register release while the drop waits behind backpressure
@@ -825,6 +824,7 @@ task automatic test_regs();
   bit slverr;
   completion_t cmp;
   directed_mode();
+  cfg.check_log = 0;
   bring_up();
 
   reg_expect(REG_CTRL, 32'h1, "CTRL");
@@ -972,6 +972,8 @@ task automatic test_parity_domain();
   id = env.source.push(CLASS_DATA, domain);
   quick_plan(id, 5);
   wait_dispatch(id, trigger, 20000);
+  env.model.log_exact(ERR_PARITY_DOMAIN, trigger.thread, domain);
+  env.model.log_exact(ERR_FLUSH, trigger.thread, domain);
   foreach (victims[i]) begin
     wait_released(victims[i], 5000);
     if (victims[i].records_seen != 1 || !victims[i].flushed)
@@ -984,7 +986,7 @@ task automatic test_parity_domain();
       adc_tb_report::error($sformatf("flush drops out of list order: %s before %s", victims[i].name(), victims[i-1].name()));
   reg_read(REG_CNT_ERR + 4 * ERR_PARITY_DOMAIN, count);
   if (count == 0) adc_tb_report::error("CNT_ERR parity domain is 0 after a domain-table parity error");
-  finish_traffic(0);
+  finish_traffic();
 endtask
 
 // Parity error in the record of a domain's head entry, with running entries behind it.
@@ -1027,6 +1029,8 @@ task automatic test_parity_head();
     finish_test("parity injection path not given");
     return;
   end
+  env.model.log_exact(ERR_PARITY_RECORD, head.thread, domain);
+  env.model.log_exact(ERR_FLUSH, head.thread, domain);
   unhang(older, plain_completion(older, OP_ENQUEUE, 6));
   wait_released(head, 5000);
   foreach (behind[i]) begin
@@ -1041,7 +1045,7 @@ task automatic test_parity_head();
     adc_tb_report::error("records of the flushed domain left out of list order");
   reg_read(REG_CNT_ERR + 4 * ERR_PARITY_RECORD, count);
   if (count == 0) adc_tb_report::error("CNT_ERR parity record is 0 after a record parity error");
-  finish_traffic(0);
+  finish_traffic();
 endtask
 
 // Data descriptors wait behind control and timer ones for at most STARVE_LIMIT dispatches

@@ -136,23 +136,14 @@ task automatic check_registers(bit errors_checked = 1);
   for (int s = 0; s < REC_STATUS_KINDS; s++) reg_expect(REG_CNT_REC + 4 * s, env.model.record_count[s], $sformatf("CNT_REC status %0d", s));
   if (env.model.flush_domain.size() == 0) reg_expect(REG_CNT_RETAG, env.model.retag_count, "CNT_RETAG");
   reg_expect(REG_CNT_SEM_GRANT, env.semchk.grants_ok, "CNT_SEM_GRANT");
-  reg_read(REG_CNT_SEM_AUTO_RELEASE, data);
-  if (data < env.semchk.auto_release_exact || data > env.semchk.auto_release_exact + env.semchk.auto_release_either)
-    adc_tb_report::error($sformatf("CNT_SEM_AUTO_RELEASE is %0d, expected %0d to %0d", data, env.semchk.auto_release_exact,
-                                   env.semchk.auto_release_exact + env.semchk.auto_release_either));
+  reg_expect(REG_CNT_SEM_AUTO_RELEASE, env.semchk.auto_release_exact, "CNT_SEM_AUTO_RELEASE");
 
   for (int k = 0; k < ERR_KINDS; k++) begin
     reg_read(REG_CNT_ERR + 4 * k, data);
     counts[k] = data;
   end
-  checked = (1 << ERR_DUPLICATE) | (1 << ERR_LATE) | (1 << ERR_UNKNOWN) | (1 << ERR_WRONG_PORT) |
-            (1 << ERR_MALFORMED) | (1 << ERR_TIMEOUT);
+  checked = (1 << ERR_KINDS) - 1;
   if (errors_checked) env.model.check_error_counts(counts, checked);
-  if (env.model.flush_domain.size() == 0 && !env.semchk.parity_injected)
-    foreach (counts[k])
-      if ((k == ERR_PARITY_DOMAIN || k == ERR_PARITY_RECORD || k == ERR_PARITY_CONTEXT || k == ERR_TAIL ||
-           k == ERR_PARITY_SEM || k == ERR_FLUSH) && counts[k] != 0)
-        adc_tb_report::error($sformatf("error counter %0d is %0d with no fault injected", k, counts[k]));
 
   quarantined = 0;
   foreach (env.model.by_thread[t])
@@ -175,9 +166,23 @@ task automatic check_registers(bit errors_checked = 1);
   end
 endtask
 
-// Drain, then the scoreboard and register checks
+// Reads the log until it is empty, then every entry the model expects must have been read
+task automatic flush_log();
+  logic [APB_DATA_W-1:0] status;
+  if (!cfg.check_log) return;
+  forever begin
+    while (env.log_txn != null || !env.apb.idle()) step();
+    reg_read(REG_ERRLOG_STATUS, status);
+    if (status[5:0] == 0) break;
+    step(16);
+  end
+  env.model.check_log_drained();
+endtask
+
+// Drain, then the scoreboard, log and register checks
 task automatic finish_traffic(bit errors_checked = 1);
   drain();
+  flush_log();
   env.model.check_drained();
   env.semchk.check_drained();
   check_registers(errors_checked);
@@ -193,7 +198,9 @@ task automatic finish_traffic(bit errors_checked = 1);
     if (env.model.error_exact[k] != 0) measure($sformatf("events_%s", kind.name()), $sformatf("%0d", env.model.error_exact[k]));
   end
   measure("events_either_kind", $sformatf("%0d", env.model.error_either.size()));
-  measure("completions_near_expiry", $sformatf("%0d", env.model.ambiguous_count));
+  measure("events_optional", $sformatf("%0d", env.model.error_optional.size()));
+  if (cfg.check_log) measure("log_entries_checked", $sformatf("%0d", env.model.log_read));
+  if (env.model.log_lossy) measure("log_events_lost_to_overflow", $sformatf("%0d", env.model.log_missing));
   measure("semaphore_grants", $sformatf("%0d ok, %0d error", env.semchk.grants_ok,
           env.semchk.grants_error[1] + env.semchk.grants_error[2] + env.semchk.grants_error[3]));
   measure("cycles", $sformatf("%0d", cycle));
