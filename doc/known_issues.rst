@@ -67,10 +67,6 @@ Verification not yet done
        its build of the top takes many minutes.
    * - Place and route, equivalence and a gate-level test are not run.
      - They belong to a release, which this is not.
-   * - Parity errors in the context RAM and in the semaphore table have
-       no top-level test.
-     - Both are tested only in the unit testbenches (``tb_trk``,
-       ``tb_sem``).
    * - Error log entries that find the log full are checked only
        through the counters.
      - The testbench reads one entry per four cycles over APB. Tests

@@ -287,6 +287,16 @@ measures the targets, and the second the errors, semaphores and resets.
    * - ``parity_head``
      - A record parity error on a domain's head, with running entries
        behind it, flushing the domain.
+   * - ``parity_context``
+     - A context parity error on an expired head. Its drop leaves with
+       the flush status, its successor follows, the domain is not
+       flushed, and ``ERR_PARITY_CONTEXT`` and ``ERR_TIMEOUT`` raise the
+       interrupt.
+   * - ``parity_sem``
+     - A parity error on a held semaphore with a waiter. The waiter gets
+       ``GNT_ERR_PARITY``, ``ERR_PARITY_SEM`` raises the interrupt, and
+       the semaphore is granted to a new request afterwards while random
+       semaphore traffic continues on the others.
    * - ``long``
      - Every outcome, hangs, bad completions, semaphores and
        backpressure. ``make test`` runs it with 20,000 packets in the
@@ -296,8 +306,9 @@ measures the targets, and the second the errors, semaphores and resets.
 Parity errors are injected in the tracker and semaphore unit
 testbenches (``tb_trk parity_head``, ``parity_domain``,
 ``parity_context`` and ``tb_sem parity``), where a bit of a stored entry
-can be flipped directly, and in the top-level ``parity_domain`` and
-``parity_head``.
+can be flipped directly, and in the four top-level ``parity`` tests,
+which flip a bit of the RAM or flop array through its instance path
+while random traffic runs in other domains.
 
 Model cases
 -----------

@@ -54,6 +54,7 @@ class adc_packet;
   cycle_t due_cycle = -1;
   bit     due_taken;
   cycle_t expiry_cycle = -1;
+  bit     context_bad;
 
   // First completion handshake with the right stamp, accepted or late
   cycle_t      handshake_cycle = -1;
@@ -698,7 +699,7 @@ class adc_ref_model;
       expected_queue = '0;
       last = 1;
     end else if (fate == FATE_TIMEOUT) begin
-      status = REC_DROP_TIMEOUT;
+      status = packet.context_bad ? REC_DROP_FLUSH : REC_DROP_TIMEOUT;
       handle = packet.desc.handle;
       length = packet.desc.length;
       expected_queue = '0;

@@ -290,6 +290,12 @@ class adc_sem_checker;
     end
   endfunction
 
+  // A parity failure resets the semaphore: no owner, and its waiters get GNT_ERR_PARITY
+  function void on_parity(sem_t sem);
+    parity_injected = 1;
+    owner[sem] = null;
+  endfunction
+
   // Requests that are still owed a grant when traffic has stopped
   function void check_drained();
     foreach (pending[i]) begin

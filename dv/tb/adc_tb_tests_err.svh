@@ -1048,6 +1048,127 @@ task automatic test_parity_head();
   finish_traffic();
 endtask
 
+// Waits for irq_o, checks IRQ_STATUS against the kinds expected, and clears them
+task automatic expect_interrupt(logic [APB_DATA_W-1:0] kinds, string label);
+  logic [APB_DATA_W-1:0] status;
+  cycle_t start;
+  start = cycle;
+  while (!vif.irq && cycle - start < 40) step();
+  if (!vif.irq) adc_tb_report::error($sformatf("irq_o stayed low after %s", label));
+  reg_read(REG_IRQ_STATUS, status);
+  if (status != kinds) adc_tb_report::error($sformatf("IRQ_STATUS %h after %s, expected %h", status, label, kinds));
+  reg_write(REG_IRQ_STATUS, status);
+  step(2);
+  if (vif.irq) adc_tb_report::error($sformatf("irq_o high after IRQ_STATUS was cleared (%s)", label));
+endtask
+
+// Parity error in the context entry of an expired head. Its drop leaves with the flush
+// status, its successor follows, and the domain is not flushed.
+task automatic test_parity_context();
+  adc_packet head;
+  adc_packet next;
+  int unsigned domain;
+  int unsigned head_id;
+  int unsigned next_id;
+  cfg.packets = 1500;
+  cfg.domain_hi = 63;
+  cfg.retag_pct = 0;
+  cfg.run_min = 1;
+  cfg.run_max = 80;
+  cfg.wdog_limit = 400;
+  bring_up();
+  reg_write(REG_IRQ_ENABLE, 32'h1 << ERR_PARITY_CONTEXT);
+  while (env.model.dispatch_count[0] + env.model.dispatch_count[1] + env.model.dispatch_count[2] < 300) step();
+
+  domain = 102;
+  head_id = env.source.push(CLASS_DATA, domain);
+  next_id = env.source.push(CLASS_DATA, domain);
+  hang_plan(head_id);
+  quick_plan(next_id, 2);
+  wait_dispatch(head_id, head, 20000);
+  wait_dispatch(next_id, next, 20000);
+  step(10);
+  if (!flip_context_entry(head.thread)) begin
+    finish_test("parity injection path not given");
+    return;
+  end
+  head.context_bad = 1;
+  env.model.log_exact(ERR_PARITY_CONTEXT, head.thread, domain);
+  wait_released(head, 2000);
+  wait_released(next, 2000);
+  if (!head.timed_out || head.records_seen != 1) adc_tb_report::error($sformatf("%s: expected one drop after its expiry", head.name()));
+  if (next.first_record_cycle < head.first_record_cycle)
+    adc_tb_report::error($sformatf("%s left ahead of its expired head", next.name()));
+  expect_interrupt((32'h1 << ERR_PARITY_CONTEXT) | (32'h1 << ERR_TIMEOUT), "a context parity error");
+  reg_write(REG_IRQ_ENABLE, 0);
+  finish_traffic();
+endtask
+
+// Parity error in the entry of a held semaphore with a waiter. The waiter gets
+// GNT_ERR_PARITY, the former owner is not told, and the semaphore serves the next request.
+task automatic test_parity_sem();
+  adc_packet holder;
+  adc_packet waiter;
+  adc_packet later;
+  action_t steps[$];
+  int unsigned id;
+  int unsigned victim;
+  cfg.packets = 1500;
+  cfg.domain_hi = 63;
+  cfg.retag_pct = 0;
+  cfg.run_min = 1;
+  cfg.run_max = 80;
+  cfg.sem_pct = 30;
+  cfg.sem_count = NUM_SEMS / 2;
+  cfg.wdog_limit = 3000;
+  bring_up();
+  reg_write(REG_IRQ_ENABLE, 32'h1 << ERR_PARITY_SEM);
+  while (env.model.dispatch_count[0] + env.model.dispatch_count[1] + env.model.dispatch_count[2] < 300) step();
+
+  victim = NUM_SEMS - 1;
+  id = env.source.push(CLASS_DATA, 103);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, sem_t'(victim), SEM_UNORDERED));
+  steps.push_back(env.cluster.wait_action(400));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, holder, 20000);
+  while (env.semchk.owner[victim] == null || env.semchk.owner[victim].packet != holder) step();
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 104);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, sem_t'(victim), SEM_UNORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, sem_t'(victim), SEM_UNORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, waiter, 20000);
+  step(30);
+
+  if (!flip_sem_entry(victim)) begin
+    finish_test("parity injection path not given");
+    return;
+  end
+  env.semchk.on_parity(sem_t'(victim));
+  env.model.log_exact(ERR_PARITY_SEM, '0, victim);
+  wait_released(waiter, 2000);
+  if (env.semchk.grants_error[GNT_ERR_PARITY] != 1)
+    adc_tb_report::error($sformatf("%0d GNT_ERR_PARITY grants, expected one for the waiter", env.semchk.grants_error[GNT_ERR_PARITY]));
+  expect_interrupt(32'h1 << ERR_PARITY_SEM, "a semaphore parity error");
+
+  // The reset semaphore is free for a new owner
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 105);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, sem_t'(victim), SEM_UNORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, sem_t'(victim), SEM_UNORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, later, 20000);
+  wait_released(later, 2000);
+  wait_released(holder, 2000);
+  if (env.semchk.owner[victim] == null || env.semchk.owner[victim].packet != later)
+    adc_tb_report::error("the semaphore was not granted again after its parity reset");
+  reg_write(REG_IRQ_ENABLE, 0);
+  finish_traffic();
+endtask
+
 // Data descriptors wait behind control and timer ones for at most STARVE_LIMIT dispatches
 task automatic test_starvation();
   int unsigned limits[3] = '{4, 0, 8};
@@ -1208,6 +1329,8 @@ task automatic run_error_test(output bit found);
     "starvation": test_starvation();
     "parity_domain": test_parity_domain();
     "parity_head": test_parity_head();
+    "parity_context": test_parity_context();
+    "parity_sem": test_parity_sem();
     "torture": test_torture();
     "expiry_storm": test_expiry_storm();
     "load_balance": test_load_balance();
