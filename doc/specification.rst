@@ -496,10 +496,11 @@ release has arrived. So a second completion of a done thread is either a
 duplicate or unknown, and a second late completion of a quarantined
 thread is either late or unknown, depending on that hidden moment. Both
 kinds drop the completion without a record, change no state, and log
-the same thread and domain, so software can treat them alike. Once the
-packet's first record (or its drop) has been taken on the record stream,
-and for a quarantined thread after the cycle of its first late
-completion, the thread is free and such a completion is always unknown.
+the same thread and domain, so software can treat them alike. A
+completion whose handshake comes after the cycle in which the packet's
+first record (or its drop) was taken on the record stream, and for a
+quarantined thread also after its first late completion or register
+release, always finds the thread free and is unknown.
 
 An accepted completion whose outcome is malformed (see the outcome
 rules in :doc:`interface`) is still accepted. Its packet is released in
@@ -529,19 +530,19 @@ its expiry cycle. The end of a completed thread reaches the watchdog
 three cycles after its completion handshake (the tracker sends it two
 cycles after, and the watchdog registers it). If that end or a new
 dispatch of the lowest due thread comes in the same cycle, no thread
-expires in that cycle. It follows that lowering
-the limit never skips an expiry, that threads which become due together
-after the limit is lowered expire one per cycle in thread order, that a
-raised limit applies to threads not yet due, and that setting the limit
-to 0 stops new expiries but not those already due. A thread that stays
+expires in that cycle. It follows that lowering the limit never skips
+an expiry, that threads which become due together after the limit is
+lowered expire one per cycle in thread order, that a raised limit
+applies to threads not yet due, and that setting the limit to 0 stops
+new expiries but not those already due. A thread that stays
 in flight for more than 2\ :sup:`20` cycles while the watchdog is
 disabled becomes due as soon as a limit is set.
 
 A thread stays a candidate until its end reaches the watchdog, so a
 thread that completed in the cycle of its slot or up to two cycles
-before still takes that slot. The tracker then drops the expiry, because the
-completion came first (see Expiry meets completion), and no other thread
-expires in that cycle. For example, threads 3 and 9 are both due and
+before still takes that slot. The tracker then drops the expiry,
+because the completion came first (see Expiry meets completion), and no
+other thread expires in that cycle. For example, threads 3 and 9 are both due and
 thread 3 completes in cycle 100. Thread 3 takes the slot of cycle 100,
 where its expiry is dropped, and thread 9 expires in cycle 101. Had
 thread 3 completed in cycle 97, its end would reach the watchdog in
