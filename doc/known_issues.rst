@@ -70,10 +70,12 @@ Verification not yet done
    * - Error log entries that find the log full are checked only
        through the counters.
      - The testbench reads one entry per four cycles over APB. Tests
-       with a higher error rate (``expiry_storm``, ``torture``,
-       ``wdog_limit_lower``, ``long``) overflow the log, and the model
-       cannot tell which events were left out. Every entry that was read
-       is still matched, and every counter is compared exactly.
+       with a higher error rate overflow the log (in the last full run
+       ``malformed``, ``bad_completions``, ``hang_random``,
+       ``sem_ordered``, ``sem_ordered_reuse``, ``wdog_limit_lower``,
+       ``torture`` and ``expiry_storm``), and the model cannot tell
+       which events were left out. Every entry that was read is still
+       matched, and every counter is compared exactly.
    * - A semaphore revoke by a flush is optional in the model.
      - The model does not know the cycle in which the flush revokes a
        running thread, so a grant delivered after that may or may not be
