@@ -32,6 +32,25 @@ Missed targets
        commit's successor lookup and the compare port. No path was fixed
        by relaxing the clock.
 
+Failing tests
+-------------
+
+These tests stay in their lists and are named in ``dv/known_fails.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``regs`` in ``ingress_reduced`` and ``egress_reduced``
+     - ``ERRLOG_DATA`` moves its fields down in the reduced build. One
+       unknown completion of thread 1 on port 0 should read
+       0x2001_0000 (``KIND`` 2 in [31:28], ``THREAD`` 1 in [23:16],
+       ``AUX`` 0), but reads 0x0401_0000, which is the 29-bit log entry
+       placed at bit 0. The full-size builds are not affected because
+       their entry is 32 bits wide.
+
 Verification not yet done
 -------------------------
 
@@ -48,18 +67,19 @@ Verification not yet done
        its build of the top takes many minutes.
    * - Place and route, equivalence and a gate-level test are not run.
      - They belong to a release, which this is not.
-   * - Parity errors in the context RAM and in the semaphore table have
-       no top-level test.
-     - Both are tested only in the unit testbenches (``tb_trk``,
-       ``tb_sem``).
-   * - Some top-level checks accept two outcomes.
-     - The reference model accepts either error kind for a duplicate or
-       unknown, a wrong-port or unknown, and a late or unknown
-       completion, and compares only the completion and timeout error
-       counters in random tests. A semaphore request within four cycles
-       of its thread's state change may get either answer. Under a
-       backlog of expired threads the watchdog model gives a window
-       rather than an exact cycle.
+   * - Error log entries that find the log full are checked only
+       through the counters.
+     - The testbench reads one entry per four cycles over APB. Tests
+       with a higher error rate overflow the log (in the last full run
+       ``malformed``, ``bad_completions``, ``hang_random``,
+       ``sem_ordered``, ``sem_ordered_reuse``, ``wdog_limit_lower``,
+       ``torture`` and ``expiry_storm``), and the model cannot tell
+       which events were left out. Every entry that was read is still
+       matched, and every counter is compared exactly.
+   * - A semaphore revoke by a flush is optional in the model.
+     - The model does not know the cycle in which the flush revokes a
+       running thread, so a grant delivered after that may or may not be
+       revoked. Only the parity tests flush.
    * - Planted fault m27 survives and is waived.
      - It changes the semaphore unit's unlink candidate mask so that a
        thread in the last unlink stage can be picked again. No unit or

@@ -134,10 +134,10 @@ function automatic int unsigned note_expiry(adc_packet head, adc_packet next, in
     adc_tb_report::error($sformatf("%s did not time out (%s)", head.name(), label));
     return worst;
   end
-  if (head.expiry_lo != head.expiry_hi || head.expiry_hi != head.dispatch_cycle + effective_limit(cfg.wdog_limit))
-    adc_tb_report::error($sformatf("%s expiry window %0d..%0d, expected %0d", head.name(), head.expiry_lo, head.expiry_hi,
+  if (head.expiry_cycle != head.dispatch_cycle + effective_limit(cfg.wdog_limit))
+    adc_tb_report::error($sformatf("%s expired in cycle %0d, expected %0d", head.name(), head.expiry_cycle,
                                    head.dispatch_cycle + effective_limit(cfg.wdog_limit)));
-  gap = int'(next.first_record_cycle - head.expiry_hi);
+  gap = int'(next.first_record_cycle - head.expiry_cycle);
   if (gap > int'(worst)) worst = gap;
   if (gap > 16) adc_tb_report::error($sformatf("%s released %0d cycles after its head expired (%s)", next.name(), gap, label));
   return worst;
@@ -193,7 +193,7 @@ task automatic test_bad_completions();
   cfg.stale_pct = 0;
   cfg.wrong_port_pct = 0;
   cfg.auto_quar_release = 0;
-  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, (w == 0) ? 32'h0000_0020 : 32'h0);
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, (w == 0) ? 32'h0000_0020 : 32'h0);
   step(10);
   id = env.source.push(CLASS_DATA, 900);
   wait_dispatch(id, first);
@@ -226,10 +226,9 @@ task automatic test_bad_completions();
   if (second.state != PKT_RUNNING) adc_tb_report::error("a late completion after reuse ended the new packet");
   finish_after(second, 0, plain_completion(second, OP_ENQUEUE, 3));
   wait_released(second);
-  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
-  reg_read(REG_ERRLOG_STATUS, data);
-  if (data[5:0] == 0) adc_tb_report::error("error log is empty after bad completions");
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
   finish_traffic();
+  if (env.model.log_read == 0) adc_tb_report::error("error log was empty after bad completions");
 endtask
 
 // A late completion or register release while the drop waits behind backpressure
@@ -267,7 +266,7 @@ task automatic quarantine_held(int unsigned mode);
   if (!head.timed_out) adc_tb_report::error($sformatf("%s did not time out", head.name()));
 
   // Only the hung thread may take the next packet
-  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, (w == head.thread / 32) ? (32'h1 << (head.thread % 32)) : 32'h0);
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, (w == head.thread / 32) ? (32'h1 << (head.thread % 32)) : 32'h0);
   after_id = env.source.push(CLASS_DATA, 51);
   quick_plan(after_id, 1);
   step(20);
@@ -281,7 +280,7 @@ task automatic quarantine_held(int unsigned mode);
   cfg.tready_pct = 100;
   wait_dispatch(after_id, after, 5000);
   wait_released(after);
-  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
   if (head.records_seen != 1 || !head.timed_out) adc_tb_report::error($sformatf("%s: expected exactly one timeout drop", head.name()));
   finish_traffic();
 endtask
@@ -422,7 +421,7 @@ task automatic test_sem_protocol();
   // Old sequence numbers after the thread is reused
   reg_read(REG_CNT_ERR + 4 * ERR_SEM_STALE, stale_before);
   old = waiter;
-  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, (w == old.thread / 32) ? (32'h1 << (old.thread % 32)) : 32'h0);
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, (w == old.thread / 32) ? (32'h1 << (old.thread % 32)) : 32'h0);
   steps.delete();
   id = env.source.push(CLASS_DATA, 72);
   steps.push_back(env.cluster.sem_action(ACT_REQUEST, 11, SEM_ORDERED));
@@ -439,7 +438,7 @@ task automatic test_sem_protocol();
   step(30);
   if (waiter.pass_cycle >= 0) adc_tb_report::error("a stale skip passed the new packet's turn");
   wait_released(waiter, 2000);
-  for (int w = 0; w < 8; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
   finish_traffic();
   reg_read(REG_CNT_ERR + 4 * ERR_SEM_STALE, stale_after);
   if (stale_after - stale_before != 2)
@@ -825,6 +824,7 @@ task automatic test_regs();
   bit slverr;
   completion_t cmp;
   directed_mode();
+  cfg.check_log = 0;
   bring_up();
 
   reg_expect(REG_CTRL, 32'h1, "CTRL");
@@ -837,7 +837,9 @@ task automatic test_regs();
   reg_expect(REG_ERRLOG_STATUS, 0, "ERRLOG_STATUS");
   reg_expect(REG_QUAR_RELEASE, 0, "QUAR_RELEASE");
   for (int w = 0; w < 8; w++) begin
-    reg_expect(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF, $sformatf("THREAD_EN%0d", w));
+    logic [31:0] present;
+    for (int i = 0; i < 32; i++) present[i] = (w * 32 + i < NUM_THREADS);
+    reg_expect(REG_THREAD_EN + 4 * w, present, $sformatf("THREAD_EN%0d", w));
     reg_expect(REG_QUAR_STATUS + 4 * w, 0, $sformatf("QUAR_STATUS%0d", w));
   end
 
@@ -872,7 +874,7 @@ task automatic test_regs();
 
   // One unknown completion: counter, status bit, interrupt and log entry
   cmp = '0;
-  cmp.thread = 8'd17;
+  cmp.thread = thread_t'(17 % PORT_THREADS);
   cmp.seq = 32'h8000_0001;
   cmp.op = OP_ENQUEUE;
   cmp.copies = 1;
@@ -890,14 +892,15 @@ task automatic test_regs();
   if (vif.irq) adc_tb_report::error("irq_o high after the status bit was cleared");
   reg_expect(REG_ERRLOG_STATUS, 1, "ERRLOG_STATUS with one entry");
   reg_read(REG_ERRLOG_DATA, data);
-  if (data[31:28] != ERR_UNKNOWN || data[23:16] != 17) adc_tb_report::error($sformatf("log entry %h for an unknown completion of thread 17", data));
+  if (data[31:28] != ERR_UNKNOWN || data[23:16] != cmp.thread)
+    adc_tb_report::error($sformatf("log entry %h for an unknown completion of thread %0d", data, cmp.thread));
   reg_write(REG_ERRLOG_POP, 0);
   reg_expect(REG_ERRLOG_STATUS, 0, "ERRLOG_STATUS after a pop");
   reg_expect(REG_ERRLOG_DATA, 0, "ERRLOG_DATA when empty");
 
   // Overflow of the 32-entry log
   for (int i = 0; i < 40; i++) begin
-    cmp.thread = thread_t'(i % 128);
+    cmp.thread = thread_t'(i % PORT_THREADS);
     env.cluster.send_completion(0, cmp, cycle + 2 + i);
   end
   step(80);
@@ -969,6 +972,8 @@ task automatic test_parity_domain();
   id = env.source.push(CLASS_DATA, domain);
   quick_plan(id, 5);
   wait_dispatch(id, trigger, 20000);
+  env.model.log_exact(ERR_PARITY_DOMAIN, trigger.thread, domain);
+  env.model.log_exact(ERR_FLUSH, trigger.thread, domain);
   foreach (victims[i]) begin
     wait_released(victims[i], 5000);
     if (victims[i].records_seen != 1 || !victims[i].flushed)
@@ -981,7 +986,7 @@ task automatic test_parity_domain();
       adc_tb_report::error($sformatf("flush drops out of list order: %s before %s", victims[i].name(), victims[i-1].name()));
   reg_read(REG_CNT_ERR + 4 * ERR_PARITY_DOMAIN, count);
   if (count == 0) adc_tb_report::error("CNT_ERR parity domain is 0 after a domain-table parity error");
-  finish_traffic(0);
+  finish_traffic();
 endtask
 
 // Parity error in the record of a domain's head entry, with running entries behind it.
@@ -1024,6 +1029,8 @@ task automatic test_parity_head();
     finish_test("parity injection path not given");
     return;
   end
+  env.model.log_exact(ERR_PARITY_RECORD, head.thread, domain);
+  env.model.log_exact(ERR_FLUSH, head.thread, domain);
   unhang(older, plain_completion(older, OP_ENQUEUE, 6));
   wait_released(head, 5000);
   foreach (behind[i]) begin
@@ -1038,7 +1045,128 @@ task automatic test_parity_head();
     adc_tb_report::error("records of the flushed domain left out of list order");
   reg_read(REG_CNT_ERR + 4 * ERR_PARITY_RECORD, count);
   if (count == 0) adc_tb_report::error("CNT_ERR parity record is 0 after a record parity error");
-  finish_traffic(0);
+  finish_traffic();
+endtask
+
+// Waits for irq_o, checks IRQ_STATUS against the kinds expected, and clears them
+task automatic expect_interrupt(logic [APB_DATA_W-1:0] kinds, string label);
+  logic [APB_DATA_W-1:0] status;
+  cycle_t start;
+  start = cycle;
+  while (!vif.irq && cycle - start < 40) step();
+  if (!vif.irq) adc_tb_report::error($sformatf("irq_o stayed low after %s", label));
+  reg_read(REG_IRQ_STATUS, status);
+  if (status != kinds) adc_tb_report::error($sformatf("IRQ_STATUS %h after %s, expected %h", status, label, kinds));
+  reg_write(REG_IRQ_STATUS, status);
+  step(2);
+  if (vif.irq) adc_tb_report::error($sformatf("irq_o high after IRQ_STATUS was cleared (%s)", label));
+endtask
+
+// Parity error in the context entry of an expired head. Its drop leaves with the flush
+// status, its successor follows, and the domain is not flushed.
+task automatic test_parity_context();
+  adc_packet head;
+  adc_packet next;
+  int unsigned domain;
+  int unsigned head_id;
+  int unsigned next_id;
+  cfg.packets = 1500;
+  cfg.domain_hi = 63;
+  cfg.retag_pct = 0;
+  cfg.run_min = 1;
+  cfg.run_max = 80;
+  cfg.wdog_limit = 400;
+  bring_up();
+  reg_write(REG_IRQ_ENABLE, 32'h1 << ERR_PARITY_CONTEXT);
+  while (env.model.dispatch_count[0] + env.model.dispatch_count[1] + env.model.dispatch_count[2] < 300) step();
+
+  domain = 102;
+  head_id = env.source.push(CLASS_DATA, domain);
+  next_id = env.source.push(CLASS_DATA, domain);
+  hang_plan(head_id);
+  quick_plan(next_id, 2);
+  wait_dispatch(head_id, head, 20000);
+  wait_dispatch(next_id, next, 20000);
+  step(10);
+  if (!flip_context_entry(head.thread)) begin
+    finish_test("parity injection path not given");
+    return;
+  end
+  head.context_bad = 1;
+  env.model.log_exact(ERR_PARITY_CONTEXT, head.thread, domain);
+  wait_released(head, 2000);
+  wait_released(next, 2000);
+  if (!head.timed_out || head.records_seen != 1) adc_tb_report::error($sformatf("%s: expected one drop after its expiry", head.name()));
+  if (next.first_record_cycle < head.first_record_cycle)
+    adc_tb_report::error($sformatf("%s left ahead of its expired head", next.name()));
+  expect_interrupt((32'h1 << ERR_PARITY_CONTEXT) | (32'h1 << ERR_TIMEOUT), "a context parity error");
+  reg_write(REG_IRQ_ENABLE, 0);
+  finish_traffic();
+endtask
+
+// Parity error in the entry of a held semaphore with a waiter. The waiter gets
+// GNT_ERR_PARITY, the former owner is not told, and the semaphore serves the next request.
+task automatic test_parity_sem();
+  adc_packet holder;
+  adc_packet waiter;
+  adc_packet later;
+  action_t steps[$];
+  int unsigned id;
+  int unsigned victim;
+  cfg.packets = 1500;
+  cfg.domain_hi = 63;
+  cfg.retag_pct = 0;
+  cfg.run_min = 1;
+  cfg.run_max = 80;
+  cfg.sem_pct = 30;
+  cfg.sem_count = NUM_SEMS / 2;
+  cfg.wdog_limit = 3000;
+  bring_up();
+  reg_write(REG_IRQ_ENABLE, 32'h1 << ERR_PARITY_SEM);
+  while (env.model.dispatch_count[0] + env.model.dispatch_count[1] + env.model.dispatch_count[2] < 300) step();
+
+  victim = NUM_SEMS - 1;
+  id = env.source.push(CLASS_DATA, 103);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, sem_t'(victim), SEM_UNORDERED));
+  steps.push_back(env.cluster.wait_action(400));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, holder, 20000);
+  while (env.semchk.owner[victim] == null || env.semchk.owner[victim].packet != holder) step();
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 104);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, sem_t'(victim), SEM_UNORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, sem_t'(victim), SEM_UNORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, waiter, 20000);
+  step(30);
+
+  if (!flip_sem_entry(victim)) begin
+    finish_test("parity injection path not given");
+    return;
+  end
+  env.semchk.on_parity(sem_t'(victim));
+  env.model.log_exact(ERR_PARITY_SEM, '0, victim);
+  wait_released(waiter, 2000);
+  if (env.semchk.grants_error[GNT_ERR_PARITY] != 1)
+    adc_tb_report::error($sformatf("%0d GNT_ERR_PARITY grants, expected one for the waiter", env.semchk.grants_error[GNT_ERR_PARITY]));
+  expect_interrupt(32'h1 << ERR_PARITY_SEM, "a semaphore parity error");
+
+  // The reset semaphore is free for a new owner
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 105);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, sem_t'(victim), SEM_UNORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, sem_t'(victim), SEM_UNORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, later, 20000);
+  wait_released(later, 2000);
+  wait_released(holder, 2000);
+  if (env.semchk.owner[victim] == null || env.semchk.owner[victim].packet != later)
+    adc_tb_report::error("the semaphore was not granted again after its parity reset");
+  reg_write(REG_IRQ_ENABLE, 0);
+  finish_traffic();
 endtask
 
 // Data descriptors wait behind control and timer ones for at most STARVE_LIMIT dispatches
@@ -1060,7 +1188,7 @@ task automatic test_starvation();
     start = env.model.class_log.size();
     while (env.model.class_log.size() < start + 600) begin
       for (int c = 0; c < 3; c++)
-        while (env.source.queued[c].size() < 3) void'(env.source.push(class_e'(c), $urandom_range(4095, 0)));
+        while (env.source.queued[c].size() < 3) void'(env.source.push(class_e'(c), $urandom_range(NUM_DOMAINS - 1, 0)));
       step();
     end
 
@@ -1141,7 +1269,7 @@ task automatic test_stamp_guard();
   cfg.stall_limit = 1000000;
   bring_up();
   set_limit(0);
-  hung_id = env.source.push(CLASS_DATA, 4095);
+  hung_id = env.source.push(CLASS_DATA, NUM_DOMAINS - 1);
   hang_plan(hung_id);
   wait_dispatch(hung_id, hung);
   last_dispatch = cycle;
@@ -1149,7 +1277,7 @@ task automatic test_stamp_guard();
   stalled_at = 0;
   while (cycle - last_dispatch < 2000) begin
     int unsigned count;
-    while (env.source.queued[0].size() < 3) void'(env.source.push(CLASS_DATA, $urandom_range(4094, 0)));
+    while (env.source.queued[0].size() < 3) void'(env.source.push(CLASS_DATA, $urandom_range(NUM_DOMAINS - 2, 0)));
     step();
     count = env.model.dispatch_count[0];
     if (count != last_count) begin
@@ -1166,7 +1294,7 @@ task automatic test_stamp_guard();
   unhang(hung, plain_completion(hung, OP_ENQUEUE, 1));
   wait_released(hung, 5000);
   for (int i = 0; i < 300; i++) begin
-    while (env.source.queued[0].size() < 3) void'(env.source.push(CLASS_DATA, $urandom_range(4094, 0)));
+    while (env.source.queued[0].size() < 3) void'(env.source.push(CLASS_DATA, $urandom_range(NUM_DOMAINS - 2, 0)));
     step();
   end
   if (env.model.dispatch_count[0] < stalled_at + 100) adc_tb_report::error("dispatch did not resume after the old packet left");
@@ -1201,6 +1329,8 @@ task automatic run_error_test(output bit found);
     "starvation": test_starvation();
     "parity_domain": test_parity_domain();
     "parity_head": test_parity_head();
+    "parity_context": test_parity_context();
+    "parity_sem": test_parity_sem();
     "torture": test_torture();
     "expiry_storm": test_expiry_storm();
     "load_balance": test_load_balance();
