@@ -32,25 +32,6 @@ Missed targets
        commit's successor lookup and the compare port. No path was fixed
        by relaxing the clock.
 
-Failing tests
--------------
-
-These tests stay in their lists and are named in ``dv/known_fails.txt``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``regs`` in ``ingress_reduced`` and ``egress_reduced``
-     - ``ERRLOG_DATA`` moves its fields down in the reduced build. One
-       unknown completion of thread 1 on port 0 should read
-       0x2001_0000 (``KIND`` 2 in [31:28], ``THREAD`` 1 in [23:16],
-       ``AUX`` 0), but reads 0x0401_0000, which is the 29-bit log entry
-       placed at bit 0. The full-size builds are not affected because
-       their entry is 32 bits wide.
-
 Verification not yet done
 -------------------------
 
