@@ -825,7 +825,7 @@ module tb_sem;
   function automatic void config_default();
     cfg_sems.delete();
     for (int i = 0; i < 4; i++) begin
-      cfg_sems.push_back(i * 17 + 3);
+      cfg_sems.push_back(sm(i * 17 + 3));
     end
     cfg_domains = 3;
     cfg_dispatch = 300;
@@ -1307,6 +1307,7 @@ module tb_sem;
 
   // Flip one stored bit of a semaphore entry for the next cycle
   function automatic void flip_parity(int s, int position);
+    position = position % $bits(dut.u_table.entry_q[0]);
     dut.u_table.entry_q[s][position] = !dut.u_table.entry_q[s][position];
     parity_sem_next = s;
   endfunction
@@ -1478,6 +1479,16 @@ module tb_sem;
     return n;
   endfunction
 
+  // Directed tests name threads and semaphores of the full-size build, and a reduced build folds
+  // them onto its own. The numbers are chosen to stay distinct after folding.
+  function automatic int th(int n);
+    return n % NT;
+  endfunction
+
+  function automatic int sm(int n);
+    return n % NS;
+  endfunction
+
   // Channels closed until the unit accepts, then a stale request in the first cycle
   task automatic test_accept();
     start_test("accept");
@@ -1505,43 +1516,49 @@ module tb_sem;
     int order[$];
     start_test("unordered_fifo");
     for (int i = 0; i < 8; i++) begin
-      dispatch(10 + 20 * i, i % 3);
+      dispatch(th(10 + 20 * i), i % 3);
     end
     step(3);
-    send_req(10, thread_seq[10], 9, SEM_UNORDERED);
+    send_req(th(10), thread_seq[th(10)], sm(9), SEM_UNORDERED);
     step(8);
     order = '{10, 150, 30, 130, 50, 110, 70, 90};
+    foreach (order[i]) begin
+      order[i] = th(order[i]);
+    end
     for (int i = 1; i < order.size(); i++) begin
-      send_req(order[i], thread_seq[order[i]], 9, SEM_UNORDERED);
+      send_req(order[i], thread_seq[order[i]], sm(9), SEM_UNORDERED);
     end
     step(30);
     foreach (order[i]) begin
-      send_rel(order[i], thread_seq[order[i]], 9, SEM_RELEASE);
+      send_rel(order[i], thread_seq[order[i]], sm(9), SEM_RELEASE);
       step(6);
     end
     step(10);
-    expect_order(9, order);
+    expect_order(sm(9), order);
     finish_test();
   endtask
 
   // Ordered requests are granted in dispatch order whatever the request order
   task automatic test_ordered_turn();
     int threads[$];
+    int other;
     start_test("ordered_turn");
     threads = '{5, 9, 12, 200, 77};
     foreach (threads[i]) begin
+      threads[i] = th(threads[i]);
       dispatch(threads[i], 1);
     end
-    dispatch(40, 2);
+    other = th(42);
+    dispatch(other, 2);
     step(4);
     for (int i = threads.size() - 1; i >= 1; i--) begin
       send_req(threads[i], thread_seq[threads[i]], 3, SEM_ORDERED);
       step(2);
     end
-    send_req(40, thread_seq[40], 3, SEM_ORDERED);
+    send_req(other, thread_seq[other], 3, SEM_ORDERED);
     step(20);
-    expect_true(owner[3] == 40, "domain 2 thread not granted first");
-    send_rel(40, thread_seq[40], 3, SEM_RELEASE);
+    expect_true(owner[3] == other, "domain 2 thread not granted first");
+    send_rel(other, thread_seq[other], 3, SEM_RELEASE);
     send_req(threads[0], thread_seq[threads[0]], 3, SEM_ORDERED);
     step(20);
     foreach (threads[i]) begin
@@ -1555,7 +1572,7 @@ module tb_sem;
       step(6);
     end
     step(10);
-    expect_order(3, '{40, 5, 9, 12, 200, 77});
+    expect_order(3, '{other, threads[0], threads[1], threads[2], threads[3], threads[4]});
     finish_test();
   endtask
 
@@ -1583,10 +1600,10 @@ module tb_sem;
     expect_true(status == GNT_OK, "first ordered grant");
     send_rel(20, thread_seq[20], 6, SEM_RELEASE);
     step(3);
-    send_req(20, thread_seq[20], 8, SEM_ORDERED);
+    send_req(20, thread_seq[20], sm(8), SEM_ORDERED);
     step(10);
     expect_true(count_status(20, GNT_OK) == 2, "second ordered grant");
-    send_rel(20, thread_seq[20], 8, SEM_RELEASE);
+    send_rel(20, thread_seq[20], sm(8), SEM_RELEASE);
     send_rel(20, thread_seq[20], 0, SEM_SKIP);
     step(8);
 
@@ -1602,16 +1619,16 @@ module tb_sem;
     step(8);
 
     // two requests for one semaphore back to back, the second finds it pending or held
-    send_req(20, thread_seq[20], 11, SEM_UNORDERED);
-    send_req(20, thread_seq[20], 11, SEM_UNORDERED);
+    send_req(20, thread_seq[20], sm(11), SEM_UNORDERED);
+    send_req(20, thread_seq[20], sm(11), SEM_UNORDERED);
     step(10);
     expect_true(count_status(20, GNT_OK) == 4 && count_status(20, GNT_ERR_REQUEST) == 2,
                 "request of a held semaphore");
-    expect_true(owner[11] == 20 && waiters[11].size() == 0, "held semaphore changed");
-    send_req(20, thread_seq[20], 11, SEM_UNORDERED);
+    expect_true(owner[sm(11)] == 20 && waiters[sm(11)].size() == 0, "held semaphore changed");
+    send_req(20, thread_seq[20], sm(11), SEM_UNORDERED);
     step(8);
     expect_true(count_status(20, GNT_ERR_REQUEST) == 3, "request of a held semaphore, later");
-    send_rel(20, thread_seq[20], 11, SEM_RELEASE);
+    send_rel(20, thread_seq[20], sm(11), SEM_RELEASE);
     step(6);
 
     // an ordered request right behind a skip, before the tracker shows the thread passed
@@ -1619,19 +1636,19 @@ module tb_sem;
     step(3);
     send_rel(23, thread_seq[23], 0, SEM_SKIP);
     step(1);
-    send_req(23, thread_seq[23], 10, SEM_ORDERED);
+    send_req(23, thread_seq[23], sm(10), SEM_ORDERED);
     step(10);
     expect_true(count_status(23, GNT_ERR_REQUEST) == 1, "ordered request one cycle after a skip");
 
     // skip and ordered request checked in one cycle: the skip comes first
     dispatch(22, 3);
     step(3);
-    send_req(22, thread_seq[22], 10, SEM_ORDERED);
+    send_req(22, thread_seq[22], sm(10), SEM_ORDERED);
     send_rel(22, thread_seq[22], 0, SEM_SKIP);
     step(10);
     expect_true(count_status(22, GNT_ERR_REQUEST) + count_status(22, GNT_OK) == 1,
                 "request with a skip in one cycle");
-    send_rel(22, thread_seq[22], 10, SEM_RELEASE);
+    send_rel(22, thread_seq[22], sm(10), SEM_RELEASE);
     step(6);
     finish_test();
   endtask
@@ -1645,34 +1662,34 @@ module tb_sem;
     start_test("thread_order");
     cfg_msg_gap = 0;
     for (int round = 0; round < 4; round++) begin
-      t = 40 + round;
-      other = 80 + round;
+      t = th(40 + round);
+      other = th(80 + round);
       dispatch(t, round);
       dispatch(other, round);
       step(3 + round % 2);
 
       // double request of one semaphore
-      send_req(other, thread_seq[other], 50 + round, SEM_UNORDERED);
+      send_req(other, thread_seq[other], sm(50 + round), SEM_UNORDERED);
       step(8);
-      send_req(t, thread_seq[t], 20 + round, SEM_UNORDERED);
-      send_req(t, thread_seq[t], 20 + round, SEM_UNORDERED);
+      send_req(t, thread_seq[t], sm(20 + round), SEM_UNORDERED);
+      send_req(t, thread_seq[t], sm(20 + round), SEM_UNORDERED);
       step(12);
       expect_thread_order(t, '{GNT_OK, GNT_ERR_REQUEST});
-      send_rel(t, thread_seq[t], 20 + round, SEM_RELEASE);
-      send_rel(other, thread_seq[other], 50 + round, SEM_RELEASE);
+      send_rel(t, thread_seq[t], sm(20 + round), SEM_RELEASE);
+      send_rel(other, thread_seq[other], sm(50 + round), SEM_RELEASE);
       step(4);
 
       // after passing, a request and an ordered request right behind it
       send_rel(t, thread_seq[t], 0, SEM_SKIP);
       step(6);
-      send_req(other, thread_seq[other], 50 + round, SEM_UNORDERED);
+      send_req(other, thread_seq[other], sm(50 + round), SEM_UNORDERED);
       step(8);
-      send_req(t, thread_seq[t], 30 + round, SEM_UNORDERED);
-      send_req(t, thread_seq[t], 30 + round, SEM_ORDERED);
+      send_req(t, thread_seq[t], sm(30 + round), SEM_UNORDERED);
+      send_req(t, thread_seq[t], sm(30 + round), SEM_ORDERED);
       step(12);
       expect_thread_order(t, '{GNT_OK, GNT_ERR_REQUEST, GNT_OK, GNT_ERR_REQUEST});
-      send_rel(t, thread_seq[t], 30 + round, SEM_RELEASE);
-      send_rel(other, thread_seq[other], 50 + round, SEM_RELEASE);
+      send_rel(t, thread_seq[t], sm(30 + round), SEM_RELEASE);
+      send_rel(other, thread_seq[other], sm(50 + round), SEM_RELEASE);
       step(4);
     end
     finish_test();
@@ -1708,30 +1725,33 @@ module tb_sem;
     int order[$];
     start_test("end_cancel");
     for (int i = 0; i < 7; i++) begin
-      dispatch(100 + i, 4);
+      dispatch(th(100 + i), 4);
     end
     step(3);
     for (int i = 0; i < 7; i++) begin
-      send_req(100 + i, thread_seq[100+i], 12, SEM_UNORDERED);
+      send_req(th(100 + i), thread_seq[th(100 + i)], sm(12), SEM_UNORDERED);
     end
     step(20);
-    expect_true(owner[12] == 100, "head of the queue not granted");
-    send_req(100, thread_seq[100], 13, SEM_UNORDERED);
+    expect_true(owner[sm(12)] == th(100), "head of the queue not granted");
+    send_req(th(100), thread_seq[th(100)], sm(13), SEM_UNORDERED);
     step(10);
-    expect_true(owner[13] == 100, "second semaphore not granted");
-    end_thread(101, END_EXPIRE);
-    end_thread(103, END_REVOKE);
-    end_thread(106, END_COMPLETE);
+    expect_true(owner[sm(13)] == th(100), "second semaphore not granted");
+    end_thread(th(101), END_EXPIRE);
+    end_thread(th(103), END_REVOKE);
+    end_thread(th(106), END_COMPLETE);
     step(4);
-    end_thread(100, END_COMPLETE);
+    end_thread(th(100), END_COMPLETE);
     step(12);
 
     // re-dispatch a cancelled waiter at once and queue it again
-    dispatch(101, 4);
+    dispatch(th(101), 4);
     step(1);
-    send_req(101, thread_seq[101], 12, SEM_UNORDERED);
+    send_req(th(101), thread_seq[th(101)], sm(12), SEM_UNORDERED);
     step(10);
     order = '{100, 102, 104, 105, 101};
+    foreach (order[i]) begin
+      order[i] = th(order[i]);
+    end
     for (int i = 1; i < order.size(); i++) begin
       gnt_status_e status;
       wait_grant(order[i], status);
@@ -1739,12 +1759,12 @@ module tb_sem;
       if (i == 2) begin
         end_thread(order[i], END_EXPIRE);
       end else begin
-        send_rel(order[i], thread_seq[order[i]], 12, SEM_RELEASE);
+        send_rel(order[i], thread_seq[order[i]], sm(12), SEM_RELEASE);
       end
       step(4);
     end
     step(10);
-    expect_order(12, order);
+    expect_order(sm(12), order);
     finish_test();
   endtask
 
@@ -1753,37 +1773,37 @@ module tb_sem;
     gnt_status_e status;
     start_test("parity");
     for (int i = 0; i < 5; i++) begin
-      dispatch(60 + i, i % 2);
+      dispatch(th(60 + i), i % 2);
     end
     step(3);
     for (int i = 0; i < 4; i++) begin
-      send_req(60 + i, thread_seq[60+i], 33, SEM_UNORDERED);
+      send_req(th(60 + i), thread_seq[th(60 + i)], sm(33), SEM_UNORDERED);
     end
     step(20);
-    expect_true(owner[33] == 60, "owner");
-    flip_parity(33, 4);
+    expect_true(owner[sm(33)] == th(60), "owner");
+    flip_parity(sm(33), 4);
     step(20);
     for (int i = 1; i < 4; i++) begin
-      expect_true(count_status(60 + i, GNT_ERR_PARITY) == 1, $sformatf(
-                  "waiter %0d without parity grant", 60 + i));
+      expect_true(count_status(th(60 + i), GNT_ERR_PARITY) == 1, $sformatf(
+                  "waiter %0d without parity grant", th(60 + i)));
     end
-    send_rel(60, thread_seq[60], 33, SEM_RELEASE);
-    send_req(64, thread_seq[64], 33, SEM_UNORDERED);
-    wait_grant(64, status);
+    send_rel(th(60), thread_seq[th(60)], sm(33), SEM_RELEASE);
+    send_req(th(64), thread_seq[th(64)], sm(33), SEM_UNORDERED);
+    wait_grant(th(64), status);
     expect_true(status == GNT_OK, "semaphore unusable after reset");
-    send_rel(64, thread_seq[64], 33, SEM_RELEASE);
+    send_rel(th(64), thread_seq[th(64)], sm(33), SEM_RELEASE);
 
     // an idle entry and one failing in the cycle a request joins
-    flip_parity(50, 26);
+    flip_parity(sm(50), 26);
     step(6);
-    send_req(61, thread_seq[61], 40, SEM_UNORDERED);
+    send_req(th(61), thread_seq[th(61)], sm(40), SEM_UNORDERED);
     step(2);
-    flip_parity(40, 0);
+    flip_parity(sm(40), 0);
     step(12);
-    expect_true(count_status(61, GNT_ERR_PARITY) + count_status(61, GNT_OK) >= 2,
+    expect_true(count_status(th(61), GNT_ERR_PARITY) + count_status(th(61), GNT_OK) >= 2,
                 "request meeting a parity failure");
-    if (owner[40] == 61) begin
-      send_rel(61, thread_seq[61], 40, SEM_RELEASE);
+    if (owner[sm(40)] == th(61)) begin
+      send_rel(th(61), thread_seq[th(61)], sm(40), SEM_RELEASE);
     end
     step(6);
     finish_test();
@@ -1793,19 +1813,19 @@ module tb_sem;
   task automatic test_backpressure();
     start_test("backpressure");
     for (int i = 0; i < 12; i++) begin
-      dispatch(i * 9, i % 2);
+      dispatch(th(i * 9), i % 2);
     end
     step(3);
     hold_grants = 1'b1;
     for (int i = 0; i < 12; i++) begin
-      send_req(i * 9, thread_seq[i*9], 20 + (i % 3), SEM_UNORDERED);
+      send_req(th(i * 9), thread_seq[th(i * 9)], sm(20 + (i % 3)), SEM_UNORDERED);
     end
     step(30);
     for (int i = 0; i < 12; i += 2) begin
-      send_rel(i * 9, thread_seq[i*9], 0, SEM_SKIP);
+      send_rel(th(i * 9), thread_seq[th(i * 9)], 0, SEM_SKIP);
     end
-    send_req(200, 32'h0, 20, SEM_UNORDERED);
-    send_req(201, 32'h0, 20, SEM_UNORDERED);
+    send_req(th(200), 32'h0, sm(20), SEM_UNORDERED);
+    send_req(th(201), 32'h0, sm(20), SEM_UNORDERED);
     end_thread(9, END_COMPLETE);
     end_thread(27, END_EXPIRE);
     step(60);
@@ -1848,8 +1868,8 @@ module tb_sem;
     cfg_backpressure = 300;
     cfg_stale = 20;
     cfg_parity = 3;
-    cfg_sems.push_back(62);
-    cfg_sems.push_back(0);
+    cfg_sems.push_back(sm(62));
+    cfg_sems.push_back(sm(0));
     run_random(25000);
     finish_test();
   endtask
@@ -1857,8 +1877,8 @@ module tb_sem;
   task automatic test_random_contention();
     start_test("random_contention");
     cfg_sems.delete();
-    cfg_sems.push_back(11);
-    cfg_sems.push_back(12);
+    cfg_sems.push_back(sm(11));
+    cfg_sems.push_back(sm(12));
     cfg_domains = 1;
     cfg_max_threads = 200;
     cfg_dispatch = 500;
