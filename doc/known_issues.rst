@@ -60,12 +60,6 @@ Verification not yet done
        of its thread's state change may get either answer. Under a
        backlog of expired threads the watchdog model gives a window
        rather than an exact cycle.
-   * - Planted fault m27 survives and is waived.
-     - It changes the semaphore unit's unlink candidate mask so that a
-       thread in the last unlink stage can be picked again. No unit or
-       top-level test sees it, and no proof was made that the second
-       unlink leaves every state unchanged. A directed test of unlinks
-       in back-to-back cycles is the next step.
    * - Planted fault m02 is waived.
      - It changes the reset value of the watchdog's enable flag, which
        only gates threads that are armed, and arming is reset with it.

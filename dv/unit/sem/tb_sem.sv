@@ -1809,6 +1809,189 @@ module tb_sem;
     finish_test();
   endtask
 
+  // Cycle in which the unit sees the first of the ends queued by the test
+  task automatic await_first_end(output longint at);
+    at = NEVER;
+    for (int n = 0; n < 20 && at == NEVER; n++) begin
+      step(1);
+      for (int i = 0; i < END_SLOTS; i++) begin
+        if (thread_end[i].valid) begin
+          at = cycle;
+        end
+      end
+    end
+    expect_true(at != NEVER, "ends not driven");
+  endtask
+
+  // Cancelled nodes leave at one per cycle. An end seen in cycle e is applied in e + 1, the node
+  // is a registered candidate from e + 3, and a node picked in cycle p is unlinked in p + 2, so
+  // the last of n nodes whose candidates are all there by their turn is gone in cycle e + 5 + n.
+  task automatic expect_unlinks(int nodes[$], int sem, longint first_end);
+    longint deadline;
+    longint gone_at;
+    deadline = first_end + 5 + nodes.size();
+    gone_at  = NEVER;
+    while (cycle <= deadline + 40 && gone_at == NEVER) begin
+      bit any;
+      any = 1'b0;
+      foreach (nodes[i]) begin
+        any |= dut.u_table.linked_q[nodes[i]] && dut.u_table.link_sem_q[nodes[i]] == sem_t'(sem);
+      end
+      if (!any) begin
+        gone_at = cycle;
+      end else begin
+        step(1);
+      end
+    end
+    $display("tb_sem: %0d cancelled nodes out %0d cycles after the first end", nodes.size(),
+             gone_at - first_end);
+    expect_true(gone_at <= deadline, $sformatf(
+                "%0d cancelled nodes out %0d cycles after the first end, limit %0d", nodes.size(),
+                gone_at - first_end, deadline - first_end));
+  endtask
+
+  // Unlink picks in back-to-back cycles, where a node that joins the candidates late lies between
+  // the first pick and the pointer. The node in the last unlink stage must not take a pick slot
+  // from it. Threads 2, 9 and 13 end in one cycle and thread 5 two cycles later, so the picks
+  // run 2, 9, 13, 5 with no gap.
+  task automatic test_unlink_order();
+    int owner_thread;
+    int nodes[$];
+    longint first_end;
+    start_test("unlink_order");
+    owner_thread = 1;
+    nodes = '{2, 5, 9, 13};
+    dispatch(owner_thread, 0);
+    foreach (nodes[i]) begin
+      dispatch(nodes[i], 1);
+    end
+    step(3);
+    send_req(owner_thread, thread_seq[owner_thread], 6, SEM_UNORDERED);
+    step(10);
+    foreach (nodes[i]) begin
+      send_req(nodes[i], thread_seq[nodes[i]], 6, SEM_UNORDERED);
+    end
+    step(20);
+    expect_true(owner[6] == owner_thread && waiters[6].size() == 4, "queue not set up");
+    end_thread(2, END_COMPLETE);
+    end_thread(9, END_EXPIRE);
+    end_thread(13, END_REVOKE);
+    await_first_end(first_end);
+    step(1);
+    end_thread(5, END_EXPIRE);
+    expect_unlinks(nodes, 6, first_end);
+    send_rel(owner_thread, thread_seq[owner_thread], 6, SEM_RELEASE);
+    step(10);
+    finish_test();
+  endtask
+
+  // Sixteen waiters queue behind an owner, and twelve of them end four per cycle (the head, the
+  // tail, a run of neighbours and single nodes in between). The four live waiters keep their
+  // order, and four of the ended threads come back at once and wait for their old nodes to leave.
+  task automatic test_unlink_burst();
+    int owner_thread;
+    int waiter[16];
+    int live[$];
+    int victim[$];
+    int again[$];
+    int order[$];
+    int port_free[2];
+    int ends;
+    int sem;
+    int spare_sem;
+    longint first_end;
+    bit released[int];
+    start_test("unlink_burst");
+    owner_thread = th(1);
+    sem = sm(21);
+    spare_sem = sm(44);
+    for (int i = 0; i < 16; i++) begin
+      waiter[i] = th(8 + 13 * i);
+    end
+    dispatch(owner_thread, 0);
+    foreach (waiter[i]) begin
+      dispatch(waiter[i], 1 + i % 3);
+    end
+    step(3);
+    send_req(owner_thread, thread_seq[owner_thread], sem, SEM_UNORDERED);
+    step(10);
+    expect_true(owner[sem] == owner_thread, "owner not granted");
+    foreach (waiter[i]) begin
+      send_req(waiter[i], thread_seq[waiter[i]], sem, SEM_UNORDERED);
+    end
+    step(30);
+    expect_true(waiters[sem].size() == 16, "waiters not queued");
+
+    // four ends per cycle where the ports allow, a completion per port, an expiry and a revoke
+    victim = '{0, 2, 3, 4, 7, 8, 9, 10, 12, 13, 14, 15};
+    live = '{1, 5, 6, 11};
+    foreach (victim[i]) begin
+      victim[i] = waiter[victim[i]];
+    end
+    foreach (live[i]) begin
+      live[i] = waiter[live[i]];
+    end
+    port_free = '{3, 3};
+    ends = 0;
+    foreach (victim[i]) begin
+      int port;
+      port = port_slot(victim[i]);
+      if (port_free[port] > 0) begin
+        port_free[port]--;
+        end_thread(victim[i], END_COMPLETE);
+      end else begin
+        end_thread(victim[i], (ends % 2 == 0) ? END_EXPIRE : END_REVOKE);
+        ends++;
+      end
+    end
+    await_first_end(first_end);
+
+    // four of them dispatched again at once, asking for another semaphore while their old
+    // nodes are still linked
+    again = '{victim[0], victim[2], victim[5], victim[11]};
+    step(2);
+    foreach (again[i]) begin
+      dispatch(again[i], 0);
+    end
+    step(1);
+    foreach (again[i]) begin
+      send_req(again[i], thread_seq[again[i]], spare_sem, SEM_UNORDERED);
+    end
+    expect_unlinks(victim, sem, first_end);
+
+    // the live waiters keep their order, and the returned threads get the other semaphore
+    step(20);
+    order = '{owner_thread};
+    foreach (live[i]) begin
+      order.push_back(live[i]);
+    end
+    send_rel(owner_thread, thread_seq[owner_thread], sem, SEM_RELEASE);
+    foreach (live[i]) begin
+      gnt_status_e status;
+      wait_grant(live[i], status);
+      expect_true(status == GNT_OK, $sformatf("live waiter %0d status %s", live[i], status.name()));
+      step(2);
+      send_rel(live[i], thread_seq[live[i]], sem, SEM_RELEASE);
+    end
+    released.delete();
+    while (released.size() < again.size() && cycle < first_end + 2000) begin
+      int holder;
+      holder = owner[spare_sem];
+      if (holder >= 0 && !released.exists(holder)) begin
+        released[holder] = 1'b1;
+        send_rel(holder, thread_seq[holder], spare_sem, SEM_RELEASE);
+      end
+      step(1);
+    end
+    foreach (again[i]) begin
+      expect_true(count_status(again[i], GNT_OK) == 1, $sformatf(
+                  "returned thread %0d not granted", again[i]));
+    end
+    step(10);
+    expect_order(sem, order);
+    finish_test();
+  endtask
+
   // A stalled grant channel holds nothing else
   task automatic test_backpressure();
     start_test("backpressure");
@@ -1932,6 +2115,8 @@ module tb_sem;
     test_end_cancel();
     test_parity();
     test_backpressure();
+    test_unlink_order();
+    test_unlink_burst();
     test_random_basic();
     test_random_ends();
     test_random_contention();
