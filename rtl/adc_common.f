@@ -16,7 +16,12 @@ adc_trk_rtg.sv
 adc_trk_turn.sv
 adc_trk_flush.sv
 adc_trk.sv
+adc_sem_pkg.sv
+adc_sem_pick.sv
 adc_sem_table.sv
+adc_sem_unlink.sv
+adc_sem_grant.sv
+adc_sem_log.sv
 adc_sem.sv
 adc_err_wdog.sv
 adc_err_log.sv

@@ -25,10 +25,12 @@ module adc_sem_table
     output thread_mask_t linked_o,
     output sem_t         link_sem_o[NUM_THREADS],
 
-    // Pop of a queue head, taking the semaphore or only dropping a cancelled node
-    input logic pop_valid_i,
-    input sem_t pop_sem_i,
-    input logic pop_own_i,
+    // Pop of a queue head, taking the semaphore or only dropping a cancelled node. The head is
+    // the one read at the grant select, which the grant stage has checked against the entry.
+    input logic    pop_valid_i,
+    input sem_t    pop_sem_i,
+    input thread_t pop_head_i,
+    input logic    pop_own_i,
 
     // Unlink of a cancelled node
     input logic    unlink_valid_i,
@@ -84,7 +86,7 @@ module adc_sem_table
   logic    pop_last;
   thread_t pop_next;
 
-  assign pop_head = entry_q[pop_sem_i].head;
+  assign pop_head = pop_head_i;
   assign pop_last = entry_q[pop_sem_i].tail == pop_head;
   assign pop_next = next_q[pop_head];
 
@@ -267,6 +269,7 @@ module adc_sem_table
 
   // Operations only on healthy entries, and never a pop and an unlink on one queue
   `ADC_NEVER(PopBadEntry, pop_valid_i && (!entry_q[pop_sem_i].waiting || parity_fail[pop_sem_i]))
+  `ADC_NEVER(PopNotHead, pop_valid_i && (entry_q[pop_sem_i].head != pop_head_i))
   `ADC_NEVER(PopOwned, pop_valid_i && pop_own_i && entry_q[pop_sem_i].owned)
   `ADC_NEVER(AppendBadEntry, append_valid_i && parity_fail[append_sem_i])
   `ADC_NEVER(AppendLinked, append_valid_i && linked_q[append_thread_i])

@@ -225,6 +225,9 @@ module tb_sem;
   // Grant order log for directed checks
   grant_t      grant_log         [        $];
 
+  // Threads whose stored sequence number was given a parity error
+  bit          seq_flipped       [       NT];
+
   function automatic void model_reset();
     rq_next = 0;
     for (int t = 0; t < NT; t++) begin
@@ -242,6 +245,7 @@ module tb_sem;
       skipped[t] = 1'b0;
       unlink_until[t] = -1;
       free_due[t] = NEVER;
+      seq_flipped[t] = 1'b0;
     end
     for (int d = 0; d < ND; d++) begin
       domain_list[d].delete();
@@ -574,6 +578,32 @@ module tb_sem;
     t = int'(g.thread);
     s = int'(g.sem);
     grant_log.push_back(make_grant(t, g.seq, s, g.status));
+
+    // a grant whose sequence number failed parity answers the pending request, and its semaphore
+    // stays free
+    if (g.status == GNT_ERR_PARITY && seq_flipped[t]) begin
+      id = pend[t];
+      seq_flipped[t] = 1'b0;
+      grants_err++;
+      if (id >= 0 && rq[id].seq == g.seq && rq[id].sem == s
+          && (rq[id].state == RQ_JOIN || rq[id].state == RQ_OWED)) begin
+        if (rq[id].state == RQ_JOIN) begin
+          expect_true(owner[s] == -1, $sformatf(
+                      "parity grant of sem %0d to thread %0d while thread %0d owns it", s, t,
+                      owner[s]));
+          leave_queue(id);
+        end
+        rq[id].state = RQ_GRANTED;
+        pend[t] = -1;
+        exp_reports.push_back(make_event(ERR_PARITY_SEM, 0, s));
+        checks++;
+        agent_granted(t, s, GNT_ERR_PARITY);
+      end else begin
+        fail($sformatf("parity grant of sem %0d to thread %0d without its request", s, t));
+      end
+      return;
+    end
+
     if (g.status == GNT_OK) begin
       grants_ok++;
       id = -1;
@@ -1305,6 +1335,12 @@ module tb_sem;
     end
   end
 
+  // Break the parity of a thread's stored sequence number, leaving its value intact
+  function automatic void flip_seq_parity(int t);
+    dut.u_grant.u_seq_ram.mem[t][SEQ_W] = !dut.u_grant.u_seq_ram.mem[t][SEQ_W];
+    seq_flipped[t] = 1'b1;
+  endfunction
+
   // Flip one stored bit of a semaphore entry for the next cycle
   function automatic void flip_parity(int s, int position);
     position = position % $bits(dut.u_table.entry_q[0]);
@@ -1992,6 +2028,51 @@ module tb_sem;
     finish_test();
   endtask
 
+  // Parity failure of a stored sequence number, on a grant from a queue and on an owed grant.
+  // The queued waiter gets GNT_ERR_PARITY instead of the semaphore, which goes to the next one.
+  task automatic test_seq_parity();
+    gnt_status_e status;
+    int holder;
+    int first;
+    int second;
+    int younger;
+    int older;
+    start_test("seq_parity");
+    holder = th(70);
+    first = th(75);
+    second = th(140);
+    older = th(201);
+    younger = th(231);
+    dispatch(holder, 0);
+    dispatch(first, 1);
+    dispatch(second, 2);
+    dispatch(older, 3);
+    dispatch(younger, 3);
+    step(3);
+    send_req(holder, thread_seq[holder], sm(14), SEM_UNORDERED);
+    wait_grant(holder, status);
+    send_req(first, thread_seq[first], sm(14), SEM_UNORDERED);
+    send_req(second, thread_seq[second], sm(14), SEM_UNORDERED);
+    step(10);
+    flip_seq_parity(first);
+    send_rel(holder, thread_seq[holder], sm(14), SEM_RELEASE);
+    wait_grant(first, status);
+    expect_true(status == GNT_ERR_PARITY, $sformatf("waiter got %s", status.name()));
+    wait_grant(second, status);
+    expect_true(status == GNT_OK, $sformatf("next waiter got %s", status.name()));
+    send_rel(second, thread_seq[second], sm(14), SEM_RELEASE);
+
+    // an ordered request waits behind the older thread's turn, and a skip cancels it
+    send_req(younger, thread_seq[younger], sm(15), SEM_ORDERED);
+    step(6);
+    flip_seq_parity(younger);
+    send_rel(younger, thread_seq[younger], 0, SEM_SKIP);
+    wait_grant(younger, status);
+    expect_true(status == GNT_ERR_PARITY, $sformatf("owed grant got %s", status.name()));
+    step(10);
+    finish_test();
+  endtask
+
   // A stalled grant channel holds nothing else
   task automatic test_backpressure();
     start_test("backpressure");
@@ -2114,6 +2195,7 @@ module tb_sem;
     test_stale();
     test_end_cancel();
     test_parity();
+    test_seq_parity();
     test_backpressure();
     test_unlink_order();
     test_unlink_burst();

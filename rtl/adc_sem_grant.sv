@@ -1,0 +1,393 @@
+// Grant stages of the semaphore unit
+//
+// Each cycle one grant is selected, round-robin among three sources: the free semaphores with a
+// waiter, the error grants of rejected requests, and the owed error grants. The grant is
+// performed in the next cycle and goes into a four-entry output buffer. The sequence numbers of
+// accepted requests are kept in a RAM and read at the perform stage, so a grant from a queue or
+// an owed grant gets its number one cycle after it enters the buffer.
+module adc_sem_grant
+  import adc_pkg::*;
+  import adc_sem_pkg::*;
+(
+    input logic clk_i,
+    // The assertion macros also sample the reset, in disable iff.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Table view
+    input logic    [NUM_SEMS-1:0] owned_i,
+    input logic    [NUM_SEMS-1:0] waiting_i,
+    input thread_t                head_i       [NUM_SEMS],
+    input logic    [NUM_SEMS-1:0] parity_fail_i,
+    input logic    [NUM_SEMS-1:0] revoke_pend_i,
+
+    // Thread state
+    input thread_mask_t queued_i,
+    input thread_mask_t owed_i,
+    input thread_mask_t pending_i,
+    input thread_mask_t pend_parity_i,
+    input sem_t         pend_sem_i   [NUM_THREADS],
+    input thread_end_t  end_i        [  END_SLOTS],
+    input thread_mask_t ending_i,
+
+    // Sequence number of an accepted request
+    input logic    seq_write_i,
+    input thread_t seq_thread_i,
+    input seq_t    seq_i,
+
+    // Error grant of a rejected request
+    input  logic                      reject_push_i,
+    input  reject_t                   reject_i,
+    output logic    [ERR_COUNT_W-1:0] reject_count_o,
+
+    // Pop of the selected queue
+    output logic    pop_valid_o,
+    output sem_t    pop_sem_o,
+    output thread_t pop_head_o,
+    output logic    pop_own_o,
+
+    // Grants performed
+    output logic    grant_live_o,
+    output thread_t grant_head_o,
+    output logic    owed_live_o,
+    output thread_t owed_thread_o,
+
+    // Grant whose sequence number failed parity, and whether it had taken its semaphore
+    output logic seq_fail_o,
+    output sem_t seq_fail_sem_o,
+    output logic seq_fail_own_o,
+
+    // Grant channel
+    output logic     sem_gnt_valid_o,
+    input  logic     sem_gnt_ready_i,
+    output sem_gnt_t sem_gnt_data_o,
+    output logic     grant_count_o
+);
+
+  `include "adc_assert.svh"
+
+  localparam int unsigned OUT_GRANTS = 4;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_GRANTS + 1);
+  localparam int unsigned SOURCES = 3;
+  localparam int unsigned SRC_SEM = 0;
+  localparam int unsigned SRC_REJECT = 1;
+  localparam int unsigned SRC_OWED = 2;
+
+  logic         [   NUM_SEMS-1:0] sem_cand;
+  logic                           sem_valid;
+  sem_t                           sem_pick;
+  thread_mask_t                   owed_cand_d;
+  thread_mask_t                   owed_cand_q;
+  logic                           owed_valid;
+  thread_t                        owed_pick;
+  logic         [    SOURCES-1:0] source_req;
+  logic         [    SOURCES-1:0] source_pick;
+  logic                           select_go;
+  logic         [OUT_COUNT_W-1:0] out_count;
+  logic                           out_empty;
+  logic                           out_push;
+  out_grant_t                     out_data;
+  out_grant_t                     out_head;
+  logic                           out_pop;
+  logic                           reject_empty;
+  reject_t                        reject_head;
+  logic                           reject_fresh_q;
+  logic                           reject_hold_q;
+  logic                           reject_take;
+
+  logic                           grant_valid_q;
+  logic         [    SOURCES-1:0] grant_source_q;
+  sem_t                           grant_sem_q;
+  thread_t                        grant_thread_q;
+  thread_t                        grant_head_q;
+  logic                           grant_pop;
+  logic                           grant_live;
+  logic                           owed_live;
+
+  // Select. The choice in flight is kept out, and the output buffer has room for it whatever the
+  // ready input does, because only the perform stage pushes.
+  always_comb begin
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      sem_cand[s] = !owned_i[s] && waiting_i[s] && !parity_fail_i[s] && !revoke_pend_i[s];
+    end
+    if (grant_valid_q && grant_source_q[SRC_SEM]) begin
+      sem_cand[grant_sem_q] = 1'b0;
+    end
+    owed_cand_d = owed_i & ~ending_i;
+    if (grant_valid_q && grant_source_q[SRC_OWED]) begin
+      owed_cand_d[grant_thread_q] = 1'b0;
+    end
+    if (select_go && source_pick[SRC_OWED]) begin
+      owed_cand_d[owed_pick] = 1'b0;
+    end
+  end
+
+  assign source_req[SRC_SEM] = sem_valid;
+  // A reject of a second request for the semaphore of a pending request carries the same
+  // semaphore and sequence number as the grant of the first, so it is held until the first is
+  // answered. The hold is registered from the head of the buffer to keep the 256-way read of the
+  // pending state off the select path, so such a reject waits one more cycle when it becomes the
+  // head. No reject is selected while another one is in flight.
+  assign source_req[SRC_REJECT] = !reject_empty
+      && !(reject_head.behind && (reject_fresh_q || reject_hold_q))
+      && !(grant_valid_q && grant_source_q[SRC_REJECT]);
+  assign source_req[SRC_OWED] = owed_valid;
+  assign select_go = (out_count <= OUT_COUNT_W'(OUT_GRANTS - 2)) && (|source_req);
+
+  adc_rr_arb #(
+      .N(SOURCES)
+  ) u_source_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (source_req),
+      .accept_i(select_go),
+      .grant_o (source_pick)
+  );
+
+  adc_sem_pick #(
+      .N(NUM_SEMS)
+  ) u_sem_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (sem_cand),
+      .accept_i(select_go && source_pick[SRC_SEM]),
+      .valid_o (sem_valid),
+      .index_o (sem_pick)
+  );
+
+  adc_sem_pick #(
+      .N(NUM_THREADS)
+  ) u_owed_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (owed_cand_q),
+      .accept_i(select_go && source_pick[SRC_OWED]),
+      .valid_o (owed_valid),
+      .index_o (owed_pick)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_cand_q    <= '0;
+      grant_valid_q  <= 1'b0;
+      grant_source_q <= '0;
+      grant_sem_q    <= '0;
+      grant_thread_q <= '0;
+      grant_head_q   <= '0;
+    end else begin
+      owed_cand_q    <= owed_cand_d;
+      grant_valid_q  <= select_go;
+      grant_source_q <= source_pick;
+      grant_sem_q    <= sem_pick;
+      grant_thread_q <= owed_pick;
+      grant_head_q   <= head_i[sem_pick];
+    end
+  end
+
+  // Perform. The head is read at the select, so a queue whose head an unlink removed since then,
+  // or an entry failing parity, gives up the slot. A head whose request was cancelled, or whose
+  // thread ends now, is only dropped.
+  assign grant_pop = grant_valid_q && grant_source_q[SRC_SEM] && waiting_i[grant_sem_q]
+      && !parity_fail_i[grant_sem_q] && (head_i[grant_sem_q] == grant_head_q);
+  assign grant_live = grant_pop && queued_i[grant_head_q] && !ends_now(grant_head_q, end_i);
+  assign owed_live = grant_valid_q && grant_source_q[SRC_OWED] && owed_i[grant_thread_q]
+      && !ends_now(
+      grant_thread_q, end_i
+  );
+  assign reject_take = grant_valid_q && grant_source_q[SRC_REJECT];
+
+  assign pop_valid_o = grant_pop;
+  assign pop_sem_o = grant_sem_q;
+  assign pop_head_o = grant_head_q;
+  assign pop_own_o = grant_live;
+  assign grant_live_o = grant_live;
+  assign grant_head_o = grant_head_q;
+  assign owed_live_o = owed_live;
+  assign owed_thread_o = grant_thread_q;
+
+  always_comb begin
+    out_push = 1'b0;
+    out_data = '0;
+    if (grant_live) begin
+      out_push              = 1'b1;
+      out_data.late_seq     = 1'b1;
+      out_data.grant.status = GNT_OK;
+      out_data.grant.sem    = grant_sem_q;
+      out_data.grant.thread = grant_head_q;
+    end else if (reject_take) begin
+      out_push       = 1'b1;
+      out_data.grant = reject_head.grant;
+    end else if (owed_live) begin
+      out_push              = 1'b1;
+      out_data.late_seq     = 1'b1;
+      out_data.grant.status = pend_parity_i[grant_thread_q] ? GNT_ERR_PARITY : GNT_ERR_REQUEST;
+      out_data.grant.sem    = pend_sem_i[grant_thread_q];
+      out_data.grant.thread = grant_thread_q;
+    end
+  end
+
+  // Error grants of rejected requests, in request order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reject_fresh_q <= 1'b0;
+      reject_hold_q  <= 1'b0;
+    end else begin
+      reject_fresh_q <= reject_take || (reject_push_i && reject_empty);
+      reject_hold_q  <= reject_head.behind && pending_i[reject_head.grant.thread];
+    end
+  end
+
+  adc_fifo #(
+      .WIDTH($bits(reject_t)),
+      .DEPTH(ERR_GRANTS)
+  ) u_reject_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (reject_push_i),
+      .data_i (reject_i),
+      // The ready rule keeps two places free, so the full flag is not needed.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .pop_i  (reject_take),
+      .data_o (reject_head),
+      .empty_o(reject_empty),
+      .count_o(reject_count_o)
+  );
+
+  // Sequence numbers
+  logic    seq_read;
+  thread_t seq_read_thread;
+  seq_t    seq_rdata;
+  logic    seq_rfail;
+  logic    late_valid_q;
+  logic    late_own_q;
+  sem_t    late_sem_q;
+
+  // The address is registered at the select, so the read starts from flops. A thread's number
+  // is written only while it has no pending request, so no grant reads it in that cycle.
+  assign seq_read = grant_valid_q && !grant_source_q[SRC_REJECT];
+  assign seq_read_thread = grant_source_q[SRC_SEM] ? grant_head_q : grant_thread_q;
+
+  adc_ram_1r1w #(
+      .DEPTH(NUM_THREADS),
+      .WIDTH(SEQ_W)
+  ) u_seq_ram (
+      .clk_i        (clk_i),
+      .we_i         (seq_write_i),
+      .waddr_i      (seq_thread_i),
+      .wdata_i      (seq_i),
+      .re_i         (seq_read),
+      .raddr_i      (seq_read_thread),
+      .rdata_o      (seq_rdata),
+      .rparity_err_o(seq_rfail)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q <= 1'b0;
+      late_own_q   <= 1'b0;
+      late_sem_q   <= '0;
+    end else begin
+      late_valid_q <= grant_live || owed_live;
+      late_own_q   <= grant_live;
+      late_sem_q   <= out_data.grant.sem;
+    end
+  end
+
+  assign seq_fail_o     = late_valid_q && seq_rfail;
+  assign seq_fail_sem_o = late_sem_q;
+  assign seq_fail_own_o = late_valid_q && seq_rfail && late_own_q;
+
+  // Output buffer, so that no decision depends on the ready input. The numbers read for its
+  // grants follow in a buffer of their own, one cycle behind, and a grant that reaches the head
+  // before its number is stored takes it straight from the RAM.
+  seq_read_t seq_in;
+  seq_read_t seq_head;
+  logic      seq_empty;
+  logic      seq_bypass;
+  logic      seq_push;
+  logic      seq_pop;
+  seq_read_t seq_out;
+
+  assign out_pop    = sem_gnt_valid_o && sem_gnt_ready_i;
+  assign seq_in     = '{fail: seq_rfail, seq: seq_rdata};
+  assign seq_bypass = out_head.late_seq && seq_empty;
+  assign seq_push   = late_valid_q && !(seq_bypass && out_pop);
+  assign seq_pop    = out_pop && out_head.late_seq && !seq_empty;
+  assign seq_out    = seq_bypass ? seq_in : seq_head;
+
+  adc_fifo #(
+      .WIDTH($bits(out_grant_t)),
+      .DEPTH(OUT_GRANTS)
+  ) u_out_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (out_push),
+      .data_i (out_data),
+      .pop_i  (out_pop),
+      // The select stage keeps one place free, so the full flag is not needed.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .data_o (out_head),
+      .empty_o(out_empty),
+      .count_o(out_count)
+  );
+
+  adc_fifo #(
+      .WIDTH($bits(seq_read_t)),
+      .DEPTH(OUT_GRANTS)
+  ) u_seq_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (seq_push),
+      .data_i (seq_in),
+      .pop_i  (seq_pop),
+      // It never holds more entries than the output buffer.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full_o (),
+      .count_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .data_o (seq_head),
+      .empty_o(seq_empty)
+  );
+
+  always_comb begin
+    sem_gnt_data_o = out_head.grant;
+    if (out_head.late_seq) begin
+      sem_gnt_data_o.seq = seq_out.seq;
+      if (seq_out.fail) begin
+        sem_gnt_data_o.status = GNT_ERR_PARITY;
+      end
+    end
+  end
+
+  assign sem_gnt_valid_o = !out_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_count_o <= 1'b0;
+    end else begin
+      grant_count_o <= out_pop && (sem_gnt_data_o.status == GNT_OK);
+    end
+  end
+
+  `ADC_HANDSHAKE(GrantHeld, sem_gnt_valid_o, sem_gnt_ready_i, sem_gnt_data_o)
+  `ADC_KNOWN(GrantKnown, sem_gnt_valid_o, sem_gnt_data_o)
+  `ADC_ASSERT(OneGrantPerCycle, $onehot0({grant_live, reject_take, owed_live}))
+  `ADC_ASSERT(OneSource, grant_valid_q |-> $onehot(grant_source_q))
+  `ADC_NEVER(RejectFromEmpty, reject_take && reject_empty)
+  `ADC_NEVER(GrantOfOwned, grant_pop && owned_i[grant_sem_q])
+  `ADC_NEVER(RejectOverflow, reject_push_i && (reject_count_o == ERR_COUNT_W'(ERR_GRANTS)))
+  `ADC_NEVER(LateSeqMissing, !out_empty && seq_bypass && !late_valid_q)
+  `ADC_NEVER(SeqWrittenAtGrant,
+             seq_write_i && (grant_live || owed_live) && (seq_read_thread == seq_thread_i))
+
+  `ADC_COVER(CancelledHeadDropped, grant_pop && !grant_live)
+  `ADC_COVER(SlotGivenUp, grant_valid_q && grant_source_q[SRC_SEM] && !grant_pop)
+  `ADC_COVER(SeqFromBuffer, out_pop && out_head.late_seq && !seq_empty)
+  `ADC_COVER(SeqParityGrant, seq_fail_o)
+
+endmodule

@@ -1,0 +1,199 @@
+// Frees, parity resets, error events and counts of the semaphore unit
+//
+// Semaphores are freed by releases and by thread ends, and an entry that fails parity is reset,
+// the lowest failing one per cycle. Revokes and parity failures wait in per-semaphore flags until
+// their log entry leaves on the second error slot, which they share with release and skip errors.
+module adc_sem_log
+  import adc_pkg::*;
+  import adc_sem_pkg::*;
+(
+    input logic clk_i,
+    // The assertion macros also sample the reset, in disable iff.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Table view
+    input logic    [NUM_SEMS-1:0] owned_i,
+    input thread_t                owner_i      [NUM_SEMS],
+    input logic    [NUM_SEMS-1:0] parity_fail_i,
+
+    // Thread ends applied in this cycle
+    input thread_end_t end_i[END_SLOTS],
+
+    // Release of a held semaphore
+    input logic rel_free_i,
+    input sem_t rel_sem_i,
+
+    // Grant whose sequence number failed parity
+    input logic seq_fail_i,
+    input sem_t seq_fail_sem_i,
+    input logic seq_fail_own_i,
+
+    // Frees and the parity reset, to the table
+    output logic [NUM_SEMS-1:0] free_o,
+    output logic                clear_valid_o,
+    output sem_t                clear_sem_o,
+
+    // Entries waiting to be logged keep their semaphore from being granted
+    output logic [NUM_SEMS-1:0] revoke_pend_o,
+
+    // Error events of the checks, and a log entry that lost its slot
+    input  err_event_t req_event_i,
+    input  err_event_t rel_event_i,
+    output logic       report_lost_o,
+
+    output err_event_t err_o               [2],
+    output logic       auto_release_count_o
+);
+
+  `include "adc_assert.svh"
+
+  localparam int unsigned AUTO_W = 8;
+
+  logic    [NUM_SEMS-1:0] seq_free;
+  logic    [NUM_SEMS-1:0] end_free;
+  logic    [NUM_SEMS-1:0] end_complete;
+  logic    [NUM_SEMS-1:0] revoke_pend_q;
+  logic    [NUM_SEMS-1:0] revoke_pend_d;
+  thread_t                revoke_thread_q[NUM_SEMS];
+  thread_t                revoke_thread_d[NUM_SEMS];
+  logic    [NUM_SEMS-1:0] parity_log_q;
+  logic    [NUM_SEMS-1:0] parity_log_d;
+  logic    [  AUTO_W-1:0] auto_pend_q;
+  logic    [  AUTO_W-1:0] auto_pend_d;
+  logic    [  AUTO_W-1:0] auto_add;
+
+  // A grant turned into a parity error gives its semaphore back, and an end of its thread in the
+  // same cycle neither counts nor revokes it.
+  assign seq_free = seq_fail_own_i ? (NUM_SEMS'(1) << seq_fail_sem_i) : '0;
+
+  // Held semaphores of ending threads
+  always_comb begin
+    end_free     = '0;
+    end_complete = '0;
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      for (int i = 0; i < END_SLOTS; i++) begin
+        if (end_i[i].valid && owned_i[s] && !parity_fail_i[s] && !seq_free[s]
+            && (owner_i[s] == end_i[i].thread)) begin
+          end_free[s]     = 1'b1;
+          end_complete[s] = end_i[i].kind == END_COMPLETE;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    auto_add = '0;
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      auto_add += AUTO_W'(end_free[s] && end_complete[s]);
+    end
+  end
+
+  assign free_o = (end_free | seq_free | (rel_free_i ? (NUM_SEMS'(1) << rel_sem_i) : '0))
+      & ~parity_fail_i;
+
+  // Lowest failing entry is reset
+  always_comb begin
+    clear_valid_o = 1'b0;
+    clear_sem_o   = '0;
+    for (int s = NUM_SEMS - 1; s >= 0; s--) begin
+      if (parity_fail_i[s]) begin
+        clear_valid_o = 1'b1;
+        clear_sem_o   = sem_t'(s);
+      end
+    end
+  end
+
+  // One parity or revoke entry per cycle, lowest semaphore first, parity before revoke. It uses
+  // slot 1 in a cycle without a release or skip error, because the request path is too late to
+  // decide on.
+  logic       report_valid;
+  logic       report_parity;
+  sem_t       report_sem;
+  err_event_t report_event;
+  logic       report_slot1;
+  err_event_t err_d         [2];
+  err_event_t err_q         [2];
+
+  always_comb begin
+    report_valid  = 1'b0;
+    report_parity = 1'b0;
+    report_sem    = '0;
+    for (int s = NUM_SEMS - 1; s >= 0; s--) begin
+      if (revoke_pend_q[s]) begin
+        report_valid = 1'b1;
+        report_sem   = sem_t'(s);
+      end
+    end
+    for (int s = NUM_SEMS - 1; s >= 0; s--) begin
+      if (parity_log_q[s]) begin
+        report_valid  = 1'b1;
+        report_parity = 1'b1;
+        report_sem    = sem_t'(s);
+      end
+    end
+    report_event = report_parity ? make_event(ERR_PARITY_SEM, '0, report_sem) :
+        make_event(ERR_SEM_REVOKE, revoke_thread_q[report_sem], report_sem);
+    report_slot1 = report_valid && !rel_event_i.valid;
+    report_lost_o = report_valid && rel_event_i.valid;
+  end
+
+  always_comb begin
+    err_d[0] = req_event_i;
+    err_d[1] = report_slot1 ? report_event : rel_event_i;
+
+    revoke_pend_d   = revoke_pend_q;
+    revoke_thread_d = revoke_thread_q;
+    parity_log_d    = parity_log_q;
+    if (report_slot1) begin
+      if (report_parity) begin
+        parity_log_d[report_sem] = 1'b0;
+      end else begin
+        revoke_pend_d[report_sem] = 1'b0;
+      end
+    end
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      if (end_free[s] && !end_complete[s]) begin
+        revoke_pend_d[s]   = 1'b1;
+        revoke_thread_d[s] = owner_i[s];
+      end
+    end
+    if (clear_valid_o) begin
+      parity_log_d[clear_sem_o] = 1'b1;
+    end
+    if (seq_fail_i) begin
+      parity_log_d[seq_fail_sem_i] = 1'b1;
+    end
+
+    auto_pend_d = auto_pend_q + auto_add - AUTO_W'(auto_pend_q != '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      revoke_pend_q        <= '0;
+      revoke_thread_q      <= '{default: '0};
+      parity_log_q         <= '0;
+      auto_pend_q          <= '0;
+      err_q                <= '{default: err_event_t'('0)};
+      auto_release_count_o <= 1'b0;
+    end else begin
+      revoke_pend_q        <= revoke_pend_d;
+      revoke_thread_q      <= revoke_thread_d;
+      parity_log_q         <= parity_log_d;
+      auto_pend_q          <= auto_pend_d;
+      err_q                <= err_d;
+      auto_release_count_o <= auto_pend_q != '0;
+    end
+  end
+
+  assign err_o = err_q;
+  assign revoke_pend_o = revoke_pend_q;
+
+  `ADC_NEVER(AutoCountOverflow, 32'(auto_pend_q) + 32'(auto_add) >= (32'(1) << AUTO_W))
+
+  `ADC_COVER(ParityReset, clear_valid_o)
+  `ADC_COVER(LogWaits, report_lost_o)
+  `ADC_COVER(SeqParityFree, seq_free != '0)
+
+endmodule

@@ -1,0 +1,84 @@
+// Round-robin picker that gives the index of its pick
+//
+// It picks like adc_rr_arb, the first request at or after the position behind the last accepted
+// pick, but finds the lowest request with a binary tree that carries the index up with it. The
+// index thus comes out after log2(N) levels, with no one-hot vector and no encoder behind it.
+module adc_sem_pick #(
+    parameter  int unsigned N       = 256,
+    localparam int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic               clk_i,
+    // The assertion macros also sample the reset, in disable iff.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic               rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic [      N-1:0] req_i,
+    input  logic               accept_i,
+    output logic               valid_o,
+    output logic [INDEX_W-1:0] index_o
+);
+
+  `include "adc_assert.svh"
+
+  localparam int unsigned LEVELS = INDEX_W;
+  localparam int unsigned WIDTH = 1 << LEVELS;
+
+  // Lowest set bit and its index, by pairs from the leaves up
+  function automatic logic [INDEX_W:0] lowest(logic [N-1:0] vec);
+    logic [  WIDTH-1:0] found;
+    logic [INDEX_W-1:0] index [WIDTH];
+    found = WIDTH'(vec);
+    for (int i = 0; i < int'(WIDTH); i++) begin
+      index[i] = '0;
+    end
+    for (int level = 0; level < int'(LEVELS); level++) begin
+      for (int i = 0; i < int'(WIDTH >> (level + 1)); i++) begin
+        logic left;
+        logic right;
+        left  = found[2*i];
+        right = found[2*i+1];
+        if (left) begin
+          index[i] = index[2*i];
+        end else begin
+          index[i] = index[2*i+1];
+          index[i][level] = 1'b1;
+        end
+        found[i] = left || right;
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
+  logic [    N-1:0] above_q;
+  logic [    N-1:0] above_d;
+  logic [INDEX_W:0] masked_pick;
+  logic [INDEX_W:0] plain_pick;
+
+  assign masked_pick = lowest(req_i & above_q);
+  assign plain_pick  = lowest(req_i);
+  assign valid_o     = plain_pick[INDEX_W];
+  assign index_o     = masked_pick[INDEX_W] ? masked_pick[INDEX_W-1:0] : plain_pick[INDEX_W-1:0];
+
+  // Positions after the accepted pick
+  always_comb begin
+    above_d = above_q;
+    if (accept_i && valid_o) begin
+      for (int i = 0; i < int'(N); i++) begin
+        above_d[i] = INDEX_W'(i) > index_o;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_q <= '1;
+    end else begin
+      above_q <= above_d;
+    end
+  end
+
+  `ADC_NEVER(PickWithoutRequest, valid_o && !req_i[index_o])
+  `ADC_ASSERT(PickWhenRequest, (|req_i) == valid_o)
+  `ADC_ASSERT(AcceptKnown, !$isunknown(accept_i))
+
+endmodule
