@@ -147,6 +147,7 @@ module adc_sem
   thread_mask_t                linked;
   sem_t                        link_sem         [NUM_THREADS];
 
+  logic                        pop_try;
   logic                        pop_valid;
   sem_t                        pop_sem;
   thread_t                     pop_head;
@@ -173,6 +174,7 @@ module adc_sem
       .parity_fail_o  (parity_fail),
       .linked_o       (linked),
       .link_sem_o     (link_sem),
+      .pop_try_i      (pop_try),
       .pop_valid_i    (pop_valid),
       .pop_sem_i      (pop_sem),
       .pop_head_i     (pop_head),
@@ -273,7 +275,7 @@ module adc_sem
   // Join of waiting requests whose turn has come
   logic         join_valid_q;
   thread_t      join_thread_q;
-  sem_t         join_sem;
+  sem_t         join_sem_q;
   thread_mask_t join_cand_d;
   thread_mask_t join_cand_q;
   logic         join_pick_valid;
@@ -284,7 +286,8 @@ module adc_sem
   logic         join_append;
 
   // The 256-way pickers work on candidates registered a cycle earlier, and each pick is checked
-  // again when it is used.
+  // again when it is used. The semaphore is read at the pick, because a ready request keeps it
+  // until it joins or is cancelled, and a cancelled thread cannot be ready again one cycle later.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       join_cand_d[t] = (pend_q[t] == PEND_READY) && !linked[t];
@@ -300,11 +303,9 @@ module adc_sem
   assign join_alive = join_valid_q && (pend_q[join_thread_q] == PEND_READY) && !ends_now(
       join_thread_q, end_q
   ) && !(skip_cancel && (rel_thread == join_thread_q));
-  // The semaphore of a ready request does not change until it joins or is cancelled
-  assign join_sem = pend_sem_q[join_thread_q];
-  assign join_to_parity = join_alive && parity_fail[join_sem];
-  assign join_lost = join_alive && !parity_fail[join_sem] && req_append;
-  assign join_append = join_alive && !parity_fail[join_sem] && !req_append;
+  assign join_to_parity = join_alive && parity_fail[join_sem_q];
+  assign join_lost = join_alive && !parity_fail[join_sem_q] && req_append;
+  assign join_append = join_alive && !parity_fail[join_sem_q] && !req_append;
   assign join_load = !join_lost;
 
   adc_sem_pick #(
@@ -323,11 +324,13 @@ module adc_sem
       join_cand_q   <= '0;
       join_valid_q  <= 1'b0;
       join_thread_q <= '0;
+      join_sem_q    <= '0;
     end else begin
       join_cand_q <= join_cand_d;
       if (join_load) begin
         join_valid_q  <= join_pick_valid;
         join_thread_q <= join_pick;
+        join_sem_q    <= pend_sem_q[join_pick];
       end
     end
   end
@@ -343,7 +346,7 @@ module adc_sem
     end else begin
       append_valid_q  <= req_append || join_append;
       append_thread_q <= req_append ? req_thread : join_thread_q;
-      append_sem_q    <= req_append ? req_sem : join_sem;
+      append_sem_q    <= req_append ? req_sem : join_sem_q;
     end
   end
 
@@ -384,9 +387,10 @@ module adc_sem
   thread_t                grant_head;
   logic                   owed_live;
   thread_t                owed_thread;
+  logic                   late_own;
+  sem_t                   late_sem;
+  thread_t                late_thread;
   logic                   seq_fail;
-  sem_t                   seq_fail_sem;
-  logic                   seq_fail_own;
 
   adc_sem_grant u_grant (
       .clk_i          (clk_i),
@@ -409,6 +413,7 @@ module adc_sem
       .reject_push_i  (req_reject),
       .reject_i       (reject_entry),
       .reject_count_o (reject_count),
+      .pop_try_o      (pop_try),
       .pop_valid_o    (pop_valid),
       .pop_sem_o      (pop_sem),
       .pop_head_o     (pop_head),
@@ -417,9 +422,10 @@ module adc_sem
       .grant_head_o   (grant_head),
       .owed_live_o    (owed_live),
       .owed_thread_o  (owed_thread),
+      .late_own_o     (late_own),
+      .late_sem_o     (late_sem),
+      .late_thread_o  (late_thread),
       .seq_fail_o     (seq_fail),
-      .seq_fail_sem_o (seq_fail_sem),
-      .seq_fail_own_o (seq_fail_own),
       .sem_gnt_valid_o(sem_gnt_valid_o),
       .sem_gnt_ready_i(sem_gnt_ready_i),
       .sem_gnt_data_o (sem_gnt_data_o),
@@ -537,9 +543,10 @@ module adc_sem
       .end_i               (end_q),
       .rel_free_i          (rel_free),
       .rel_sem_i           (rel_sem),
+      .late_own_i          (late_own),
+      .late_sem_i          (late_sem),
+      .late_thread_i       (late_thread),
       .seq_fail_i          (seq_fail),
-      .seq_fail_sem_i      (seq_fail_sem),
-      .seq_fail_own_i      (seq_fail_own),
       .free_o              (free_mask),
       .clear_valid_o       (clear_valid),
       .clear_sem_o         (clear_sem),
@@ -572,6 +579,7 @@ module adc_sem
                                  ({req_to_parity, req_append, req_defer, req_wait}))
   `ADC_NEVER(QueuedNotLinked, (queued & ~linked & ~appending) != '0)
   `ADC_NEVER(TwoAppends, req_append && join_append)
+  `ADC_NEVER(JoinSemMoved, join_alive && (join_sem_q != pend_sem_q[join_thread_q]))
   `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped_q[rel_thread]))
 
   `ADC_COVER(SkipCancels, skip_cancel)

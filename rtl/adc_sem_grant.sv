@@ -41,7 +41,8 @@ module adc_sem_grant
     input  reject_t                   reject_i,
     output logic    [ERR_COUNT_W-1:0] reject_count_o,
 
-    // Pop of the selected queue
+    // Pop of the selected queue, and the attempt before the checks of the entry
+    output logic    pop_try_o,
     output logic    pop_valid_o,
     output sem_t    pop_sem_o,
     output thread_t pop_head_o,
@@ -53,10 +54,12 @@ module adc_sem_grant
     output logic    owed_live_o,
     output thread_t owed_thread_o,
 
-    // Grant whose sequence number failed parity, and whether it had taken its semaphore
-    output logic seq_fail_o,
-    output sem_t seq_fail_sem_o,
-    output logic seq_fail_own_o,
+    // Grant performed in the previous cycle, whose sequence number is read now, and whether the
+    // number failed parity
+    output logic    late_own_o,
+    output sem_t    late_sem_o,
+    output thread_t late_thread_o,
+    output logic    seq_fail_o,
 
     // Grant channel
     output logic     sem_gnt_valid_o,
@@ -197,6 +200,7 @@ module adc_sem_grant
   );
   assign reject_take = grant_valid_q && grant_source_q[SRC_REJECT];
 
+  assign pop_try_o = grant_valid_q && grant_source_q[SRC_SEM];
   assign pop_valid_o = grant_pop;
   assign pop_sem_o = grant_sem_q;
   assign pop_head_o = grant_head_q;
@@ -264,6 +268,7 @@ module adc_sem_grant
   logic    late_valid_q;
   logic    late_own_q;
   sem_t    late_sem_q;
+  thread_t late_thread_q;
 
   // The address is registered at the select, so the read starts from flops. A thread's number
   // is written only while it has no pending request, so no grant reads it in that cycle.
@@ -286,19 +291,22 @@ module adc_sem_grant
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      late_valid_q <= 1'b0;
-      late_own_q   <= 1'b0;
-      late_sem_q   <= '0;
+      late_valid_q  <= 1'b0;
+      late_own_q    <= 1'b0;
+      late_sem_q    <= '0;
+      late_thread_q <= '0;
     end else begin
-      late_valid_q <= grant_live || owed_live;
-      late_own_q   <= grant_live;
-      late_sem_q   <= out_data.grant.sem;
+      late_valid_q  <= grant_live || owed_live;
+      late_own_q    <= grant_live;
+      late_sem_q    <= out_data.grant.sem;
+      late_thread_q <= out_data.grant.thread;
     end
   end
 
-  assign seq_fail_o     = late_valid_q && seq_rfail;
-  assign seq_fail_sem_o = late_sem_q;
-  assign seq_fail_own_o = late_valid_q && seq_rfail && late_own_q;
+  assign late_own_o    = late_valid_q && late_own_q;
+  assign late_sem_o    = late_sem_q;
+  assign late_thread_o = late_thread_q;
+  assign seq_fail_o    = late_valid_q && seq_rfail;
 
   // Output buffer, so that no decision depends on the ready input. The numbers read for its
   // grants follow in a buffer of their own, one cycle behind, and a grant that reaches the head

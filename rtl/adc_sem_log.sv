@@ -25,10 +25,11 @@ module adc_sem_log
     input logic rel_free_i,
     input sem_t rel_sem_i,
 
-    // Grant whose sequence number failed parity
-    input logic seq_fail_i,
-    input sem_t seq_fail_sem_i,
-    input logic seq_fail_own_i,
+    // Grant performed in the previous cycle, and whether its sequence number failed parity now
+    input logic    late_own_i,
+    input sem_t    late_sem_i,
+    input thread_t late_thread_i,
+    input logic    seq_fail_i,
 
     // Frees and the parity reset, to the table
     output logic [NUM_SEMS-1:0] free_o,
@@ -52,21 +53,67 @@ module adc_sem_log
   localparam int unsigned AUTO_W = 8;
 
   logic    [NUM_SEMS-1:0] seq_free;
+  logic    [NUM_SEMS-1:0] late_mask;
   logic    [NUM_SEMS-1:0] end_free;
   logic    [NUM_SEMS-1:0] end_complete;
   logic    [NUM_SEMS-1:0] revoke_pend_q;
   logic    [NUM_SEMS-1:0] revoke_pend_d;
-  thread_t                revoke_thread_q[NUM_SEMS];
-  thread_t                revoke_thread_d[NUM_SEMS];
+  thread_t                revoke_thread_q [NUM_SEMS];
+  thread_t                revoke_thread_d [NUM_SEMS];
   logic    [NUM_SEMS-1:0] parity_log_q;
   logic    [NUM_SEMS-1:0] parity_log_d;
   logic    [  AUTO_W-1:0] auto_pend_q;
   logic    [  AUTO_W-1:0] auto_pend_d;
   logic    [  AUTO_W-1:0] auto_add;
 
-  // A grant turned into a parity error gives its semaphore back, and an end of its thread in the
-  // same cycle neither counts nor revokes it.
-  assign seq_free = seq_fail_own_i ? (NUM_SEMS'(1) << seq_fail_sem_i) : '0;
+  // A GNT_OK grant whose number fails parity gives its semaphore back one cycle after the read,
+  // and its thread never counts or revokes it. If the thread ends in the cycle of the read, the
+  // end of that one semaphore is held back for a cycle until the read is known to be good.
+  logic                   late_end;
+  logic                   late_complete;
+  logic                   seq_fail_q;
+  logic                   seq_fail_own_q;
+  sem_t                   seq_fail_sem_q;
+  logic                   held_q;
+  logic                   held_complete_q;
+  sem_t                   held_sem_q;
+  thread_t                held_thread_q;
+  logic                   held_go;
+
+  always_comb begin
+    late_end      = 1'b0;
+    late_complete = 1'b0;
+    for (int i = 0; i < END_SLOTS; i++) begin
+      if (end_i[i].valid && (end_i[i].thread == late_thread_i)) begin
+        late_end      = late_own_i;
+        late_complete = end_i[i].kind == END_COMPLETE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_fail_q      <= 1'b0;
+      seq_fail_own_q  <= 1'b0;
+      seq_fail_sem_q  <= '0;
+      held_q          <= 1'b0;
+      held_complete_q <= 1'b0;
+      held_sem_q      <= '0;
+      held_thread_q   <= '0;
+    end else begin
+      seq_fail_q      <= seq_fail_i;
+      seq_fail_own_q  <= seq_fail_i && late_own_i;
+      seq_fail_sem_q  <= late_sem_i;
+      held_q          <= late_end;
+      held_complete_q <= late_complete;
+      held_sem_q      <= late_sem_i;
+      held_thread_q   <= late_thread_i;
+    end
+  end
+
+  assign seq_free  = seq_fail_own_q ? (NUM_SEMS'(1) << seq_fail_sem_q) : '0;
+  assign late_mask = late_end ? (NUM_SEMS'(1) << late_sem_i) : '0;
+  assign held_go   = held_q && !seq_fail_q && !parity_fail_i[held_sem_q];
 
   // Held semaphores of ending threads
   always_comb begin
@@ -74,7 +121,7 @@ module adc_sem_log
     end_complete = '0;
     for (int s = 0; s < NUM_SEMS; s++) begin
       for (int i = 0; i < END_SLOTS; i++) begin
-        if (end_i[i].valid && owned_i[s] && !parity_fail_i[s] && !seq_free[s]
+        if (end_i[i].valid && owned_i[s] && !parity_fail_i[s] && !seq_free[s] && !late_mask[s]
             && (owner_i[s] == end_i[i].thread)) begin
           end_free[s]     = 1'b1;
           end_complete[s] = end_i[i].kind == END_COMPLETE;
@@ -84,14 +131,14 @@ module adc_sem_log
   end
 
   always_comb begin
-    auto_add = '0;
+    auto_add = AUTO_W'(held_go && held_complete_q);
     for (int s = 0; s < NUM_SEMS; s++) begin
       auto_add += AUTO_W'(end_free[s] && end_complete[s]);
     end
   end
 
-  assign free_o = (end_free | seq_free | (rel_free_i ? (NUM_SEMS'(1) << rel_sem_i) : '0))
-      & ~parity_fail_i;
+  assign free_o = (end_free | seq_free | (held_q ? (NUM_SEMS'(1) << held_sem_q) : '0)
+      | (rel_free_i ? (NUM_SEMS'(1) << rel_sem_i) : '0)) & ~parity_fail_i;
 
   // Lowest failing entry is reset
   always_comb begin
@@ -116,23 +163,38 @@ module adc_sem_log
   err_event_t err_d         [2];
   err_event_t err_q         [2];
 
+  // Lowest set flag and its index, found by pairs from the leaves up
+  function automatic logic [SEM_W:0] lowest_sem(logic [NUM_SEMS-1:0] flags);
+    localparam int unsigned WIDTH = 1 << SEM_W;
+    logic [WIDTH-1:0] found;
+    sem_t index[WIDTH];
+    found = WIDTH'(flags);
+    for (int i = 0; i < int'(WIDTH); i++) begin
+      index[i] = '0;
+    end
+    for (int level = 0; level < int'(SEM_W); level++) begin
+      for (int i = 0; i < int'(WIDTH >> (level + 1)); i++) begin
+        if (found[2*i]) begin
+          index[i] = index[2*i];
+        end else begin
+          index[i] = index[2*i+1];
+          index[i][level] = 1'b1;
+        end
+        found[i] = found[2*i] || found[2*i+1];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
+  logic [SEM_W:0] parity_first;
+  logic [SEM_W:0] revoke_first;
+
   always_comb begin
-    report_valid  = 1'b0;
-    report_parity = 1'b0;
-    report_sem    = '0;
-    for (int s = NUM_SEMS - 1; s >= 0; s--) begin
-      if (revoke_pend_q[s]) begin
-        report_valid = 1'b1;
-        report_sem   = sem_t'(s);
-      end
-    end
-    for (int s = NUM_SEMS - 1; s >= 0; s--) begin
-      if (parity_log_q[s]) begin
-        report_valid  = 1'b1;
-        report_parity = 1'b1;
-        report_sem    = sem_t'(s);
-      end
-    end
+    parity_first = lowest_sem(parity_log_q);
+    revoke_first = lowest_sem(revoke_pend_q);
+    report_valid = parity_first[SEM_W] || revoke_first[SEM_W];
+    report_parity = parity_first[SEM_W];
+    report_sem = parity_first[SEM_W] ? parity_first[SEM_W-1:0] : revoke_first[SEM_W-1:0];
     report_event = report_parity ? make_event(ERR_PARITY_SEM, '0, report_sem) :
         make_event(ERR_SEM_REVOKE, revoke_thread_q[report_sem], report_sem);
     report_slot1 = report_valid && !rel_event_i.valid;
@@ -159,11 +221,15 @@ module adc_sem_log
         revoke_thread_d[s] = owner_i[s];
       end
     end
+    if (held_go && !held_complete_q) begin
+      revoke_pend_d[held_sem_q]   = 1'b1;
+      revoke_thread_d[held_sem_q] = held_thread_q;
+    end
     if (clear_valid_o) begin
       parity_log_d[clear_sem_o] = 1'b1;
     end
-    if (seq_fail_i) begin
-      parity_log_d[seq_fail_sem_i] = 1'b1;
+    if (seq_fail_q) begin
+      parity_log_d[seq_fail_sem_q] = 1'b1;
     end
 
     auto_pend_d = auto_pend_q + auto_add - AUTO_W'(auto_pend_q != '0);
@@ -195,5 +261,6 @@ module adc_sem_log
   `ADC_COVER(ParityReset, clear_valid_o)
   `ADC_COVER(LogWaits, report_lost_o)
   `ADC_COVER(SeqParityFree, seq_free != '0)
+  `ADC_COVER(EndHeldForRead, late_end)
 
 endmodule

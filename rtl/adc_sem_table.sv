@@ -27,6 +27,7 @@ module adc_sem_table
 
     // Pop of a queue head, taking the semaphore or only dropping a cancelled node. The head is
     // the one read at the grant select, which the grant stage has checked against the entry.
+    input logic    pop_try_i,
     input logic    pop_valid_i,
     input sem_t    pop_sem_i,
     input thread_t pop_head_i,
@@ -106,14 +107,18 @@ module adc_sem_table
   assign unlink_next = next_q[unlink_thread_i];
   assign unlink_prev = prev_q[unlink_thread_i];
 
-  // Append, on the queue as it is after this cycle's pop
+  // Append, on the queue as it is after this cycle's pop. The pop is taken from the grant stage's
+  // attempt and the head compare alone, because an append is only done on a waiting entry that
+  // passes parity, where the pop's other conditions hold. This keeps the parity check of the popped
+  // entry off the pointer writes.
   logic    append_waiting;
   thread_t append_tail;
 
   always_comb begin
     append_waiting = entry_q[append_sem_i].waiting;
     append_tail    = entry_q[append_sem_i].tail;
-    if (pop_valid_i && (pop_sem_i == append_sem_i) && pop_last) begin
+    if (pop_try_i && (pop_sem_i == append_sem_i) && (entry_q[append_sem_i].head == pop_head)
+        && (append_tail == pop_head)) begin
       append_waiting = 1'b0;
     end
   end
@@ -270,6 +275,7 @@ module adc_sem_table
   // Operations only on healthy entries, and never a pop and an unlink on one queue
   `ADC_NEVER(PopBadEntry, pop_valid_i && (!entry_q[pop_sem_i].waiting || parity_fail[pop_sem_i]))
   `ADC_NEVER(PopNotHead, pop_valid_i && (entry_q[pop_sem_i].head != pop_head_i))
+  `ADC_NEVER(PopWithoutTry, pop_valid_i && !pop_try_i)
   `ADC_NEVER(PopOwned, pop_valid_i && pop_own_i && entry_q[pop_sem_i].owned)
   `ADC_NEVER(AppendBadEntry, append_valid_i && parity_fail[append_sem_i])
   `ADC_NEVER(AppendLinked, append_valid_i && linked_q[append_thread_i])
