@@ -420,7 +420,10 @@ grant per cycle.
      - ``GNT_ERR_PARITY``
      - The semaphore's entry failed its parity check and was reset. The
        request was taken out of its queue, or was checked in the cycle
-       of the failure and never queued.
+       of the failure and never queued. The same code answers a request
+       whose stored sequence number failed its parity check when its
+       grant was made. The thread then does not hold the semaphore, and
+       ``seq`` may be wrong.
    * - 3
      - ``GNT_ERR_REQUEST``
      - The thread already had a pending request, already held the
@@ -903,7 +906,8 @@ for tracker errors and the semaphore for semaphore errors.
    * - 10
      - ``ERR_PARITY_SEM``
      - semaphore
-     - Parity error on a semaphore entry. ``THREAD`` is 0.
+     - Parity error on a semaphore entry, or on the stored sequence
+       number of a request for the semaphore. ``THREAD`` is 0.
    * - 11
      - ``ERR_SEM_THREAD``
      - semaphore

@@ -25,8 +25,10 @@ Missed targets
        pick and grant selection (-118 ps) also fail in the ingress
        build. In a synthesis of the tracker alone the link stage, from
        the domain-table read through the tail check into all 256
-       thread-table entries, misses by 174 ps, and the semaphore unit
-       alone misses by 36 ps. Two rounds of RTL changes were made on
+       thread-table entries, misses by 174 ps. The semaphore unit alone
+       missed by 36 ps and passes with 77 ps since its rework, after
+       which the full design was not synthesized again. Two rounds of
+       RTL changes were made on
        each of these units. The next step for the tracker is to apply
        the link one cycle later, with a bypass into the next link, the
        commit's successor lookup and the compare port. No path was fixed
@@ -48,9 +50,9 @@ Verification not yet done
        its build of the top takes many minutes.
    * - Place and route, equivalence and a gate-level test are not run.
      - They belong to a release, which this is not.
-   * - Parity errors in the context RAM and in the semaphore table have
-       no top-level test.
-     - Both are tested only in the unit testbenches (``tb_trk``,
+   * - Parity errors in the context RAM, the semaphore table and the
+       semaphore unit's sequence RAM have no top-level test.
+     - They are tested only in the unit testbenches (``tb_trk``,
        ``tb_sem``).
    * - Some top-level checks accept two outcomes.
      - The reference model accepts either error kind for a duplicate or
@@ -80,15 +82,16 @@ Design weaknesses
      - A flush cannot wait for a pending re-tag into its domain,
        because that re-tag waits for the flush. This needs a parity
        error, and the order of the flushed domain is already lost then.
+   * - A grant whose stored sequence number fails parity carries the
+       number as it was read.
+     - The stored number is the only copy, so it cannot be corrected.
+       The grant goes out as ``GNT_ERR_PARITY`` to the right thread, and
+       a thread has one pending request, so software should take any
+       ``GNT_ERR_PARITY`` to its thread as the answer to that request.
+       The random unit tests do not inject this error, only the directed
+       test ``seq_parity`` does.
    * - A re-tagged successor never chains, and a chain stops while a
        re-tag into its domain is pending.
      - Such packets take the mask path, about two cycles more. Order is
        kept. The latency target is met with re-tags in the measured
        mix.
-   * - ``adc_sem.sv`` holds about 790 lines of logic.
-     - It is past the team's guide of 600 lines and should be split at
-       its grant stages.
-   * - The semaphore unit keeps 32 bits of sequence number for every
-       pending request in flops.
-     - About 8,000 flops that a RAM behind the wrapper could hold, read
-       at the select stage.

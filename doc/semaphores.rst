@@ -20,6 +20,45 @@ The rules at the ports are summarized in the specification, section
 Ordered semaphores. This chapter gives the structure, the cycle of each
 decision and the cases in which operations meet.
 
+Structure
+---------
+
+The unit is split at its stages. ``adc_sem`` keeps the per-thread state
+that every stage reads and owns the request and release checks and the
+join step. The other modules each take one job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Job
+   * - ``adc_sem``
+     - Input registers, request and release checks, per-thread state,
+       join of waiting requests.
+   * - ``adc_sem_table``
+     - Semaphore table and the waiter lists, with one pop, one unlink
+       and one append per cycle.
+   * - ``adc_sem_grant``
+     - Grant select and perform, error grant buffer, sequence RAM and
+       output buffer.
+   * - ``adc_sem_unlink``
+     - Pick and unlink of cancelled nodes.
+   * - ``adc_sem_log``
+     - Frees by releases and ends, parity resets, revoke and parity log
+       entries, error events and the automatic release count.
+   * - ``adc_sem_pick``
+     - Round-robin picker that gives the index of its pick, used for
+       joins, unlinks, owed grants and semaphores.
+   * - ``adc_sem_pkg``
+     - Internal types.
+
+The pickers choose exactly as the shared round-robin arbiter does, the
+first candidate at or after the position behind the last pick. Rather
+than a one-hot grant that is then encoded, they find the lowest
+candidate with a binary tree that carries the index up from the leaves,
+so a 256-way pick takes eight levels of two-way choices.
+
 State
 -----
 
@@ -79,11 +118,6 @@ in flops.
    * - ``pend_sem``
      - 6
      - Semaphore of the pending request.
-   * - ``pend_seq``
-     - 32
-     - The request's sequence number, echoed in its grant. Keeping all
-       32 bits costs 4,608 flops but keeps ``thr_stamp_i`` out of the
-       grant path.
    * - ``pend_parity``
      - 1
      - An owed error grant is ``GNT_ERR_PARITY`` rather than
@@ -123,6 +157,17 @@ in flops.
      - An error grant is owed for the request (a skip cancelled it or a
        parity error reset its semaphore).
 
+Sequence RAM
+~~~~~~~~~~~~
+
+The sequence number of each thread's pending request is kept in a RAM
+of 256 words of 32 bits behind the RAM wrapper, with one parity bit per
+word. It is written when a request is accepted and read when its grant
+or owed error grant is performed (see Grants). A thread's word is only
+written while the thread has no pending request, so a read never meets
+a write of the same word. Kept in flops, these numbers cost 8,192
+flops. The RAM takes two macros.
+
 A node that is linked while its thread's slot is not ``QUEUED`` belongs
 to a cancelled request. It no longer takes part in granting and is
 removed by the unlink step below, or dropped when it reaches the head of
@@ -140,8 +185,8 @@ A request taken in cycle *c* has its thread's ``thr_running_i``,
 cycle *c* + 1 against that sample and against the unit's own state. An
 end of the thread applied in cycle *c* + 1 counts as the thread not
 running. If the request is accepted, the thread's slot records the
-semaphore and the high bits of the sequence number, and one of three
-things happens in cycle *c* + 1:
+semaphore, its sequence number is written to the sequence RAM, and one
+of three things happens in cycle *c* + 1:
 
 * An unordered request, or an ordered request whose thread has its turn,
   goes to ``QUEUED`` and is appended to the semaphore's queue in cycle
@@ -223,8 +268,15 @@ cycle *g* is performed in *g* + 1 and visible on ``sem_gnt_valid_o``
 from cycle *g* + 2 at the earliest. A grant on the port is held until
 ``sem_gnt_ready_i`` takes it.
 
-The grant carries the sequence number of its request. For a queued
-request it comes from ``pend_seq``.
+The grant carries the sequence number of its request. An error grant of
+a rejected request keeps it in the error grant buffer. For a grant from
+a queue or an owed grant, the perform stage reads it from the sequence
+RAM, addressed by the head or owed thread registered at the selection.
+The number arrives one cycle after the grant entered the output buffer
+and goes into a second four-entry buffer beside it. A grant that reaches
+the head of the output buffer in that cycle takes its number straight
+from the RAM, so a grant performed in *g* + 1 is still on the port from
+*g* + 2.
 
 Releases
 ~~~~~~~~
@@ -328,6 +380,10 @@ A grant performed in cycle *k* or earlier is delivered even though its
 thread has ended, because the output buffer cannot take a grant back.
 The semaphore of such a grant is owned by the thread in cycle *k* + 1,
 so it is freed, counted or logged together with the thread's others.
+The one exception is a ``GNT_OK`` grant performed in cycle *k* itself,
+whose sequence number is read in *k* + 1. Its semaphore is freed,
+counted or logged one cycle later, once the read has passed parity
+(see Parity).
 
 A request or release checked in cycle *k* + 1 is rejected by the end
 itself, and the tracker holds ``thr_running_i`` low from cycle *k* + 1 at
@@ -476,6 +532,26 @@ ownership apart from the parity entry.
 One entry is reset per cycle, the lowest failing one first. Any other
 failing entry stays frozen under the rules above until its own cycle.
 
+A word of the sequence RAM that fails parity is found when it is read
+for a grant, in the cycle after the perform stage. The grant is sent
+with ``GNT_ERR_PARITY`` in place of its status and carries the number as
+it was read. If it was a ``GNT_OK`` grant, its semaphore is freed at the
+end of the following cycle, and the next waiter can be granted. The
+thread never counts or revokes that semaphore. For this, an end of the
+thread in the cycle of the read holds back the end of that one
+semaphore for a cycle, until the read is known to be good. The failure
+is logged as ``ERR_PARITY_SEM`` with thread 0 and the semaphore of the
+grant in ``aux``, through the same per-semaphore flag as a table
+failure, so a table failure and a sequence failure of one semaphore
+that wait for the log together give one entry.
+
+For example, thread 4 holds semaphore 9 and thread 7 waits behind it.
+A bit of thread 7's stored number flips. Thread 4 releases, and the
+grant to thread 7 is selected and performed, which pops it and makes it
+owner. In the next cycle the read shows the parity failure and thread 7
+gets ``GNT_ERR_PARITY``. One cycle later semaphore 9 is free again for
+the next waiter.
+
 Backpressure and progress
 -------------------------
 
@@ -616,10 +692,12 @@ Unit testbench
 --------------
 
 The testbench (``tb_sem``) drives the thread state the way the tracker
-does. It keeps a small model of threads and their domains, moves the
-turn along dispatch order when a thread skips, completes or expires, and
-drives ``thr_turn_i`` and ``thr_passed_i`` one to three cycles after the
-event. Its own model of the rules in this chapter checks every grant,
+does. It runs at the full size and at the reduced size (32 threads,
+8 semaphores), where the directed tests fold their thread and semaphore
+numbers onto the smaller build. It keeps a small model of threads and
+their domains, moves the turn along dispatch order when a thread skips,
+completes or expires, and drives ``thr_turn_i`` and ``thr_passed_i`` one
+to three cycles after the event. Its own model of the rules in this chapter checks every grant,
 every error event, ``pass_valid_o`` and both counters. The grant
 checks are these:
 
@@ -640,7 +718,8 @@ own choice, so the model only orders it after every request that surely
 joined before its turn arrived. Where a thread end meets a grant that
 may already be in the output buffer, the model accepts the grant once
 and then expects the matching automatic release or revoke entry. Parity
-errors are injected by flipping one stored bit of a table entry.
+errors are injected by flipping one stored bit of a table entry, or the
+parity bit of a word of the sequence RAM.
 
 .. list-table::
    :header-rows: 1
@@ -672,8 +751,23 @@ errors are injected by flipping one stored bit of a table entry.
    * - ``parity``
      - Parity failure on an owned semaphore with three waiters, on an
        idle entry, and in the cycle a request joins.
+   * - ``seq_parity``
+     - Parity failure of a stored sequence number, on a queued waiter's
+       grant (the semaphore goes to the next waiter) and on an owed
+       grant after a skip.
    * - ``backpressure``
      - Grant channel stalled while skips, releases and ends go on.
+   * - ``unlink_order``
+     - Four cancelled nodes whose unlink picks must run in four
+       back-to-back cycles, with the last node joining the candidates
+       between the first pick and the pointer. The *n* nodes must be out
+       of their queue by cycle *e* + 5 + *n* when the first end is seen
+       in cycle *e*.
+   * - ``unlink_burst``
+     - Twelve of sixteen waiters end four per cycle (head, tail, a run
+       of neighbours), under the same limit. Four of them are
+       dispatched again at once and wait for their old nodes, and the
+       live waiters keep their order.
    * - ``random_basic``
      - Random traffic on four semaphores and three domains, with stale,
        unheld and after-pass messages and 10% grant backpressure.
@@ -686,13 +780,60 @@ errors are injected by flipping one stored bit of a table entry.
    * - ``reset_traffic``
      - Reset in mid-traffic, then a request in the first cycle after it.
 
-All twelve tests pass on seeds 1 to 16 under Verilator with
-``--x-initial unique`` and random reset values, and in the simulator on
-seed 1 in four-state and on seeds 1 and 7 from a random two-state start.
-Line and branch coverage have not been measured yet.
+All sixteen tests pass in the simulator on seeds 1 and 2 at full size
+and on seed 1 at the reduced size, and under Verilator with
+``--x-initial unique`` and random reset values on seeds 1 to 4 at full
+size and seeds 1 and 2 at the reduced size. Line and branch coverage
+have not been measured yet.
 
-Synthesis of the unit alone at the slow corner gives about 122,000
-cells, 21,500 flops and -70 ps of setup slack at 2.08 ns. The failing
-paths run from the request check into the per-thread state, through the
-owed-grant pointer, and into the parity of a popped entry. The fast
-corner has 800 ps of setup slack and 10 ps of hold slack.
+Synthesis
+---------
+
+The unit alone was synthesized for the ingress build at full size
+(``make synth-unit UNIT=adc_sem``), before and after the split, the
+sequence RAM and the index pickers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Before
+     - After
+     - Change
+   * - Setup slack, slow corner
+     - -36.2 ps
+     - +77.5 ps
+     - +113.7 ps
+   * - Setup slack, fast corner
+     - 811.9 ps
+     - 811.8 ps
+     -
+   * - Hold slack, fast corner
+     - 7.7 ps
+     - 7.7 ps
+     -
+   * - Cells
+     - 122,870
+     - 91,446
+     - -31,424
+   * - Flops
+     - 21,510
+     - 13,502
+     - -8,008
+   * - Macros
+     - 0
+     - 2
+     - +2
+   * - Area
+     - 17,906 um2
+     - 13,968 um2
+     - -3,938 um2
+
+Before the rework the worst paths ran through the join and unlink
+pickers and from the grant stage into the popped entry. Now the worst
+paths run from the thread ends into the automatic release count, from
+the release port into its stamp check, and through the unlink picker
+into its pointer. The layout estimate of the same run gives 2 ps of
+slack from the request check into the per-thread state and 17 ps from
+the sequence RAM through the parity check to ``sem_gnt_data_o``.

@@ -409,7 +409,9 @@ step. The rules at the ports are these:
   (logged as ``ERR_SEM_REVOKE``) and its pending request is cancelled.
 * A parity error on a semaphore's entry resets that semaphore. Its
   waiters get ``GNT_ERR_PARITY`` and the event is logged as
-  ``ERR_PARITY_SEM``.
+  ``ERR_PARITY_SEM``. A parity error on the sequence number stored for
+  a request turns its grant into ``GNT_ERR_PARITY``, leaves the
+  semaphore free and is logged the same way.
 
 A thread that holds a semaphore and then waits for its ordered turn can
 deadlock with an older thread of its domain that is waiting for that
@@ -566,7 +568,8 @@ Every tracker and semaphore RAM carries one parity bit per entry,
 computed on write and checked on read. The tracker RAMs are the two
 domain-table banks, the two record RAMs and the context RAM. The
 semaphore table is kept in flops and every entry is checked in every
-cycle.
+cycle. The semaphore unit's sequence RAM is checked when a grant reads
+it.
 
 A parity error in a domain's table entry, in the record of a domain's
 head, or an inconsistent tail, flushes that domain. The tracker finds
@@ -708,11 +711,18 @@ Memories
      - flops
      - semaphore unit
      - semaphore unit
+   * - Sequence RAM
+     - 256 x 32 (sequence number of each thread's pending request)
+     - 1R1W
+     - semaphore request check
+     - semaphore grant
 
 Arrays over 4,096 bits are mapped onto the ASAP7 ``fakeregfile_128x64``
 macros, packing several entries per word with the write mask, so every
-tracker RAM is a macro. The semaphore table is read in full every cycle
-and is kept in flops with its own parity bit per entry.
+tracker RAM is a macro. The sequence RAM takes two macros, one entry
+per word, because an entry of 33 bits with its parity does not fit twice
+in 64 bits. The semaphore table is read in full every cycle and is kept
+in flops with its own parity bit per entry.
 
 Targets
 -------
