@@ -421,6 +421,11 @@ module tb_sem;
     skipped[u] = 1'b0;
   endfunction
 
+  // An end also forgets a broken sequence number, because the next request rewrites its word
+  function automatic void forget_seq_flip(int u);
+    seq_flipped[u] = 1'b0;
+  endfunction
+
   // Parity failure of one entry in this cycle
   function automatic void apply_parity(int s);
     int keep[$];
@@ -598,9 +603,22 @@ module tb_sem;
         exp_reports.push_back(make_event(ERR_PARITY_SEM, 0, s));
         checks++;
         agent_granted(t, s, GNT_ERR_PARITY);
-      end else begin
-        fail($sformatf("parity grant of sem %0d to thread %0d without its request", s, t));
+        return;
       end
+      foreach (optional_ids[i]) begin
+        int o;
+        o = optional_ids[i];
+        if (rq[o].thread == t && rq[o].seq == g.seq && rq[o].sem == s && rq[o].owed == GNT_OK
+            && !rq[o].seen) begin
+          // no automatic release or revoke may follow for this one
+          rq[o].seen = 1'b1;
+          rq[o].reported = 1'b1;
+          exp_reports.push_back(make_event(ERR_PARITY_SEM, 0, s));
+          checks++;
+          return;
+        end
+      end
+      fail($sformatf("parity grant of sem %0d to thread %0d without its request", s, t));
       return;
     end
 
@@ -1213,6 +1231,7 @@ module tb_sem;
       for (int i = 0; i < END_SLOTS; i++) begin
         if (chk_end_valid[i]) begin
           apply_end(chk_end[i]);
+          forget_seq_flip(int'(chk_end[i].thread));
         end
       end
       if (parity_sem >= 0) begin
@@ -2073,6 +2092,50 @@ module tb_sem;
     finish_test();
   endtask
 
+  // The thread of a GNT_OK grant whose sequence number fails parity expires around the grant,
+  // from before the perform stage to after the read. In the cycle of the read its end must hold
+  // that semaphore back, so that it is neither revoked nor counted, and the next waiter gets it.
+  task automatic test_seq_parity_end();
+    int hits;
+    start_test("seq_parity_end");
+    hits = 0;
+    for (int delay = 0; delay < 6; delay++) begin
+      int holder;
+      int waiter;
+      int next;
+      int sem;
+      gnt_status_e status;
+      holder = th(90 + 3 * delay);
+      waiter = th(91 + 3 * delay);
+      next = th(92 + 3 * delay);
+      sem = sm(16 + delay);
+      dispatch(holder, 0);
+      dispatch(waiter, 1);
+      dispatch(next, 2);
+      step(3);
+      send_req(holder, thread_seq[holder], sem, SEM_UNORDERED);
+      wait_grant(holder, status);
+      send_req(waiter, thread_seq[waiter], sem, SEM_UNORDERED);
+      send_req(next, thread_seq[next], sem, SEM_UNORDERED);
+      step(10);
+      flip_seq_parity(waiter);
+      send_rel(holder, thread_seq[holder], sem, SEM_RELEASE);
+      step(delay);
+      end_thread(waiter, END_EXPIRE);
+      for (int n = 0; n < 12; n++) begin
+        step(1);
+        hits += dut.u_log.late_end && dut.seq_fail;
+      end
+      wait_grant(next, status);
+      expect_true(status == GNT_OK, $sformatf("next waiter got %s", status.name()));
+      step(2);
+      send_rel(next, thread_seq[next], sem, SEM_RELEASE);
+      step(6);
+    end
+    expect_true(hits > 0, "no end met the read of a broken sequence number");
+    finish_test();
+  endtask
+
   // A stalled grant channel holds nothing else
   task automatic test_backpressure();
     start_test("backpressure");
@@ -2196,6 +2259,7 @@ module tb_sem;
     test_end_cancel();
     test_parity();
     test_seq_parity();
+    test_seq_parity_end();
     test_backpressure();
     test_unlink_order();
     test_unlink_burst();
