@@ -89,7 +89,7 @@ Design weaknesses
        a thread has one pending request, so software should take any
        ``GNT_ERR_PARITY`` to its thread as the answer to that request.
        The random unit tests do not inject this error, only the directed
-       test ``seq_parity`` does.
+       tests ``seq_parity`` and ``seq_parity_end`` do.
    * - A re-tagged successor never chains, and a chain stops while a
        re-tag into its domain is pending.
      - Such packets take the mask path, about two cycles more. Order is

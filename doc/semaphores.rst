@@ -755,6 +755,11 @@ parity bit of a word of the sequence RAM.
      - Parity failure of a stored sequence number, on a queued waiter's
        grant (the semaphore goes to the next waiter) and on an owed
        grant after a skip.
+   * - ``seq_parity_end``
+     - The same failure on a ``GNT_OK`` grant while its thread expires,
+       swept over six cycles from before the perform stage to after the
+       read. At least one end must meet the read, and no revoke may
+       follow.
    * - ``backpressure``
      - Grant channel stalled while skips, releases and ends go on.
    * - ``unlink_order``
@@ -780,7 +785,7 @@ parity bit of a word of the sequence RAM.
    * - ``reset_traffic``
      - Reset in mid-traffic, then a request in the first cycle after it.
 
-All sixteen tests pass in the simulator on seeds 1 and 2 at full size
+All seventeen tests pass in the simulator on seeds 1 and 2 at full size
 and on seed 1 at the reduced size, and under Verilator with
 ``--x-initial unique`` and random reset values on seeds 1 to 4 at full
 size and seeds 1 and 2 at the reduced size. Line and branch coverage
