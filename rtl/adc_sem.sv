@@ -285,7 +285,7 @@ module adc_sem
   logic         join_to_parity;
   logic         join_append;
 
-  // The 256-way pickers work on candidates registered a cycle earlier, and each pick is checked
+  // The thread pickers work on candidates registered a cycle earlier, and each pick is checked
   // again when it is used. The semaphore is read at the pick, because a ready request keeps it
   // until it joins or is cancelled, and a cancelled thread cannot be ready again one cycle later.
   always_comb begin

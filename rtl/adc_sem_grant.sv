@@ -129,9 +129,9 @@ module adc_sem_grant
   assign source_req[SRC_SEM] = sem_valid;
   // A reject of a second request for the semaphore of a pending request carries the same
   // semaphore and sequence number as the grant of the first, so it is held until the first is
-  // answered. The hold is registered from the head of the buffer to keep the 256-way read of the
-  // pending state off the select path, so such a reject waits one more cycle when it becomes the
-  // head. No reject is selected while another one is in flight.
+  // answered. The hold is registered from the head of the buffer to keep the thread-wide read of
+  // the pending state off the select path, so such a reject waits one more cycle when it becomes
+  // the head. No reject is selected while another one is in flight.
   assign source_req[SRC_REJECT] = !reject_empty
       && !(reject_head.behind && (reject_fresh_q || reject_hold_q))
       && !(grant_valid_q && grant_source_q[SRC_REJECT]);

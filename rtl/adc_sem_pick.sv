@@ -4,7 +4,7 @@
 // pick, but finds the lowest request with a binary tree that carries the index up with it. The
 // index thus comes out after log2(N) levels, with no one-hot vector and no encoder behind it.
 module adc_sem_pick #(
-    parameter  int unsigned N       = 256,
+    parameter  int unsigned N       = 4,
     localparam int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic               clk_i,
