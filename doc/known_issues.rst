@@ -25,8 +25,10 @@ Missed targets
        pick and grant selection (-118 ps) also fail in the ingress
        build. In a synthesis of the tracker alone the link stage, from
        the domain-table read through the tail check into all 256
-       thread-table entries, misses by 174 ps, and the semaphore unit
-       alone misses by 36 ps. Two rounds of RTL changes were made on
+       thread-table entries, misses by 174 ps. The semaphore unit alone
+       missed by 36 ps and passes with 77 ps since its rework, after
+       which the full design was not synthesized again. Two rounds of
+       RTL changes were made on
        each of these units. The next step for the tracker is to apply
        the link one cycle later, with a bypass into the next link, the
        commit's successor lookup and the compare port. No path was fixed
@@ -61,12 +63,10 @@ Verification not yet done
      - The model does not know the cycle in which the flush revokes a
        running thread, so a grant delivered after that may or may not be
        revoked. Only the parity tests flush.
-   * - Planted fault m27 survives and is waived.
-     - It changes the semaphore unit's unlink candidate mask so that a
-       thread in the last unlink stage can be picked again. No unit or
-       top-level test sees it, and no proof was made that the second
-       unlink leaves every state unchanged. A directed test of unlinks
-       in back-to-back cycles is the next step.
+   * - Parity errors in the semaphore unit's sequence RAM have no
+       top-level test.
+     - They are tested only in the semaphore unit's testbench
+       (``tb_sem seq_parity_end`` and its neighbours).
    * - Planted fault m02 is waived.
      - It changes the reset value of the watchdog's enable flag, which
        only gates threads that are armed, and arming is reset with it.
@@ -87,15 +87,16 @@ Design weaknesses
      - A flush cannot wait for a pending re-tag into its domain,
        because that re-tag waits for the flush. This needs a parity
        error, and the order of the flushed domain is already lost then.
+   * - A grant whose stored sequence number fails parity carries the
+       number as it was read.
+     - The stored number is the only copy, so it cannot be corrected.
+       The grant goes out as ``GNT_ERR_PARITY`` to the right thread, and
+       a thread has one pending request, so software should take any
+       ``GNT_ERR_PARITY`` to its thread as the answer to that request.
+       The random unit tests do not inject this error, only the directed
+       tests ``seq_parity`` and ``seq_parity_end`` do.
    * - A re-tagged successor never chains, and a chain stops while a
        re-tag into its domain is pending.
      - Such packets take the mask path, about two cycles more. Order is
        kept. The latency target is met with re-tags in the measured
        mix.
-   * - ``adc_sem.sv`` holds about 790 lines of logic.
-     - It is past the team's guide of 600 lines and should be split at
-       its grant stages.
-   * - The semaphore unit keeps 32 bits of sequence number for every
-       pending request in flops.
-     - About 8,000 flops that a RAM behind the wrapper could hold, read
-       at the select stage.
