@@ -4,6 +4,7 @@ adc_fifo.sv
 adc_rr_arb.sv
 adc_ram_1r1w.sv
 adc_inq.sv
+adc_dsp_pool.sv
 adc_dsp.sv
 adc_trk_pkg.sv
 adc_trk_qry.sv

@@ -82,6 +82,22 @@ module tb_dsp;
     return low + next_rand() % (high - low + 1);
   endfunction
 
+  function automatic thread_mask_t random_mask();
+    thread_mask_t mask;
+    for (int bit_index = 0; bit_index < int'(NUM_THREADS); bit_index += 32) begin
+      mask = (mask << 32) | thread_mask_t'(next_rand());
+    end
+    return mask;
+  endfunction
+
+  function automatic desc_t random_desc();
+    logic [$bits(desc_t)-1:0] word;
+    for (int bit_index = 0; bit_index < $bits(desc_t); bit_index += 32) begin
+      word = (word << 32) | $bits(desc_t)'(next_rand());
+    end
+    return desc_t'(word);
+  endfunction
+
   // Stimulus settings, changed by each test
   int unsigned               valid_percent;
   int unsigned               link_ready_percent;
@@ -99,6 +115,11 @@ module tb_dsp;
   // Reference model of the pool, the round-robin pointer and the sequence counter
   bit                        model_free          [NUM_THREADS];
   int                        model_last_core;
+  // Expected offer of this cycle, chosen from the previous cycle's eligible threads less the
+  // thread dispatched in that cycle. After reset the first view holds every thread.
+  int                        offer_thread;
+  bit                        offer_tie;
+  bit                        view_reset;
   int unsigned               model_seq;
   link_req_t                 expect_link         [          $];
   dispatch_t                 expect_sent         [          $];
@@ -126,6 +147,7 @@ module tb_dsp;
   int unsigned               credit_stall_cycles;
   int unsigned               max_outstanding;
   int unsigned               tie_picks;
+  int unsigned               late_view_picks;
   int unsigned               prev_free_count;
   int unsigned               pool_free_count;
   bit                        in_reset;
@@ -159,42 +181,54 @@ module tb_dsp;
     return (model_seq[EPOCH_LSB-1:0] == '0) && epoch_live[EPOCH_W'(epoch+EPOCHS/2)];
   endfunction
 
-  // Expected choice: the enabled core with the most eligible threads, round-robin among equals
-  // starting after the last chosen core, and its lowest eligible thread
-  function automatic int expected_thread(output int core_out, output bit tie);
-    int counts[NUM_CORES];
+  // Eligible threads of a core in a view
+  function automatic int count_in(input bit view[NUM_THREADS], int core);
+    int count;
+    count = 0;
+    for (int slot = 0; slot < int'(THREADS_PER_CORE); slot++) begin
+      count += view[core*THREADS_PER_CORE+slot];
+    end
+    return count;
+  endfunction
+
+  function automatic int most_in(input bit view[NUM_THREADS]);
     int best;
-    int ties;
     best = 0;
     for (int core = 0; core < int'(NUM_CORES); core++) begin
-      counts[core] = 0;
-      for (int slot = 0; slot < int'(THREADS_PER_CORE); slot++) begin
-        thread_t t;
-        t = THREAD_W'(core * THREADS_PER_CORE + slot);
-        if (model_free[t] && thread_enable_seen[t]) counts[core]++;
-      end
-      if (counts[core] > best) best = counts[core];
+      int count;
+      count = count_in(view, core);
+      if (count > best) best = count;
     end
-    core_out = -1;
-    tie = 1'b0;
+    return best;
+  endfunction
+
+  // Choice from a view of eligible threads: the core with the most of them, round-robin among
+  // equals starting after the last chosen core, and its lowest eligible thread
+  function automatic int pick_from(input bit view[NUM_THREADS]);
+    int best;
+    best = most_in(view);
     if (best == 0) return -1;
-    ties = 0;
-    for (int core = 0; core < int'(NUM_CORES); core++) if (counts[core] == best) ties++;
-    tie = ties > 1;
     for (int step = 1; step <= int'(NUM_CORES); step++) begin
       int core;
       core = (model_last_core + step) % NUM_CORES;
-      if (counts[core] == best) begin
-        core_out = core;
-        break;
+      if (count_in(view, core) == best) begin
+        for (int slot = 0; slot < int'(THREADS_PER_CORE); slot++) begin
+          if (view[core*THREADS_PER_CORE+slot]) return core * THREADS_PER_CORE + slot;
+        end
       end
     end
-    for (int slot = 0; slot < int'(THREADS_PER_CORE); slot++) begin
-      int t;
-      t = core_out * THREADS_PER_CORE + slot;
-      if (model_free[t] && thread_enable_seen[t]) return t;
-    end
     return -1;
+  endfunction
+
+  function automatic bit tie_in(input bit view[NUM_THREADS]);
+    int ties;
+    int best;
+    ties = 0;
+    best = most_in(view);
+    for (int core = 0; core < int'(NUM_CORES); core++) begin
+      if (count_in(view, core) == best) ties++;
+    end
+    return ties > 1;
   endfunction
 
   task automatic model_reset();
@@ -205,6 +239,9 @@ module tb_dsp;
     end
     model_last_core = NUM_CORES - 1;
     model_seq = 0;
+    offer_thread = -1;
+    offer_tie = 1'b0;
+    view_reset = 1'b1;
     expect_link.delete();
     expect_sent.delete();
     expect_linked.delete();
@@ -225,7 +262,7 @@ module tb_dsp;
       desc_taken = 1'b0;
       desc_valid = chance(valid_percent);
       serial++;
-      desc = {next_rand(), next_rand(), next_rand(), next_rand()};
+      desc = random_desc();
       desc.opaque[31:0] = serial;
       case (next_rand() % 3)
         0: desc_class = CLASS_DATA;
@@ -265,7 +302,9 @@ module tb_dsp;
       if (desc_ready) fail("desc_ready in reset");
       if (link_valid) fail("link_valid in reset");
       if (dsp_valid) fail("dsp_valid in reset");
-      first_cycle = 1'b1;
+      first_cycle  = 1'b1;
+      offer_thread = -1;
+      view_reset   = 1'b1;
       return;
     end
 
@@ -273,55 +312,64 @@ module tb_dsp;
     link_fire = link_valid && link_ready;
     bus_fire  = dsp_valid && dsp_ready;
 
-    // Intake decision
+    // Intake decision against the offer chosen in the previous cycle
     begin
-      int core;
-      bit tie;
-      int thread;
+      bit view[NUM_THREADS];
+      bit offered;
       bit blocked;
-      thread  = expected_thread(core, tie);
+      for (int t = 0; t < int'(NUM_THREADS); t++) begin
+        view[t] = view_reset || (model_free[t] && thread_enable_seen[t]);
+      end
+      view_reset = 1'b0;
+      offered = (offer_thread >= 0) && view[offer_thread];
       blocked = guard_blocks();
-      if (desc_ready && (first_cycle || !enable || thread < 0 || blocked)) begin
+      if (desc_ready && (first_cycle || !enable || !offered || blocked)) begin
         fail($sformatf(
-             "ready without cause: first %b enable %b thread %0d guard %b",
+             "ready without cause: first %b enable %b offer %0d offered %b guard %b",
              first_cycle,
              enable,
-             thread,
+             offer_thread,
+             offered,
              blocked
              ));
       end
-      if (!desc_ready && !first_cycle && enable && thread >= 0 && !blocked &&
+      if (!desc_ready && !first_cycle && enable && offered && !blocked &&
           outstanding < MIN_CREDIT) begin
         fail($sformatf("stalled with %0d dispatches outstanding", outstanding));
       end
-      if (desc_valid && blocked && enable && thread >= 0) epoch_stall_cycles++;
-      if (desc_valid && !desc_ready && !blocked && enable && thread >= 0 && !first_cycle) begin
+      if (desc_valid && blocked && enable && offered) epoch_stall_cycles++;
+      if (desc_valid && !desc_ready && !blocked && enable && offered && !first_cycle) begin
         credit_stall_cycles++;
       end
-      if (desc_fire && thread >= 0) begin
+      if (desc_fire && offered) begin
         link_req_t exp_link;
         dispatch_t exp_dispatch;
-        exp_link.thread     = thread_t'(thread);
+        // A choice made on this cycle's own view would differ here
+        if (pick_from(view) != offer_thread) late_view_picks++;
+        exp_link.thread     = thread_t'(offer_thread);
         exp_link.domain     = desc.domain;
         exp_link.stamp      = model_seq[STAMP_W-1:0];
         exp_link.cls        = desc_class;
         exp_link.handle     = desc.handle;
         exp_link.length     = desc.length;
-        exp_dispatch.thread = thread_t'(thread);
+        exp_dispatch.thread = thread_t'(offer_thread);
         exp_dispatch.cls    = desc_class;
         exp_dispatch.seq    = model_seq;
         exp_dispatch.desc   = desc;
         expect_link.push_back(exp_link);
         expect_sent.push_back(exp_dispatch);
-        model_free[thread] = 1'b0;
-        model_last_core = core;
+        model_free[offer_thread] = 1'b0;
+        view[offer_thread] = 1'b0;
+        model_last_core = offer_thread / THREADS_PER_CORE;
         model_seq++;
         outstanding++;
         issued++;
-        if (tie) tie_picks++;
+        if (offer_tie) tie_picks++;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
         desc_taken = 1'b1;
       end
+      offer_thread = pick_from(view);
+      offer_tie    = tie_in(view);
     end
 
     // Link channel
@@ -424,7 +472,7 @@ module tb_dsp;
     sample_and_check();
     if (desc_taken) fail("descriptor taken in the first cycle after reset");
     run(1);
-    if (!desc_taken && enable && thread_enable != '0) begin
+    if (!desc_taken && enable && thread_enable_seen[0]) begin
       fail("descriptor offered in the first cycle after reset not taken in the second");
     end
   endtask
@@ -440,6 +488,7 @@ module tb_dsp;
     credit_stall_cycles = 0;
     max_outstanding = 0;
     tie_picks = 0;
+    late_view_picks = 0;
   endtask
 
   task automatic end_test(string name, bit extra_ok);
@@ -513,11 +562,12 @@ module tb_dsp;
     residence_max = 1;
     run(2100);
 
-    // Back-to-back dispatches at one per cycle
+    // Back-to-back dispatches at one per cycle. Residence times below are fractions of the pool,
+    // so that the reduced sizes see the same load.
     begin_test();
     defaults();
-    residence_min = 20;
-    residence_max = 60;
+    residence_min = NUM_THREADS / 12;
+    residence_max = NUM_THREADS / 4;
     run(100);
     window_start = dispatched;
     run(2000);
@@ -525,8 +575,8 @@ module tb_dsp;
     settle();
     for (int latency = 3; latency <= 8; latency++) begin
       defaults();
-      residence_min = 20;
-      residence_max = 60;
+      residence_min = NUM_THREADS / 12;
+      residence_max = NUM_THREADS / 4;
       link_latency_min = latency;
       link_latency_max = latency;
       run(100);
@@ -540,11 +590,11 @@ module tb_dsp;
     // Pool runs dry and refills
     begin_test();
     defaults();
-    residence_min = 300;
-    residence_max = 900;
+    residence_min = NUM_THREADS + NUM_THREADS / 6;
+    residence_max = NUM_THREADS * 7 / 2;
     run(3000);
     settle();
-    end_test("pool exhaustion", issued > 1000);
+    end_test("pool exhaustion", issued > 4 * NUM_THREADS);
 
     // Backpressure on the link and the bus, with slow and uneven link latency
     begin_test();
@@ -554,8 +604,8 @@ module tb_dsp;
     dsp_ready_percent  = 70;
     link_latency_min   = 1;
     link_latency_max   = 7;
-    residence_min      = 10;
-    residence_max      = 400;
+    residence_min      = NUM_THREADS / 25 + 1;
+    residence_max      = NUM_THREADS * 3 / 2;
     run(6000);
     settle();
     end_test("random backpressure", credit_stall_cycles > 0);
@@ -575,21 +625,11 @@ module tb_dsp;
     begin_test();
     defaults();
     residence_min = 5;
-    residence_max = 200;
+    residence_max = NUM_THREADS * 3 / 4;
     for (int step = 0; step < 40; step++) begin
       case (next_rand() % 4)
         0: thread_enable_next = '1;
-        1:
-        thread_enable_next = {
-          next_rand(),
-          next_rand(),
-          next_rand(),
-          next_rand(),
-          next_rand(),
-          next_rand(),
-          next_rand(),
-          next_rand()
-        };
+        1: thread_enable_next = random_mask();
         2: thread_enable_next = '0;
         default: begin
           thread_enable_next = '1;
@@ -603,7 +643,7 @@ module tb_dsp;
     end
     defaults();
     settle();
-    end_test("thread and dispatch enable", issued > 500);
+    end_test("thread and dispatch enable", issued > 2 * NUM_THREADS);
 
     // Reset under traffic, with a descriptor offered in the first cycle after it
     begin_test();
@@ -652,24 +692,16 @@ module tb_dsp;
       link_latency_max   = link_latency_min + between(0, 6);
       residence_min      = between(1, 50);
       residence_max      = residence_min + between(0, 600);
-      if (chance(20))
-        thread_enable_next = {
-          next_rand(),
-          next_rand(),
-          next_rand(),
-          next_rand(),
-          next_rand(),
-          next_rand(),
-          next_rand(),
-          next_rand()
-        };
+      if (chance(20)) thread_enable_next = random_mask();
       enable_next = chance(90);
       run(between(100, 600));
       if (chance(10)) do_reset(between(1, 3));
     end
     defaults();
     settle();
-    end_test("long random run", 1'b1);
+    $display("tb_dsp: %0d dispatches whose choice a same-cycle view would have changed",
+             late_view_picks);
+    end_test("long random run", late_view_picks > 0);
 
     $display("tb_dsp: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dsp: failures");

@@ -1,0 +1,268 @@
+// Free-thread pool of the dispatcher and the thread it offers for the next descriptor.
+// The offer for the next cycle is picked one cycle ahead from registered eligible threads and
+// per-core level masks. We pick it twice in parallel, once for the case that the current offer
+// is taken (that thread left out, its core one level lower, round-robin restarting after it) and
+// once for the case that it is not, and take_i only selects between the two at the end.
+module adc_dsp_pool
+  import adc_pkg::*;
+(
+    input  logic                      clk_i,
+    // The assertion macros also sample the reset, in disable iff.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                      rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  thread_mask_t              thread_enable_i,
+    input  thread_mask_t              free_set_i,
+    input  logic                      take_i,
+    output logic                      offer_valid_o,
+    output thread_t                   offer_thread_o,
+    output logic         [THREAD_W:0] free_count_o
+);
+
+  `include "adc_assert.svh"
+
+  localparam int unsigned LEVELS = THREADS_PER_CORE;
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = (NUM_CORES + GROUP - 1) / GROUP;
+
+  typedef logic [NUM_CORES-1:0] core_mask_t;
+  typedef logic [THREADS_PER_CORE-1:0] slot_mask_t;
+  typedef logic [LEVELS-1:0][NUM_CORES-1:0] level_mask_t;
+
+  // Lowest set bit, found in groups of eight cores. Synthesis built the prefix form of
+  // adc_rr_arb as a long chain of AND gates, so we spell out the two levels here.
+  function automatic core_mask_t first_core(core_mask_t cores);
+    logic       [GROUPS*GROUP-1:0] padded;
+    logic       [      GROUPS-1:0] group_any;
+    logic       [       GROUP-1:0] members;
+    core_mask_t                    first;
+    padded = (GROUPS * GROUP)'(cores);
+    for (int group = 0; group < int'(GROUPS); group++) begin
+      group_any[group] = |padded[group*GROUP+:GROUP];
+    end
+    for (int core = 0; core < int'(NUM_CORES); core++) begin
+      members = padded[(core/GROUP)*GROUP+:GROUP];
+      first[core] = cores[core] &&
+          !(|(members & ((GROUP'(1) << (core % GROUP)) - 1'b1))) &&
+          !(|(group_any & ((GROUPS'(1) << (core / GROUP)) - 1'b1)));
+    end
+    return first;
+  endfunction
+
+  function automatic core_mask_t cores_after(core_mask_t core);
+    core_mask_t after;
+    for (int index = 0; index < int'(NUM_CORES); index++) begin
+      after[index] = |(core & ((core_mask_t'(1) << index) - 1'b1));
+    end
+    return after;
+  endfunction
+
+  function automatic slot_mask_t first_slot(slot_mask_t slots);
+    slot_mask_t first;
+    for (int slot = 0; slot < int'(THREADS_PER_CORE); slot++) begin
+      first[slot] = slots[slot] && !(|(slots & ((slot_mask_t'(1) << slot) - 1'b1)));
+    end
+    return first;
+  endfunction
+
+  // Bit l of a core is set when the core has more than l eligible threads
+  function automatic level_mask_t levels_of(thread_mask_t eligible);
+    level_mask_t            level;
+    logic        [LEVELS:0] count;
+    for (int core = 0; core < int'(NUM_CORES); core++) begin
+      count = '0;
+      for (int slot = 0; slot < int'(THREADS_PER_CORE); slot++) begin
+        count += (LEVELS + 1)'(eligible[core*THREADS_PER_CORE+slot]);
+      end
+      for (int index = 0; index < int'(LEVELS); index++) begin
+        level[index][core] = (count > (LEVELS + 1)'(index));
+      end
+    end
+    return level;
+  endfunction
+
+  // The levels are nested, so the cores at the highest non-empty level are those present at
+  // every non-empty level. This form has no priority chain over the levels.
+  function automatic core_mask_t top_cores(level_mask_t level);
+    core_mask_t top;
+    top = level[0];
+    for (int index = 1; index < int'(LEVELS); index++) begin
+      top &= level[index] | {NUM_CORES{!(|level[index])}};
+    end
+    return top;
+  endfunction
+
+  function automatic core_mask_t round_robin(core_mask_t request, core_mask_t after);
+    core_mask_t masked;
+    masked = request & after;
+    return (|masked) ? first_core(masked) : first_core(request);
+  endfunction
+
+  function automatic thread_mask_t threads_in(core_mask_t cores);
+    thread_mask_t threads;
+    for (int index = 0; index < int'(NUM_CORES); index++) begin
+      threads[index*THREADS_PER_CORE+:THREADS_PER_CORE] = {THREADS_PER_CORE{cores[index]}};
+    end
+    return threads;
+  endfunction
+
+  function automatic thread_mask_t thread_of(core_mask_t core, thread_mask_t eligible);
+    thread_mask_t thread;
+    for (int index = 0; index < int'(NUM_CORES); index++) begin
+      thread[index*THREADS_PER_CORE+:THREADS_PER_CORE] = core[index] ?
+          first_slot(eligible[index*THREADS_PER_CORE+:THREADS_PER_CORE]) : '0;
+    end
+    return thread;
+  endfunction
+
+  // Pool, eligible set and levels
+  thread_mask_t free_d;
+  thread_mask_t free_q;
+  thread_mask_t eligible_d;
+  thread_mask_t eligible_q;
+  level_mask_t  level_d;
+  level_mask_t  level_q;
+
+  // Cores after the last dispatched one, for round-robin among equals
+  core_mask_t   after_d;
+  core_mask_t   after_q;
+
+  // Offer for this cycle, with its core
+  logic         pick_valid_d;
+  logic         pick_valid_q;
+  thread_mask_t pick_thread_d;
+  thread_mask_t pick_thread_q;
+  core_mask_t   pick_core_d;
+  core_mask_t   pick_core_q;
+
+  always_comb begin
+    free_d = free_q;
+    if (take_i) begin
+      free_d = free_d & ~pick_thread_q;
+    end
+    free_d = free_d | free_set_i;
+  end
+
+  assign eligible_d = free_d & thread_enable_i;
+  assign level_d    = levels_of(eligible_d);
+  assign after_d    = take_i ? cores_after(pick_core_q) : after_q;
+
+  // Next offer if this one is not taken
+  core_mask_t   kept_grant;
+  thread_mask_t kept_thread;
+
+  assign kept_grant  = round_robin(top_cores(level_q), after_q);
+  assign kept_thread = thread_of(kept_grant, eligible_q);
+
+  // Next offer if this one is taken
+  level_mask_t  taken_level;
+  thread_mask_t taken_eligible;
+  core_mask_t   taken_grant;
+  thread_mask_t taken_thread;
+
+  always_comb begin
+    for (int index = 0; index < int'(LEVELS); index++) begin
+      taken_level[index] = level_q[index] & ~pick_core_q;
+      if (index + 1 < int'(LEVELS)) begin
+        taken_level[index] |= level_q[index+1] & pick_core_q;
+      end
+    end
+  end
+
+  assign taken_eligible = eligible_q & ~pick_thread_q;
+  assign taken_grant    = round_robin(top_cores(taken_level), cores_after(pick_core_q));
+  assign taken_thread   = thread_of(taken_grant, taken_eligible);
+
+  assign pick_valid_d   = take_i ? (|taken_level[0]) : (|level_q[0]);
+  assign pick_thread_d  = take_i ? taken_thread : kept_thread;
+  assign pick_core_d    = take_i ? taken_grant : kept_grant;
+
+  // Reset values make the first cycle pick thread 0, which is offered in the second cycle
+  // if it is enabled.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q        <= '1;
+      eligible_q    <= '1;
+      level_q       <= '1;
+      after_q       <= '1;
+      pick_valid_q  <= 1'b0;
+      pick_thread_q <= '0;
+      pick_core_q   <= '0;
+    end else begin
+      free_q        <= free_d;
+      eligible_q    <= eligible_d;
+      level_q       <= level_d;
+      after_q       <= after_d;
+      pick_valid_q  <= pick_valid_d;
+      pick_thread_q <= pick_thread_d;
+      pick_core_q   <= pick_core_d;
+    end
+  end
+
+  // The offer lapses when its thread was disabled meanwhile
+  always_comb begin
+    offer_thread_o = '0;
+    for (int thread = 0; thread < int'(NUM_THREADS); thread++) begin
+      if (pick_thread_q[thread]) begin
+        offer_thread_o |= THREAD_W'(thread);
+      end
+    end
+  end
+
+  assign offer_valid_o = pick_valid_q && (|(pick_thread_q & eligible_q));
+
+  // Free threads, one cycle behind the pool
+  logic [THREAD_W:0] free_count_d;
+  logic [THREAD_W:0] free_count_q;
+
+  always_comb begin
+    free_count_d = '0;
+    for (int thread = 0; thread < int'(NUM_THREADS); thread++) begin
+      free_count_d += (THREAD_W + 1)'(free_q[thread]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_count_q <= (THREAD_W + 1)'(NUM_THREADS);
+    end else begin
+      free_count_q <= free_count_d;
+    end
+  end
+
+  assign free_count_o = free_count_q;
+
+`ifndef SYNTHESIS
+  // Eligible count of the picked core against the largest one, counted afresh
+  int pick_count;
+  int most_count;
+
+  always_comb begin
+    thread_mask_t source;
+    source     = take_i ? taken_eligible : eligible_q;
+    pick_count = -1;
+    most_count = 0;
+    for (int core = 0; core < int'(NUM_CORES); core++) begin
+      int count;
+      count = $countones(source[core*THREADS_PER_CORE+:THREADS_PER_CORE]);
+      if (count > most_count) most_count = count;
+      if (pick_core_d[core]) pick_count = count;
+    end
+  end
+`endif
+
+  // Offer and pool
+  `ADC_ASSERT(TakeKnown, !$isunknown(take_i))
+  `ADC_NEVER(TakeWithoutOffer, take_i && !offer_valid_o)
+  `ADC_ASSERT(OfferOneThread, pick_valid_q |-> $onehot(pick_thread_q) && $onehot(pick_core_q))
+  `ADC_NEVER(OfferOutsideCore, (pick_thread_q & ~threads_in(pick_core_q)) != '0)
+  `ADC_NEVER(OfferNotFree, pick_valid_q && ((pick_thread_q & ~free_q) != '0))
+  `ADC_NEVER(EligibleNotFree, (eligible_q & ~free_q) != '0)
+  `ADC_NEVER(FreeSetOfFreeThread, (free_set_i & free_q) != '0)
+  `ADC_ASSERT(LevelsMatchEligible, level_q == levels_of(eligible_q))
+  `ADC_NEVER(PickNotAtMaximum, pick_valid_d && pick_count != most_count)
+  `ADC_NEVER(PickMissed, !pick_valid_d && most_count != 0)
+  `ADC_COVER(OfferLapsed, pick_valid_q && !offer_valid_o)
+  `ADC_COVER(TakenCoreStillTop, take_i && (pick_core_d == pick_core_q))
+
+endmodule
