@@ -98,13 +98,11 @@ control first, then timer, then data, except that a data descriptor
 goes next once ``STARVE_LIMIT`` descriptors of the other classes have
 been dispatched while it waited.
 
-The dispatcher picks a thread for it. The free pool is a 256-bit mask of
-free threads, masked by ``THREAD_EN``. The dispatcher chooses the core
-with the most eligible threads, round-robin among equal cores, and the
-lowest eligible thread in that core. The choice and the clearing of the
-chosen bit close in one cycle, so back-to-back dispatches never pick the
-same thread. It then assigns the sequence number and asks the tracker to
-link the thread into its domain.
+The dispatcher gives it a thread from the free pool, a 256-bit mask of
+free threads masked by ``THREAD_EN``. It prefers the core with the most
+eligible threads, takes turns among equal cores and takes the lowest
+eligible thread of the chosen core (see Dispatcher). It then assigns the
+sequence number and asks the tracker to link the thread into its domain.
 
 The tracker appends the thread to the tail of the domain's list and
 writes the handle and length into its context RAM. Only after the link
@@ -179,6 +177,65 @@ does not affect ordering. At most one descriptor is dispatched per cycle.
 An expiry in cycle E is applied in E + 1, in the same stage as the
 completions, and the expired head and its successor are released
 together in E + 3 when the engine is otherwise idle.
+
+Dispatcher
+----------
+
+The dispatcher has a thread on offer in every cycle, and a descriptor
+that arrives takes it, so one descriptor can be dispatched per cycle.
+The offer for the next cycle is chosen one cycle ahead from registers:
+the eligible threads (free and enabled) and, for each core, a level mask
+in which level k is set when the core has more than k eligible threads.
+We make the choice twice in parallel, once as if the current offer is
+taken and once as if it is not, and the descriptor handshake only
+selects between the two results. The "taken" choice leaves the offered
+thread out, moves its core down one level and starts the round-robin
+after that core. Back-to-back dispatches therefore account for each
+other exactly and never pick the same thread, while the loop from the
+registers through the round-robin and back stays short.
+
+A user sees the following rule. For a dispatch in cycle t, each core
+counts its threads that were eligible at the start of cycle t - 1, less
+the thread dispatched in cycle t - 1, if there was one. The dispatcher
+takes the core with the highest count. Among cores with that count it
+takes the first one after the core of the previous dispatch, in
+ascending order and wrapping from the last core to core 0. After reset
+the search starts at core 0. Within the chosen core it takes the
+lowest-numbered thread that was counted.
+
+For example, suppose that at the start of cycle t - 1 cores 0 to 3 have
+2, 4, 4 and 3 eligible threads, and the last dispatch, some cycles
+earlier, went to core 1. A descriptor in cycle t goes to core 2, the
+first core with four threads after core 1. A descriptor in cycle t + 1
+then goes to core 1, because core 2 now counts three. A thread of
+core 0 that returns to the pool in cycle t is not counted yet.
+
+Because the choice is made a cycle ahead, changes to the pool reach it
+one cycle later than they reach the pool itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - First dispatch that takes it into account
+   * - A thread returns to the pool in cycle r
+     - Cycle r + 2
+   * - A ``THREAD_EN`` write clears a thread's bit, access phase in
+       cycle w
+     - Cycle w + 2. The thread is not dispatched from then on.
+   * - A ``THREAD_EN`` write sets a thread's bit, access phase in cycle w
+     - Cycle w + 3
+   * - Reset
+     - The first choice is made from the reset value of the eligible
+       register, which holds every thread, so thread 0 is on offer in
+       the second cycle after reset.
+
+An offer whose thread has been disabled since it was chosen is
+withdrawn. The dispatcher then takes no descriptor in that cycle and
+offers a new thread in the next, so a disable can cost one dispatch
+slot. The same happens after reset when thread 0 is disabled. A thread
+on offer stays in the pool until a descriptor takes it.
 
 Thread table and domain lists
 -----------------------------
