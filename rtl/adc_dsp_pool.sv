@@ -29,32 +29,24 @@ module adc_dsp_pool
   typedef logic [THREADS_PER_CORE-1:0] slot_mask_t;
   typedef logic [LEVELS-1:0][NUM_CORES-1:0] level_mask_t;
 
-  // Lowest set bit, found in groups of eight cores. Synthesis built the prefix form of
-  // adc_rr_arb as a long chain of AND gates, so we spell out the two levels here.
-  function automatic core_mask_t first_core(core_mask_t cores);
+  // Bit i is set when any core below i is set. We build it from groups of eight cores, because
+  // in the full design synthesis turned a prefix over all cores into a chain of AND gates as
+  // long as the vector.
+  function automatic core_mask_t any_below(core_mask_t cores);
     logic       [GROUPS*GROUP-1:0] padded;
     logic       [      GROUPS-1:0] group_any;
     logic       [       GROUP-1:0] members;
-    core_mask_t                    first;
+    core_mask_t                    below;
     padded = (GROUPS * GROUP)'(cores);
     for (int group = 0; group < int'(GROUPS); group++) begin
       group_any[group] = |padded[group*GROUP+:GROUP];
     end
     for (int core = 0; core < int'(NUM_CORES); core++) begin
       members = padded[(core/GROUP)*GROUP+:GROUP];
-      first[core] = cores[core] &&
-          !(|(members & ((GROUP'(1) << (core % GROUP)) - 1'b1))) &&
-          !(|(group_any & ((GROUPS'(1) << (core / GROUP)) - 1'b1)));
+      below[core] = (|(members & ((GROUP'(1) << (core % GROUP)) - 1'b1))) ||
+          (|(group_any & ((GROUPS'(1) << (core / GROUP)) - 1'b1)));
     end
-    return first;
-  endfunction
-
-  function automatic core_mask_t cores_after(core_mask_t core);
-    core_mask_t after;
-    for (int index = 0; index < int'(NUM_CORES); index++) begin
-      after[index] = |(core & ((core_mask_t'(1) << index) - 1'b1));
-    end
-    return after;
+    return below;
   endfunction
 
   function automatic slot_mask_t first_slot(slot_mask_t slots);
@@ -92,12 +84,6 @@ module adc_dsp_pool
     return top;
   endfunction
 
-  function automatic core_mask_t round_robin(core_mask_t request, core_mask_t after);
-    core_mask_t masked;
-    masked = request & after;
-    return (|masked) ? first_core(masked) : first_core(request);
-  endfunction
-
   function automatic thread_mask_t threads_in(core_mask_t cores);
     thread_mask_t threads;
     for (int index = 0; index < int'(NUM_CORES); index++) begin
@@ -127,13 +113,15 @@ module adc_dsp_pool
   core_mask_t   after_d;
   core_mask_t   after_q;
 
-  // Offer for this cycle, with its core
+  // Offer for this cycle, with its core and the cores after it
   logic         pick_valid_d;
   logic         pick_valid_q;
   thread_mask_t pick_thread_d;
   thread_mask_t pick_thread_q;
   core_mask_t   pick_core_d;
   core_mask_t   pick_core_q;
+  core_mask_t   pick_after_d;
+  core_mask_t   pick_after_q;
 
   always_comb begin
     free_d = free_q;
@@ -145,19 +133,38 @@ module adc_dsp_pool
 
   assign eligible_d = free_d & thread_enable_i;
   assign level_d    = levels_of(eligible_d);
-  assign after_d    = take_i ? cores_after(pick_core_q) : after_q;
+  assign after_d    = take_i ? pick_after_q : after_q;
+
+  // Round-robin among the cores at the top level. The cores after the grant come out of the
+  // same search, so the next pointer needs no search of its own.
+  task automatic round_robin(input core_mask_t top, input core_mask_t after,
+                             output core_mask_t grant, output core_mask_t grant_after);
+    core_mask_t masked;
+    core_mask_t masked_below;
+    core_mask_t top_below;
+    masked       = top & after;
+    masked_below = any_below(masked);
+    top_below    = any_below(top);
+    grant        = (|masked) ? (masked & ~masked_below) : (top & ~top_below);
+    grant_after  = (|masked) ? masked_below : top_below;
+  endtask
 
   // Next offer if this one is not taken
   core_mask_t   kept_grant;
+  core_mask_t   kept_after;
   thread_mask_t kept_thread;
 
-  assign kept_grant  = round_robin(top_cores(level_q), after_q);
+  always_comb begin
+    round_robin(top_cores(level_q), after_q, kept_grant, kept_after);
+  end
+
   assign kept_thread = thread_of(kept_grant, eligible_q);
 
   // Next offer if this one is taken
   level_mask_t  taken_level;
   thread_mask_t taken_eligible;
   core_mask_t   taken_grant;
+  core_mask_t   taken_after;
   thread_mask_t taken_thread;
 
   always_comb begin
@@ -169,13 +176,17 @@ module adc_dsp_pool
     end
   end
 
+  always_comb begin
+    round_robin(top_cores(taken_level), pick_after_q, taken_grant, taken_after);
+  end
+
   assign taken_eligible = eligible_q & ~pick_thread_q;
-  assign taken_grant    = round_robin(top_cores(taken_level), cores_after(pick_core_q));
   assign taken_thread   = thread_of(taken_grant, taken_eligible);
 
   assign pick_valid_d   = take_i ? (|taken_level[0]) : (|level_q[0]);
   assign pick_thread_d  = take_i ? taken_thread : kept_thread;
   assign pick_core_d    = take_i ? taken_grant : kept_grant;
+  assign pick_after_d   = take_i ? taken_after : kept_after;
 
   // Reset values make the first cycle pick thread 0, which is offered in the second cycle
   // if it is enabled.
@@ -188,6 +199,7 @@ module adc_dsp_pool
       pick_valid_q  <= 1'b0;
       pick_thread_q <= '0;
       pick_core_q   <= '0;
+      pick_after_q  <= '1;
     end else begin
       free_q        <= free_d;
       eligible_q    <= eligible_d;
@@ -196,6 +208,7 @@ module adc_dsp_pool
       pick_valid_q  <= pick_valid_d;
       pick_thread_q <= pick_thread_d;
       pick_core_q   <= pick_core_d;
+      pick_after_q  <= pick_after_d;
     end
   end
 
@@ -255,6 +268,7 @@ module adc_dsp_pool
   `ADC_ASSERT(TakeKnown, !$isunknown(take_i))
   `ADC_NEVER(TakeWithoutOffer, take_i && !offer_valid_o)
   `ADC_ASSERT(OfferOneThread, pick_valid_q |-> $onehot(pick_thread_q) && $onehot(pick_core_q))
+  `ADC_ASSERT(AfterAbovePick, pick_valid_q |-> pick_after_q == ~((pick_core_q << 1) - 1'b1))
   `ADC_NEVER(OfferOutsideCore, (pick_thread_q & ~threads_in(pick_core_q)) != '0)
   `ADC_NEVER(OfferNotFree, pick_valid_q && ((pick_thread_q & ~free_q) != '0))
   `ADC_NEVER(EligibleNotFree, (eligible_q & ~free_q) != '0)
