@@ -847,10 +847,11 @@ Register fields
    It stays set until a 1 is written to it.
 
 ``THREAD_EN[k]``
-   Bit i enables thread 32k + i for dispatch, from the second cycle
-   after the write. A disabled thread that is
-   in flight finishes normally and then stays in the free pool without
-   being chosen.
+   Bit i enables thread 32k + i for dispatch. A cleared bit stops the
+   thread from being dispatched from the second cycle after the write,
+   and a set bit makes it eligible from the third cycle. A disabled
+   thread that is in flight finishes normally and then stays in the
+   free pool without being chosen.
 
 ``QUAR_STATUS[k]``
    Bit i is set while thread 32k + i is quarantined.
@@ -1121,10 +1122,12 @@ the statement that the order between them is free.
      - Only the flag is set. The thread stays out of the pool until its
        drop is released.
    * - ``THREAD_EN`` change against a thread in flight
-     - The thread is not affected until it returns to the pool. The
-       dispatcher uses the new mask from the second cycle after the
-       access phase of the write, and a thread chosen before that is
-       still dispatched.
+     - The thread is not affected until it returns to the pool. A
+       thread that is disabled while the dispatcher offers it is
+       withdrawn from the second cycle after the access phase of the
+       write, and that cycle dispatches nothing. An enable takes effect
+       one cycle later than a disable, because the dispatcher picks
+       one cycle ahead.
    * - ``CTRL.DISPATCH_EN`` cleared against a dispatch in progress
      - Every descriptor that the dispatcher has already taken is still
        linked and presented. No further descriptor is taken.

@@ -12,8 +12,8 @@ import sys
 UNITS = {
     "adc_inq": (["rtl/adc_inq.sv"], "tb_inq unit ingress 1 0", None),
     "adc_fifo": (["rtl/adc_fifo.sv"], "tb_inq unit ingress 1 0", None),
-    "adc_dsp": (["rtl/adc_dsp.sv"], "tb_dsp unit ingress 1 0", None),
-    "adc_rr_arb": (["rtl/adc_rr_arb.sv"], "tb_dsp unit ingress 1 0", None),
+    "adc_dsp": (["rtl/adc_dsp.sv", "rtl/adc_dsp_pool.sv"], "tb_dsp unit ingress 1 0", None),
+    "adc_rr_arb": (["rtl/adc_rr_arb.sv"], "tb_sem unit ingress 1 0", None),
     "adc_enq": (["rtl/adc_enq.sv"], "tb_enq unit egress 1 0", None),
     "adc_regs": (["rtl/adc_regs.sv"], "tb_regs unit ingress 1 0", None),
     "adc_err": (["rtl/adc_err.sv"], "tb_err unit ingress 1 0", None),
