@@ -13,7 +13,7 @@ SLANG ?= slang
 VL_WARN := -Wall
 VL_BUILD := $(VERILATOR) --binary --timing --assert $(VL_WARN) -Wno-fatal \
   --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv/tb \
-  -F rtl/adc_common.f +define+{define} -F {bench} --top {top} \
+  -F rtl/adc_common.f +define+{define} +define+ADC_TB_PART_{folder} -F {bench} --top {top} \
   -Mdir {work}/obj -o sim -j 4 --output-split 3000 --output-split-cfuncs 3000 -CFLAGS {optimize}
 VL_RUN := {work}/obj/sim +TEST={test} +SEED={seed} +PACKETS={packets} \
   +verilator+seed+{seed} +verilator+rand+reset+2

@@ -60,7 +60,7 @@ def fields(entry_top, build, work):
     # The top level compiles to one very large function, which the C++ compiler takes many
     # minutes to optimize, so it is built without optimization and the units with it.
     optimize = "-O0" if top == "tb_top" else "-O1"
-    return dict(top=top, build=build, work=work, bench=bench, define=define, optimize=optimize)
+    return dict(top=top, folder=folder, build=build, work=work, bench=bench, define=define, optimize=optimize)
 
 
 def build_image(args, sim, top, build):

@@ -141,6 +141,7 @@ module tb_top;
 
   `include "adc_tb_util.svh"
   `include "adc_tb_tests.svh"
+  `include "adc_tb_parts.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
@@ -162,7 +163,7 @@ module tb_top;
       run_cycles();
       watchdog();
     join_none
-    run_test();
+    run_part();
     finish_test("");
   end
 endmodule
