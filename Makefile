@@ -20,7 +20,7 @@ VL_RUN := {work}/obj/sim +TEST={test} +SEED={seed} +PACKETS={packets} \
 
 KNOWN_FAILS := dv/known_fails.txt
 
-.PHONY: all lint test header-check test-one test-long elab model mutants clean
+.PHONY: all lint test coverage header-check test-one test-long elab model mutants clean
 
 all: lint test elab
 
@@ -36,15 +36,29 @@ lint:
 	  || { echo "$$file: not formatted by rtl/verible_format.flags"; exit 1; }; \
 	done; echo "RTL formatting matches rtl/verible_format.flags"
 
-# Unit and top-level tests: every list on the team simulator, units and a top-level subset on
-# Verilator, which also serves coverage
+# Unit and top-level tests: every list on the team simulator, and the units on Verilator, which
+# runs the top level in make coverage
 SIM_ARGS := --sim verilator '$(VL_BUILD)' '$(VL_RUN)' \
   --sim $(SIM_TEAM) '$(SIM_BUILD_$(SIM_TEAM))' '$(SIM_RUN_$(SIM_TEAM))'
 
 test:
 	python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --known $(KNOWN_FAILS) $(SIM_ARGS) \
-	  --list verilator dv/unit/tests.txt --list verilator dv/tb/tests_verilator.txt \
+	  --list verilator dv/unit/tests.txt \
 	  --list $(SIM_TEAM) dv/unit/tests.txt --list $(SIM_TEAM) dv/tb/tests.txt
+
+# Line, branch and functional coverage of the unit and top-level tests under Verilator, per build.
+# The top-level tests are compiled in parts (dv/tb/adc_tb_parts.svh), one image per part and build.
+COV_LISTS := dv/unit/tests.txt dv/tb/tests_verilator.txt
+COV_OPTIMIZE ?= -O1
+VL_COV_BUILD := $(VL_BUILD) --coverage-line --coverage-user dv/cov/testbench.vlt -CFLAGS $(COV_OPTIMIZE)
+VL_COV_RUN := $(VL_RUN) +verilator+coverage+file+{work}/{test}.{seed}.dat
+
+coverage:
+	rm -rf $(OUT)/coverage
+	python3 dv/run_tests.py --out $(OUT)/coverage/runs --jobs $(JOBS) \
+	  --sim verilator '$(VL_COV_BUILD)' '$(VL_COV_RUN)' $(addprefix --list verilator ,$(COV_LISTS))
+	python3 dv/cov/report.py --runs $(OUT)/coverage/runs --out $(OUT)/coverage $(addprefix --list ,$(COV_LISTS)) \
+	  --exclusions dv/cov/exclusions.txt --points dv/cov/cover_points.txt
 
 # The C register header against the offsets and reset values the register test printed
 HEADER_LOGS ?= $(OUT)/test/logs

@@ -142,6 +142,7 @@ module tb_top;
   `include "adc_tb_util.svh"
   `include "adc_tb_tests.svh"
   `include "adc_tb_parts.svh"
+  `include "adc_tb_cov.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

@@ -1,0 +1,248 @@
+#!/usr/bin/env python3
+"""Merge the coverage files of the test runs per build, apply the exclusions and check the goals."""
+
+import argparse
+import collections
+import fnmatch
+import os
+import re
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+import run_tests  # noqa: E402
+
+LINE_GOAL = 90.0
+BRANCH_GOAL = 90.0
+INFO_KEYS = ("TN", "SF", "FN", "FNDA", "FNF", "FNH", "DA", "LF", "LH", "BRDA", "BRF", "BRH")
+
+
+class Failure(Exception):
+    pass
+
+
+def read_exclusions(path):
+    """Each line: file PATH REASON, or cover BUILD NAME REASON (BUILD is a build or 'all')."""
+    files, covers = [], []
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split(None, 3)
+            if words[0] == "file" and len(words) >= 3:
+                files.append(dict(where=f"{path}:{number}", pattern=words[1], reason=" ".join(words[2:]), used=0))
+            elif words[0] == "cover" and len(words) == 4:
+                covers.append(dict(where=f"{path}:{number}", build=words[1], name=words[2], reason=words[3], used=0))
+            else:
+                raise Failure(f"{path}:{number}: not an exclusion: {line}")
+    return files, covers
+
+
+def read_points(path):
+    """Cover points the plan requires: a bin name or pattern, then its description."""
+    points = []
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split(None, 1)
+            if len(words) != 2:
+                raise Failure(f"{path}:{number}: expected a bin name and a description")
+            points.append(tuple(words))
+    return points
+
+
+def coverage_files(out, lists):
+    """The coverage file of every listed run, by build; a missing one fails the stage."""
+    by_build = collections.defaultdict(list)
+    missing = []
+    for path in lists:
+        for entry in run_tests.read_list(path, "verilator"):
+            work = os.path.join(out, "verilator", f"{entry['top'].replace(':', '_')}_{entry['build']}")
+            name = os.path.join(work, f"{entry['test']}.{entry['seed']}.dat")
+            if os.path.isfile(name) and os.path.getsize(name) > 0:
+                by_build[entry["build"]].append(name)
+            else:
+                missing.append(name)
+    if missing:
+        raise Failure("missing coverage files:\n  " + "\n  ".join(missing))
+    return by_build
+
+
+def parse_point(key, where):
+    """A point key of the coverage database is a list of \\x01name\\x02value fields."""
+    fields = {}
+    for item in key.split("\x01")[1:]:
+        name, sep, value = item.partition("\x02")
+        if not sep:
+            raise Failure(f"{where}: unparsed field {item!r}")
+        fields[name] = value
+    return fields
+
+
+def read_database(path):
+    """Covergroup bins and RTL cover properties with their counts."""
+    bins = collections.Counter()
+    covers = collections.Counter()
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="utf-8", errors="strict") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if number == 1 and line.startswith("# SystemC::Coverage"):
+                continue
+            match = pattern.match(line)
+            if not match:
+                raise Failure(f"{path}:{number}: unparsed line")
+            fields = parse_point(match.group(1), f"{path}:{number}")
+            kind = fields.get("t")
+            if kind == "covergroup":
+                bins[fields["h"]] += int(match.group(2))
+            elif kind == "user" and fields.get("f", "").startswith("rtl/"):
+                covers[f"{os.path.basename(fields['f'])}:{fields['o']}"] += int(match.group(2))
+            elif kind not in ("line", "branch", "user"):
+                raise Failure(f"{path}:{number}: unknown point type {kind}")
+    return bins, covers
+
+
+def read_info(path):
+    """Line and branch counts of the RTL from the LCOV file: {file: (lines, branches)}."""
+    result = {}
+    current = None
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if line == "end_of_record":
+                current = None
+                continue
+            key, sep, value = line.partition(":")
+            if not sep or key not in INFO_KEYS:
+                raise Failure(f"{path}:{number}: unparsed line")
+            if key == "SF":
+                current = result.setdefault(value, ({}, {}))
+            elif key == "DA":
+                line_no, count = value.split(",")[:2]
+                current[0][int(line_no)] = max(current[0].get(int(line_no), 0), int(count))
+            elif key == "BRDA":
+                line_no, block, branch, taken = value.split(",")
+                hits = 0 if taken == "-" else int(taken)
+                current[1][(int(line_no), block, branch)] = hits
+    return {name: counts for name, counts in result.items() if name.startswith("rtl/")}
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def report_build(build, dats, args, file_exclusions, cover_exclusions, points, log):
+    """Writes the build's report and returns its list of failures."""
+    failures = []
+    work = os.path.join(args.out, build)
+    os.makedirs(work, exist_ok=True)
+    merged = os.path.join(work, "merged.dat")
+    info = os.path.join(work, "merged.info")
+    for command in (["verilator_coverage", "--write", merged] + dats,
+                    ["verilator_coverage", "--write-info", info, merged],
+                    ["verilator_coverage", "--annotate", os.path.join(work, "annotated"), "--annotate-min", "1", merged]):
+        result = subprocess.run(command, capture_output=True, text=True, check=False)
+        if result.returncode != 0:
+            raise Failure(f"{' '.join(command[:2])} failed:\n{result.stdout}{result.stderr}")
+
+    files = read_info(info)
+    bins, covers = read_database(merged)
+    if not files or not bins:
+        raise Failure(f"{build}: no RTL lines or no covergroup bins in {merged}")
+
+    log(f"\n== {build}: {len(dats)} runs ==\n")
+    log(f"{'File':32} {'Lines':>14} {'Branches':>14}  Note")
+    totals = [0, 0, 0, 0]
+    missed = []
+    for name in sorted(files):
+        lines, branches = files[name]
+        rule = next((rule for rule in file_exclusions if fnmatch.fnmatch(name, rule["pattern"])), None)
+        counts = (sum(1 for c in lines.values() if c), len(lines), sum(1 for c in branches.values() if c), len(branches))
+        note = ""
+        if rule:
+            rule["used"] += 1
+            note = f"excluded ({rule['where']})"
+        else:
+            totals = [a + b for a, b in zip(totals, counts)]
+            missed += [f"{name}:{n}" for n, c in sorted(lines.items()) if not c]
+            missed += [f"{name}:{n} branch {b}" for (n, _, b), c in sorted(branches.items()) if not c]
+        log(f"{name:32} {counts[0]:6}/{counts[1]:<7} {counts[2]:6}/{counts[3]:<7}  {note}")
+    line_pct = percent(totals[0], totals[1])
+    branch_pct = percent(totals[2], totals[3])
+    log(f"{'Total':32} {totals[0]:6}/{totals[1]:<7} {totals[2]:6}/{totals[3]:<7}")
+    log(f"COVERAGE {build} lines {line_pct:.1f}% ({totals[0]}/{totals[1]}) "
+        f"branches {branch_pct:.1f}% ({totals[2]}/{totals[3]})")
+    if line_pct < LINE_GOAL:
+        failures.append(f"{build}: line coverage {line_pct:.1f}% is below {LINE_GOAL:.0f}%")
+    if branch_pct < BRANCH_GOAL:
+        failures.append(f"{build}: branch coverage {branch_pct:.1f}% is below {BRANCH_GOAL:.0f}%")
+    with open(os.path.join(work, "missed.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(missed) + "\n")
+
+    # Covergroup bins and RTL cover properties
+    required = set()
+    for pattern, _ in points:
+        matched = fnmatch.filter(bins, pattern)
+        if not matched:
+            failures.append(f"{build}: required cover point {pattern} is not in the coverage database")
+        required.update(matched)
+    log(f"\n{'Cover point':64} {'Hits':>9}  Note")
+    # Covergroup bins outside the plan's list are shown for information only
+    for kind, table in (("covergroup", bins), ("RTL cover", covers)):
+        for name in sorted(table):
+            count = table[name]
+            rule = next((rule for rule in cover_exclusions
+                         if rule["build"] in (build, "all") and fnmatch.fnmatch(name, rule["name"])), None)
+            note = ""
+            if kind == "covergroup" and name not in required:
+                note = "information"
+            elif rule:
+                rule["used"] += 1
+                note = f"excluded ({rule['where']})" + (", hit" if count else "")
+            elif count == 0:
+                failures.append(f"{build}: {kind} point {name} was never hit")
+                note = "UNHIT"
+            log(f"{name:64} {count:9}  {note}")
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--runs", required=True, help="output folder of the test runner")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--list", action="append", required=True, help="test list that was run")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--points", required=True)
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    report = open(os.path.join(args.out, "report.txt"), "w", encoding="utf-8")
+
+    def log(text):
+        print(text)
+        report.write(text + "\n")
+
+    try:
+        file_exclusions, cover_exclusions = read_exclusions(args.exclusions)
+        points = read_points(args.points)
+        by_build = coverage_files(args.runs, args.list)
+        failures = []
+        for build in sorted(by_build):
+            failures += report_build(build, by_build[build], args, file_exclusions, cover_exclusions, points, log)
+        for rule in file_exclusions + cover_exclusions:
+            if not rule["used"]:
+                failures.append(f"{rule['where']}: exclusion matches nothing")
+    except (Failure, OSError, ValueError, KeyError, UnicodeDecodeError) as error:
+        log(f"COVERAGE FAIL: {error}")
+        return 1
+    for failure in failures:
+        log(f"FAIL {failure}")
+    log(f"coverage {'FAIL' if failures else 'PASS'} (report in {os.path.join(args.out, 'report.txt')})")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

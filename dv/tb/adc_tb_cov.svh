@@ -1,0 +1,334 @@
+// Functional coverage of the top-level tests: covergroups and a passive sampler
+
+// Tracker and error unit ports named in the tracker chapter
+`define ADC_TB_TRK tb_top.u_dut.u_trk
+`define ADC_TB_ERR tb_top.u_dut.u_err
+
+localparam int unsigned COV_OUT_ENQUEUE = 0;
+localparam int unsigned COV_OUT_DROP = 1;
+localparam int unsigned COV_OUT_RETAG = 2;
+localparam int unsigned COV_OUT_MALFORMED = 3;
+localparam int unsigned COV_OUT_COPIES = 10;
+
+localparam int unsigned COV_RESET_PORTS = 6;
+localparam int unsigned COV_RESET_WINDOW = 64;
+
+covergroup cg_outcome with function sample(class_e cls, int unsigned outcome);
+  cp_class: coverpoint cls {
+    bins data = {CLASS_DATA};
+    bins ctrl = {CLASS_CTRL};
+    bins timer = {CLASS_TIMER};
+  }
+  cp_outcome: coverpoint outcome {
+    bins enqueue = {COV_OUT_ENQUEUE};
+    bins drop = {COV_OUT_DROP};
+    bins retag = {COV_OUT_RETAG};
+    bins copies_1 = {COV_OUT_COPIES + 1};
+    bins copies_2 = {COV_OUT_COPIES + 2};
+    bins copies_3 = {COV_OUT_COPIES + 3};
+    bins copies_4 = {COV_OUT_COPIES + 4};
+    bins copies_5 = {COV_OUT_COPIES + 5};
+    bins copies_6 = {COV_OUT_COPIES + 6};
+    bins copies_7 = {COV_OUT_COPIES + 7};
+    bins copies_8 = {COV_OUT_COPIES + 8};
+  }
+  outcome_by_class: cross cp_class, cp_outcome;
+endgroup
+
+// Completion handshake against the expiry of the same thread
+covergroup cg_expiry_race with function sample(int offset);
+  cp_offset: coverpoint offset {
+    bins completion_before = {-1};
+    bins same_cycle = {0};
+    bins completion_after = {1};
+  }
+endgroup
+
+covergroup cg_timeout_sem with function sample(bit ordered, bit holding);
+  cp_mode: coverpoint ordered {
+    bins unordered = {0};
+    bins ordered = {1};
+  }
+  cp_state: coverpoint holding {
+    bins waiting = {0};
+    bins holding = {1};
+  }
+  timeout_by_sem_state: cross cp_mode, cp_state;
+endgroup
+
+covergroup cg_domain_load with function sample(int unsigned threads);
+  cp_threads: coverpoint threads {
+    bins one = {1};
+    bins some = {[2 : NUM_THREADS - 1]};
+    bins all = {NUM_THREADS};
+  }
+endgroup
+
+covergroup cg_release with function sample(bit pair, int unsigned run);
+  cp_pair: coverpoint pair {
+    bins expiry_pair = {1};
+  }
+  cp_run: coverpoint run {
+    bins single = {1};
+    bins short_run = {[2 : CHAIN_LIMIT]};
+    bins limit_reached = {[CHAIN_LIMIT + 1 : $]};
+  }
+endgroup
+
+covergroup cg_chain_yield with function sample(bit yielded);
+  cp_yield: coverpoint yielded {
+    bins yield_at_limit = {1};
+  }
+endgroup
+
+covergroup cg_error with function sample(err_kind_e kind);
+  cp_kind: coverpoint kind {
+    bins duplicate = {ERR_DUPLICATE};
+    bins late = {ERR_LATE};
+    bins unknown = {ERR_UNKNOWN};
+    bins wrong_port = {ERR_WRONG_PORT};
+    bins malformed = {ERR_MALFORMED};
+    bins timeout = {ERR_TIMEOUT};
+    bins parity_domain = {ERR_PARITY_DOMAIN};
+    bins parity_record = {ERR_PARITY_RECORD};
+    bins parity_context = {ERR_PARITY_CONTEXT};
+    bins tail = {ERR_TAIL};
+    bins parity_sem = {ERR_PARITY_SEM};
+    bins sem_thread = {ERR_SEM_THREAD};
+    bins sem_stale = {ERR_SEM_STALE};
+    bins sem_request = {ERR_SEM_REQUEST};
+    bins sem_revoke = {ERR_SEM_REVOKE};
+    bins flush = {ERR_FLUSH};
+  }
+endgroup
+
+covergroup cg_error_burst with function sample(int unsigned events);
+  cp_events: coverpoint events {
+    bins one = {1};
+    bins two = {2};
+    bins more = {[3 : $]};
+  }
+endgroup
+
+covergroup cg_head_parity with function sample(bit hit);
+  cp_hit: coverpoint hit {
+    bins record_parity_at_head = {1};
+  }
+endgroup
+
+covergroup cg_reset with function sample(int unsigned ports, int unsigned inflight);
+  cp_ports: coverpoint ports {
+    bins some = {[0 : COV_RESET_PORTS - 1]};
+    bins every_port = {COV_RESET_PORTS};
+  }
+  cp_load: coverpoint inflight {
+    bins light = {[0 : NUM_THREADS / 2 - 1]};
+    bins heavy = {[NUM_THREADS / 2 : NUM_THREADS]};
+  }
+  reset_by_load: cross cp_ports, cp_load;
+endgroup
+
+covergroup cg_sem_waiters with function sample(sem_mode_e mode, int unsigned waiters);
+  cp_mode: coverpoint mode {
+    bins unordered = {SEM_UNORDERED};
+    bins ordered = {SEM_ORDERED};
+  }
+  cp_waiters: coverpoint waiters {
+    bins one = {1};
+    bins two_or_more = {[2 : $]};
+  }
+  waiters_by_mode: cross cp_mode, cp_waiters;
+endgroup
+
+covergroup cg_grant with function sample(gnt_status_e status);
+  cp_status: coverpoint status {
+    bins ok = {GNT_OK};
+    bins err_thread = {GNT_ERR_THREAD};
+    bins err_parity = {GNT_ERR_PARITY};
+    bins err_request = {GNT_ERR_REQUEST};
+  }
+endgroup
+
+covergroup cg_ports with function sample(bit both_completions);
+  cp_both: coverpoint both_completions {
+    bins both_ports = {1};
+  }
+endgroup
+
+cg_outcome       cov_outcome = new();
+cg_expiry_race   cov_expiry_race = new();
+cg_timeout_sem   cov_timeout_sem = new();
+cg_domain_load   cov_domain_load = new();
+cg_release       cov_releases = new();
+cg_chain_yield   cov_chain_yield = new();
+cg_error         cov_error = new();
+cg_error_burst   cov_error_burst = new();
+cg_head_parity   cov_head_parity = new();
+cg_reset         cov_reset = new();
+cg_sem_waiters   cov_sem_waiters = new();
+cg_grant         cov_grant = new();
+cg_ports         cov_ports = new();
+
+// Sampler state
+cycle_t      cov_expiry_cycle[NUM_THREADS];
+cycle_t      cov_completion_cycle[NUM_THREADS];
+cycle_t      cov_port_seen[COV_RESET_PORTS];
+bit          cov_was_running;
+int unsigned cov_inflight;
+cycle_t      cov_release_cycle = -1;
+int unsigned cov_release_domain;
+int unsigned cov_run;
+
+initial begin
+  foreach (cov_expiry_cycle[t]) cov_expiry_cycle[t] = -10;
+  foreach (cov_completion_cycle[t]) cov_completion_cycle[t] = -10;
+  foreach (cov_port_seen[p]) cov_port_seen[p] = -1000;
+end
+
+// Completions: outcome by class, and the race against an expiry of the thread
+function automatic void cov_on_completion(completion_t cmp);
+  adc_packet packet;
+  int unsigned outcome;
+  cycle_t expiry;
+
+  expiry = cov_expiry_cycle[cmp.thread];
+  if (expiry == cycle) cov_expiry_race.sample(0);
+  else if (expiry == cycle - 1) cov_expiry_race.sample(1);
+  cov_completion_cycle[cmp.thread] = cycle;
+
+  packet = env.model.by_thread[cmp.thread];
+  if (packet == null || !packet.cmp_seen || packet.cmp_cycle != cycle) return;
+  if (packet.cmp_status == REC_DROP_MALFORMED) outcome = COV_OUT_MALFORMED;
+  else if (packet.cmp.op == OP_COPIES) outcome = COV_OUT_COPIES + packet.copies;
+  else if (packet.retag) outcome = COV_OUT_RETAG;
+  else if (packet.cmp_status == REC_DROP) outcome = COV_OUT_DROP;
+  else outcome = COV_OUT_ENQUEUE;
+  cov_outcome.sample(packet.cls, outcome);
+endfunction
+
+// Expiry input of the tracker: a completion of the thread in the cycle before
+function automatic void cov_on_expiry(thread_t thread);
+  cov_expiry_cycle[thread] = cycle;
+  if (cov_completion_cycle[thread] == cycle - 1) cov_expiry_race.sample(-1);
+endfunction
+
+// Applied expiry of a thread that holds or waits for a semaphore
+function automatic void cov_on_timeout(thread_t thread);
+  adc_packet packet;
+  packet = env.model.by_thread[thread];
+  if (packet == null) return;
+  foreach (env.semchk.owner[s]) begin
+    adc_sem_owner held;
+    held = env.semchk.owner[s];
+    if (held != null && held.packet == packet && held.release_cycle < 0) cov_timeout_sem.sample(held.ordered, 1);
+  end
+  foreach (env.semchk.pending[i]) begin
+    adc_sem_request waiting;
+    waiting = env.semchk.pending[i];
+    if (waiting.packet == packet && waiting.cancel_cycle < 0) cov_timeout_sem.sample(waiting.req.mode == SEM_ORDERED, 0);
+  end
+endfunction
+
+// Semaphore requests waiting for the same semaphore in the same mode, the new one included
+function automatic void cov_on_sem_request(sem_req_t req);
+  int unsigned waiters;
+  waiters = 0;
+  foreach (env.semchk.pending[i]) begin
+    adc_sem_request waiting;
+    waiting = env.semchk.pending[i];
+    if (waiting.cancel_cycle < 0 && waiting.outcome == EXPECT_OK && waiting.req.sem == req.sem &&
+        waiting.req.mode == req.mode)
+      waiters++;
+  end
+  if (waiters != 0) cov_sem_waiters.sample(req.mode, waiters);
+endfunction
+
+// Releases leaving the tracker. Consecutive releases of one domain in consecutive cycles
+// stand for a chain, which the commit cuts after CHAIN_LIMIT chained packets if another
+// head can go. A run past the limit that ends while the next packet of its domain is
+// already done is taken as a chain that yielded.
+function automatic void cov_on_release(release_t first, bit pair);
+  int unsigned id;
+  int unsigned domain;
+  adc_packet packet;
+  id = packet_id(first.handle);
+  if (!env.model.by_id.exists(id)) return;
+  packet = env.model.by_id[id];
+  domain = packet.domain();
+
+  if (cov_release_cycle == cycle - 1 && domain == cov_release_domain) begin
+    cov_run++;
+  end else begin
+    if (cov_release_cycle == cycle - 1 && cov_run > CHAIN_LIMIT && env.model.domain_open.exists(cov_release_domain) &&
+        env.model.domain_open[cov_release_domain].size() != 0 &&
+        env.model.domain_open[cov_release_domain][0].state == PKT_DONE)
+      cov_chain_yield.sample(1);
+    cov_run = 1;
+  end
+  cov_release_cycle = cycle;
+  cov_release_domain = domain;
+  cov_releases.sample(pair && first.status == REC_DROP_TIMEOUT, cov_run);
+endfunction
+
+// Reset asserted after initialization. The reset is asynchronous, so the ports and the
+// in-flight count are those of the cycles before it.
+function automatic void cov_on_reset();
+  int unsigned ports;
+  ports = 0;
+  foreach (cov_port_seen[p]) if (cycle - cov_port_seen[p] <= COV_RESET_WINDOW) ports++;
+  cov_reset.sample(ports, cov_inflight);
+endfunction
+
+function automatic void cov_mark_ports();
+  cov_inflight = int'(`ADC_TB_TRK.inflight_count_o);
+  if (vif.s_data_tvalid || vif.s_ctrl_tvalid || vif.s_tmr_tvalid) cov_port_seen[0] = cycle;
+  if (vif.dsp_valid) cov_port_seen[1] = cycle;
+  if (vif.cmp0_valid || vif.cmp1_valid) cov_port_seen[2] = cycle;
+  if (vif.sem_req_valid || vif.sem_rel_valid) cov_port_seen[3] = cycle;
+  if (vif.m_enq_tvalid) cov_port_seen[4] = cycle;
+  if (vif.apb_psel) cov_port_seen[5] = cycle;
+endfunction
+
+// Runs after the environment has sampled the cycle, so the models are up to date
+always @(tick) begin
+  int unsigned events;
+
+  if (vif.rst_ni && !cov_was_running) cov_was_running = 1;
+  if (!vif.rst_ni && cov_was_running) begin
+    cov_was_running = 0;
+    if (env.reset_release_cycle > 0) cov_on_reset();
+  end
+
+  if (vif.rst_ni) begin
+    cov_mark_ports();
+
+    if (`ADC_TB_TRK.expire_valid_i) cov_on_expiry(`ADC_TB_TRK.expire_thread_i);
+    if (vif.cmp0_valid && vif.cmp0_ready) cov_on_completion(vif.cmp0_data);
+    if (vif.cmp1_valid && vif.cmp1_ready) cov_on_completion(vif.cmp1_data);
+    if (vif.cmp0_valid && vif.cmp0_ready && vif.cmp1_valid && vif.cmp1_ready) cov_ports.sample(1);
+
+    if (vif.dsp_valid && vif.dsp_ready && env.model.domain_open.exists(vif.dsp_data.desc.domain))
+      cov_domain_load.sample(env.model.domain_open[vif.dsp_data.desc.domain].size());
+
+    if (`ADC_TB_TRK.rel_valid_o[0] && `ADC_TB_TRK.rel_ready_i)
+      cov_on_release(`ADC_TB_TRK.rel_o[0], `ADC_TB_TRK.rel_valid_o[1]);
+
+    if (vif.sem_req_valid && vif.sem_req_ready) cov_on_sem_request(vif.sem_req_data);
+    if (vif.sem_gnt_valid && vif.sem_gnt_ready) cov_grant.sample(vif.sem_gnt_data.status);
+
+    events = 0;
+    foreach (`ADC_TB_ERR.trk_err_i[i])
+      if (`ADC_TB_ERR.trk_err_i[i].valid) begin
+        events++;
+        cov_error.sample(`ADC_TB_ERR.trk_err_i[i].kind);
+        if (`ADC_TB_ERR.trk_err_i[i].kind == ERR_TIMEOUT) cov_on_timeout(`ADC_TB_ERR.trk_err_i[i].thread);
+        if (`ADC_TB_ERR.trk_err_i[i].kind == ERR_PARITY_RECORD) cov_head_parity.sample(1);
+      end
+    foreach (`ADC_TB_ERR.sem_err_i[i])
+      if (`ADC_TB_ERR.sem_err_i[i].valid) begin
+        events++;
+        cov_error.sample(`ADC_TB_ERR.sem_err_i[i].kind);
+      end
+    if (events != 0) cov_error_burst.sample(events);
+  end
+end
