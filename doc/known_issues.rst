@@ -41,11 +41,23 @@ Verification not yet done
 
    * - Issue
      - Reason
-   * - Line and branch coverage and formal proofs are not run.
-     - The coverage and formal stages of CI are not built yet. The
-       testbench runs under Verilator, which will measure coverage, but
-       only the unit tests and four top-level tests run there, because
-       its build of the top takes many minutes.
+   * - Formal proofs are not run.
+     - The formal stage of CI is not built yet.
+   * - ``make coverage`` is not yet in CI, and its time at ``JOBS=8``
+       was not measured.
+     - The stage was run once at ``JOBS=2`` on a heavily loaded
+       machine (68 minutes of wall time, 73 minutes of CPU time). The
+       verification plan, section Coverage, gives the figures.
+   * - Some cover points are not reached by any test and are excluded
+       with a reason in ``dv/cov/exclusions.txt``.
+     - No test provokes ``ERR_TAIL``, ends four threads in one cycle
+       (``FourEnds``), reaches the flush case ``CoverFlushEmpty``, or
+       resets the block during register traffic.
+   * - The chain-limit cover point is inferred, not read from the
+       design.
+     - The tracker has no signal for a chained commit, so the sampler
+       counts runs of releases of one domain in consecutive cycles,
+       which a direct release can also extend.
    * - Place and route, equivalence and a gate-level test are not run.
      - They belong to a release, which this is not.
    * - Parity errors in the context RAM and in the semaphore table have

@@ -689,7 +689,8 @@ errors are injected by flipping one stored bit of a table entry.
 All twelve tests pass on seeds 1 to 16 under Verilator with
 ``--x-initial unique`` and random reset values, and in the simulator on
 seed 1 in four-state and on seeds 1 and 7 from a random two-state start.
-Line and branch coverage have not been measured yet.
+In the ingress build, where the unit tests run, ``make coverage`` counts
+321 of 324 lines and 361 of 380 branches of ``adc_sem.sv``.
 
 Synthesis of the unit alone at the slow corner gives about 122,000
 cells, 21,500 flops and -70 ps of setup slack at 2.08 ns. The failing

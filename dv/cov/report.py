@@ -192,21 +192,44 @@ def report_build(build, dats, args, file_exclusions, cover_exclusions, points, l
         required.update(matched)
     log(f"\n{'Cover point':64} {'Hits':>9}  Note")
     # Covergroup bins outside the plan's list are shown for information only
-    for kind, table in (("covergroup", bins), ("RTL cover", covers)):
-        for name in sorted(table):
-            count = table[name]
-            rule = next((rule for rule in cover_exclusions
-                         if rule["build"] in (build, "all") and fnmatch.fnmatch(name, rule["name"])), None)
-            note = ""
-            if kind == "covergroup" and name not in required:
-                note = "information"
-            elif rule:
-                rule["used"] += 1
-                note = f"excluded ({rule['where']})" + (", hit" if count else "")
-            elif count == 0:
-                failures.append(f"{build}: {kind} point {name} was never hit")
-                note = "UNHIT"
-            log(f"{name:64} {count:9}  {note}")
+    for name in sorted(bins):
+        count = bins[name]
+        rule = find_rule(cover_exclusions, build, name)
+        note = ""
+        if name not in required:
+            note = "information"
+        elif rule:
+            rule["used"] += 1
+            note = f"excluded ({rule['where']})" + (", hit" if count else "")
+        elif count == 0:
+            failures.append(f"{build}: cover point {name} was never hit")
+            note = "UNHIT"
+        log(f"{name:64} {count:9}  {note}")
+    for name in sorted(covers):
+        log(f"{name:64} {covers[name]:9}  RTL cover")
+    return failures, covers
+
+
+def find_rule(rules, build, name):
+    return next((rule for rule in rules if rule["build"] in (build, "all") and fnmatch.fnmatch(name, rule["name"])), None)
+
+
+def check_rtl_covers(by_build, cover_exclusions, log):
+    """An RTL cover property must be hit in one build at least, because most units are built alike."""
+    failures = []
+    log("\nRTL cover properties over both builds")
+    names = sorted(set().union(*by_build.values()))
+    for name in names:
+        count = sum(covers.get(name, 0) for covers in by_build.values())
+        rule = find_rule(cover_exclusions, "all", name)
+        note = ""
+        if rule:
+            rule["used"] += 1
+            note = f"excluded ({rule['where']})" + (", hit" if count else "")
+        elif count == 0:
+            failures.append(f"RTL cover property {name} was never hit")
+            note = "UNHIT"
+        log(f"{name:64} {count:9}  {note}")
     return failures
 
 
@@ -230,8 +253,12 @@ def main():
         points = read_points(args.points)
         by_build = coverage_files(args.runs, args.list)
         failures = []
+        rtl_covers = {}
         for build in sorted(by_build):
-            failures += report_build(build, by_build[build], args, file_exclusions, cover_exclusions, points, log)
+            found, rtl_covers[build] = report_build(build, by_build[build], args, file_exclusions, cover_exclusions,
+                                                    points, log)
+            failures += found
+        failures += check_rtl_covers(rtl_covers, cover_exclusions, log)
         for rule in file_exclusions + cover_exclusions:
             if not rule["used"]:
                 failures.append(f"{rule['where']}: exclusion matches nothing")
