@@ -142,6 +142,10 @@ def report_build(build, dats, args, file_exclusions, cover_exclusions, points, l
     os.makedirs(work, exist_ok=True)
     merged = os.path.join(work, "merged.dat")
     info = os.path.join(work, "merged.info")
+
+    # The merge skips lines it cannot read, so every run's file is checked first
+    for name in dats:
+        read_database(name)
     for command in (["verilator_coverage", "--write", merged] + dats,
                     ["verilator_coverage", "--write-info", info, merged],
                     ["verilator_coverage", "--annotate", os.path.join(work, "annotated"), "--annotate-min", "1", merged]):
