@@ -788,8 +788,8 @@ parity bit of a word of the sequence RAM.
 All seventeen tests pass in the simulator on seeds 1 and 2 at full size
 and on seed 1 at the reduced size, and under Verilator with
 ``--x-initial unique`` and random reset values on seeds 1 to 4 at full
-size and seeds 1 and 2 at the reduced size. Line and branch coverage
-have not been measured yet.
+size and seeds 1 and 2 at the reduced size. ``make coverage`` measures
+the unit's line and branch coverage in the ingress build.
 
 Synthesis
 ---------
