@@ -35,6 +35,8 @@ task automatic run_part();
     "expiry_storm": test_expiry_storm();
     "parity_domain": test_parity_domain();
     "parity_head": test_parity_head();
+    "parity_context": test_parity_context();
+    "parity_sem": test_parity_sem();
     "regs": test_regs();
     "stamp_guard": test_stamp_guard();
     default: found = 0;
