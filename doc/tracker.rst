@@ -253,6 +253,119 @@ idle in the next cycle and the buffer drains. A side write therefore
 reaches the RAM at most three cycles after it is made, and a second side
 write waits while the buffer is full.
 
+Link write one cycle later
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This is the planned change of the link pipeline. Today L1 takes the
+tail from the RAM, looks it up in the thread table and writes the new
+entry into all 256 entries in one cycle, and in a tracker-alone
+synthesis that path misses the clock by 174 ps. We split it. L1 keeps
+the tail lookup, the check and the stall, and registers the finished
+link. A new stage L2 writes the thread table and the context RAM from
+that register, so the write into 256 entries starts at a flop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - L0
+     - Handshake. The domain-table bank of the request's domain is read.
+   * - L1
+     - The tail is resolved from the same four places as today and
+       checked against the thread table, with the link in L2 treated as
+       an entry of its domain (below). L1 stalls exactly as today. When
+       it does not stall, it decides the domain-table write, which
+       reaches the RAM in the next cycle as before, and registers the
+       link: thread, domain, stamp, class, context, whether a tail was
+       found, the tail thread and the tail's turn and passed flags.
+   * - L2
+     - The link is applied. The new entry and its predecessor are
+       written in the thread table and the context RAM is written.
+       L2 never stalls.
+   * - L3
+     - ``linked_valid_o`` pulses with the thread, and the table shows the
+       new entry. The dispatcher presents the dispatch from the next
+       cycle on.
+
+The dispatch is therefore presented four cycles after the link
+handshake instead of three. Links still go at one per cycle, and the
+dispatcher's buffer of eight entries covers the extra cycle. The
+enqueue latency and the expiry budget do not depend on the link
+pipeline.
+
+Back-to-back links
+   A link in L1 whose tail is the thread in L2, in the same domain,
+   takes that tail as linked in the domain with the tail flag, and with
+   turn and passed clear, because the entry is written so at the end of
+   the cycle. The tail itself comes from the registered write port as
+   today. For example, dispatches into domain 7 are taken in cycles 10,
+   11 and 12. The first is in L1 in cycle 11 and in L2 in cycle 12. The
+   second is in L1 in cycle 12, finds the first in the write port and
+   through the bypass, and links behind it in cycle 13, when the first
+   entry is already in the table. Nothing else can change the entry in
+   L2, because its thread is not yet running, so the bypass is exact.
+
+Tail that leaves
+   L1 no longer compares its tail with the commit of its own cycle.
+   Instead L2 decides that the tail is still there when L1 found one,
+   the tail is linked in the table at the start of L2, and no commit
+   unlinks it in L2. A tail released or moved to the inserter in the L1
+   cycle is already unlinked in the table in L2, and one that leaves in
+   L2 shows in the commit's unlink. A domain whose head is the tail and
+   is released in the same cycle as the dispatch therefore works in
+   both cycles. When the tail is gone, the new entry is written as head
+   with the turn, and nothing is written into the old tail.
+
+Commit and chain
+   The release engine sees the table only. A tail whose successor is
+   still in L2 is flagged as tail, so its commit moves no head and its
+   successor lookup finds nothing. L2 then makes the new entry the head,
+   as above. No chain is lost, because the new entry runs and could not
+   be chained anyway.
+
+Turn
+   The new entry's turn is the tail's turn and passed from the flops in
+   L1, as today. A change in L1 or L2 is carried on by the tail's turn
+   step, which runs at least two cycles after the change (pick, then
+   step), when the table already holds the new entry as the tail's
+   successor. A step that runs in L1 or L2 belongs to a change that L1
+   has already seen.
+
+Compare port
+   The inserter's hold starts the cycle after the commit that hands the
+   packet over, so a link into B can be in L1 in the hand-over cycle and
+   in L2 while I0 matches B. The new entry is younger than the re-tagged
+   packet X, so it is never X's predecessor. The predecessor found in
+   the table is then still right, and I1 reads its successor from the
+   table, which holds the new entry by then. If B had no head in the
+   table, though, I0 would find none and I1 would make X the head and
+   tail of B beside the new entry. The compare port therefore also
+   counts the link in L2 as B's head when L2 makes it the head. That
+   answer leaves out the commit of the same cycle, which is exact
+   because B is held in I0 and none of its packets can be committed.
+   The flush uses the compare port two cycles after its hold starts at
+   the earliest, so it always finds the new entry in the table.
+
+Flush
+   A flush can start while a link of its domain is in L2. The hold stops
+   the next link in L1, and the flush's head search and releases come
+   after L2 has written the entry, so the new entry is flushed with the
+   rest of the domain.
+
+Expiry of the linking thread
+   The thread's state stays free until L2 writes the entry, and an
+   expiry is applied only to a running thread with the expiry's stamp.
+   The watchdog of the new packet starts at the dispatch handshake,
+   after L3, so only a stale expiry of the thread's previous packet can
+   arrive during L1 or L2, and it is ignored as today. An expiry of the
+   tail leaves the tail linked and quarantined, so the link goes on
+   normally, and a pairing with the new entry cannot form while it runs.
+
+The side-write buffer, the forwarding of the domain-table writes and
+the stall rules are unchanged.
+
 Completion intake
 -----------------
 
