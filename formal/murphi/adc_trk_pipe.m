@@ -57,6 +57,16 @@ type
     domain: domain_t;
   end;
 
+  -- checked link waiting for its table write
+  link_write_t: record
+    valid: boolean;
+    thread: thread_t;
+    domain: domain_t;
+    has_tail: boolean;
+    tail: thread_t;
+    turn: boolean;
+  end;
+
   completion_t: record
     valid: boolean;
     thread: thread_t;
@@ -123,6 +133,7 @@ var
   dt: array[domain_t] of tail_t;
   buffer: buffer_t;
   link: link_stage_t;
+  link2: link_write_t;
   cmp_q: array[port_t] of completion_t;
   expire_q: tail_t;
   direct: array[port_t] of direct_t;
@@ -300,6 +311,8 @@ begin
   buffer.valid := false;
   undefine link;
   link.valid := false;
+  undefine link2;
+  link2.valid := false;
   for p: port_t do
     undefine cmp_q[p];
     cmp_q[p].valid := false;
@@ -447,7 +460,12 @@ var
 
   tl: tail_t;
   in_domain: boolean;
+  tail_turn: boolean;
+  in_flight_tail: boolean;
   link_fire: boolean;
+  new_link2: link_write_t;
+  l2_tail: boolean;
+  l2_head: boolean;
   link_ready: boolean;
   old_buffer: buffer_t;
 
@@ -696,6 +714,15 @@ begin
         end;
       end;
     end;
+    -- a link in L2 that makes itself the head of the domain
+    if link2.valid & link2.domain = ins.domain
+       & (!link2.has_tail | !pre[link2.tail].linked) then
+      if head_found then
+        error "two heads in one domain";
+      end;
+      head_found := true;
+      ins.head := link2.thread;
+    end;
     ins.pred_found := found;
     ins.head_found := head_found;
     if !found then
@@ -719,8 +746,10 @@ begin
     end;
   end;
 
-  -- L1 link
+  -- L1 link check
   link_fire := false;
+  undefine new_link2;
+  new_link2.valid := false;
   if link.valid & !held(hold, link.domain) then
     h := link.thread;
     if buffer.valid & buffer.domain = link.domain then
@@ -729,38 +758,61 @@ begin
     else
       tl := dt[link.domain];
     end;
-    in_domain := tl.valid & pre[tl.thread].linked & pre[tl.thread].domain = link.domain;
-    if in_domain & !pre[tl.thread].tail then
-      error "domain table points inside its list";
-    end;
-    if in_domain & ((gone_a.valid & gone_a.thread = tl.thread)
-                    | (gone_b.valid & gone_b.thread = tl.thread)) then
-      in_domain := false;
+    -- the link in L2 is the tail of its domain, not yet passed
+    in_flight_tail := tl.valid & link2.valid & link2.thread = tl.thread
+                      & link2.domain = link.domain;
+    if in_flight_tail then
+      in_domain := true;
+      tail_turn := false;
+    else
+      in_domain := tl.valid & pre[tl.thread].linked & pre[tl.thread].domain = link.domain;
+      if in_domain & !pre[tl.thread].tail then
+        error "domain table points inside its list";
+      end;
+      tail_turn := in_domain & pre[tl.thread].turn & pre[tl.thread].passed;
     end;
     link_fire := true;
+    new_link2.valid := true;
+    new_link2.thread := h;
+    new_link2.domain := link.domain;
+    new_link2.has_tail := in_domain;
+    if in_domain then
+      new_link2.tail := tl.thread;
+    end;
+    new_link2.turn := tail_turn;
   end;
   link_ready := (!link.valid | link_fire) & !(buffer.valid & buffer.waited);
 
+  -- L2 link write. A tail that left in the L1 cycle is unlinked in the
+  -- table by now, and one that leaves in this cycle is in the commit.
+  l2_tail := false;
+  if link2.valid & link2.has_tail then
+    l2_tail := pre[link2.tail].linked
+               & !(gone_a.valid & gone_a.thread = link2.tail)
+               & !(gone_b.valid & gone_b.thread = link2.tail);
+  end;
+
   -- table update, in the order of the RTL
-  if link_fire then
-    h := link.thread;
+  if link2.valid then
+    h := link2.thread;
+    l2_head := !l2_tail;
     nx[h].state := RUN;
     nx[h].linked := true;
     nx[h].tail := true;
     undefine nx[h].next;
     undefine nx[h].succ;
-    nx[h].head := !in_domain;
-    nx[h].turn := !in_domain | (pre[tl.thread].turn & pre[tl.thread].passed);
+    nx[h].head := l2_head;
+    nx[h].turn := l2_head | link2.turn;
     nx[h].passed := false;
     nx[h].turn_pending := false;
     nx[h].retag := false;
     nx[h].dropped := false;
     nx[h].freed := false;
     nx[h].parked := false;
-    if in_domain then
-      nx[tl.thread].next := h;
-      nx[tl.thread].succ := pre[h].stamp;
-      nx[tl.thread].tail := false;
+    if l2_tail then
+      nx[link2.tail].next := h;
+      nx[link2.tail].succ := pre[h].stamp;
+      nx[link2.tail].tail := false;
     end;
   end;
 
@@ -1312,6 +1364,7 @@ begin
       stall := stall + 1;
     end;
   end;
+  link2 := new_link2;
   cmp_q := new_cmp;
   expire_q := new_expire;
   direct := new_direct;
@@ -1374,10 +1427,14 @@ invariant "head is the oldest and tail the youngest of its domain"
         end))
   end;
 
+-- While a link waits in L2 the table already names it, and its tail
+-- is still flagged in the thread table.
 invariant "domain table names the tail of every non-empty domain"
   forall t: thread_t do
     !(th[t].linked & th[t].tail)
     | table_names(th[t].domain, t)
+    | (link2.valid & link2.has_tail & link2.tail = t & link2.domain = th[t].domain
+       & table_names(th[t].domain, link2.thread))
   end;
 
 invariant "a thread off its lists is in the inserter"
@@ -1439,7 +1496,7 @@ begin
 end;
 
 rule "drained"
-  drain & !link.valid & !skid.valid & ins.state = INS_IDLE
+  drain & !link.valid & !link2.valid & !skid.valid & ins.state = INS_IDLE
   & forall t: thread_t do th[t].state = FREE end
 ==>
 begin
