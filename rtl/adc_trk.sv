@@ -73,6 +73,7 @@ module adc_trk
 
   // Link pipeline
   link_event_t                       link_event;
+  link_flight_t                      link_flight;
   logic                              context_we;
   thread_t                           context_waddr;
   context_t                          context_wdata;
@@ -168,6 +169,7 @@ module adc_trk
       .side_i         (side_write),
       .side_ready_o   (side_ready),
       .link_o         (link_event),
+      .flight_o       (link_flight),
       .context_we_o   (context_we),
       .context_waddr_o(context_waddr),
       .context_wdata_o(context_wdata),
@@ -323,6 +325,7 @@ module adc_trk
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .table_i       (table_q),
+      .flight_i      (link_flight),
       .start_i       (insert_start),
       .start_thread_i(insert_thread),
       .start_domain_i(insert_domain),
@@ -522,5 +525,7 @@ module adc_trk
   `ADC_NEVER(ReleaseBeforeInit, (rel_valid_o != 2'b00) && !init_done)
   `ADC_NEVER(LinkedBeforeInit, linked_valid_o && !init_done)
   `ADC_NEVER(CompletionReadyBeforeInit, (cmp0_ready_o || cmp1_ready_o) && !init_done)
+  `ADC_ASSERT(FlushFindAfterLink,
+              find_ready |=> !(link_flight.valid && (link_flight.domain == $past(find_domain))))
 
 endmodule

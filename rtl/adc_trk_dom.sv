@@ -1,7 +1,8 @@
 // Domain table and dispatch link of the order tracker. The tail of each domain is kept in
 // two RAM banks split by the low domain bit and cleared after reset. A link request reads
-// its bank in L0 and links in L1, where the tail is taken from the side-write buffer, the
-// write of the previous cycle or the RAM, in that order, and checked against the table.
+// its bank in L0. L1 takes the tail from the side-write buffer, the writes of the last two
+// cycles or the RAM, checks it against the thread table and registers the link, and L2
+// writes the thread table and the context RAM from that register.
 module adc_trk_dom
   import adc_pkg::*;
   import adc_trk_pkg::*;
@@ -24,11 +25,12 @@ module adc_trk_dom
     input  side_write_t side_i,
     output logic        side_ready_o,
 
-    output link_event_t link_o,
-    output logic        context_we_o,
-    output thread_t     context_waddr_o,
-    output context_t    context_wdata_o,
-    output flush_req_t  flush_req_o
+    output link_event_t  link_o,
+    output link_flight_t flight_o,
+    output logic         context_we_o,
+    output thread_t      context_waddr_o,
+    output context_t     context_wdata_o,
+    output flush_req_t   flush_req_o
 );
 
   `include "adc_assert.svh"
@@ -104,6 +106,11 @@ module adc_trk_dom
   // Link stage registers
   logic        l1_valid_q;
   link_req_t   l1_q;
+  logic        l2_valid_q;
+  link_req_t   l2_q;
+  logic        l2_has_tail_q;
+  thread_t     l2_tail_q;
+  logic        l2_turn_q;
   logic        linked_valid_q;
   thread_t     linked_thread_q;
 
@@ -123,9 +130,7 @@ module adc_trk_dom
   thread_t     tail;
   logic        tail_from_ram;
   logic        parity_bad;
-  logic        tail_leaving;
   logic        tail_in_domain;
-  logic        has_tail;
   logic        corrupt;
   logic        held;
   logic        l1_stall;
@@ -158,8 +163,15 @@ module adc_trk_dom
   logic        source_in_domain[4];
   logic        source_tail_flag[4];
   logic        source_turn     [4];
+  logic        source_flight   [4];
+  logic        flight_domain;
   logic        tail_flag;
   logic        tail_turn;
+  logic        tail_flight;
+
+  // A tail still in L2 is not in the table yet. It is written as the linked tail of its
+  // domain, without the turn of a passed thread, so the check takes it as such.
+  assign flight_domain  = l2_valid_q && (l2_q.domain == l1_q.domain);
 
   assign source_tail[0] = buf_entry_q;
   assign source_tail[1] = write_data_q[l1_bank];
@@ -168,9 +180,12 @@ module adc_trk_dom
 
   always_comb begin
     for (int k = 0; k < 4; k++) begin
-      source_in_domain[k] = source_tail[k].valid && in_domain_mask[source_tail[k].tail];
-      source_tail_flag[k] = tail_mask[source_tail[k].tail];
-      source_turn[k]      = turn_mask[source_tail[k].tail];
+      source_flight[k] = source_tail[k].valid && flight_domain &&
+          (source_tail[k].tail == l2_q.thread);
+      source_in_domain[k] = (source_tail[k].valid && in_domain_mask[source_tail[k].tail]) ||
+          source_flight[k];
+      source_tail_flag[k] = tail_mask[source_tail[k].tail] || source_flight[k];
+      source_turn[k] = turn_mask[source_tail[k].tail] && !source_flight[k];
     end
   end
 
@@ -190,15 +205,12 @@ module adc_trk_dom
     tail_in_domain = source_in_domain[source];
     tail_flag      = source_tail_flag[source];
     tail_turn      = source_turn[source];
+    tail_flight    = source_flight[source];
   end
 
   assign parity_bad = tail_from_ram && bank_perr[l1_bank];
 
-  // A tail released or moved in this very cycle has left the domain
-  assign tail_leaving = (unlink_i[0].valid && (unlink_i[0].thread == tail)) ||
-                        (unlink_i[1].valid && (unlink_i[1].thread == tail));
   assign corrupt = tail_in_domain && !tail_flag;
-  assign has_tail = tail_in_domain && !tail_leaving;
 
   assign held = (hold_insert_i.valid && (hold_insert_i.domain == l1_q.domain)) ||
                 (hold_flush_i.valid && (hold_flush_i.domain == l1_q.domain));
@@ -222,24 +234,42 @@ module adc_trk_dom
     flush_req_o.thread = parity_bad ? l1_q.thread : tail;
   end
 
-  // New entry
+  // L2 write. A tail released or moved in the L1 cycle is unlinked in the table by now, and
+  // one that leaves in this cycle is in the commit's unlink. Either way the new entry becomes
+  // the head of an empty domain.
+  logic tail_stayed;
+  logic tail_leaving;
+  logic has_tail;
+
+  assign tail_stayed = l2_has_tail_q && table_i[l2_tail_q].linked;
+  assign tail_leaving = (unlink_i[0].valid && (unlink_i[0].thread == l2_tail_q)) ||
+                        (unlink_i[1].valid && (unlink_i[1].thread == l2_tail_q));
+  assign has_tail = tail_stayed && !tail_leaving;
+
   always_comb begin
     link_o          = '0;
-    link_o.valid    = l1_fire;
-    link_o.thread   = l1_q.thread;
-    link_o.domain   = l1_q.domain;
-    link_o.stamp    = l1_q.stamp;
-    link_o.cls      = l1_q.cls;
+    link_o.valid    = l2_valid_q;
+    link_o.thread   = l2_q.thread;
+    link_o.domain   = l2_q.domain;
+    link_o.stamp    = l2_q.stamp;
+    link_o.cls      = l2_q.cls;
     link_o.head     = !has_tail;
-    link_o.turn     = !has_tail || tail_turn;
+    link_o.turn     = !has_tail || l2_turn_q;
     link_o.has_tail = has_tail;
-    link_o.tail     = tail;
+    link_o.tail     = l2_tail_q;
   end
 
-  assign context_we_o           = l1_fire;
-  assign context_waddr_o        = l1_q.thread;
-  assign context_wdata_o.length = l1_q.length;
-  assign context_wdata_o.handle = l1_q.handle;
+  // The compare port counts a link in L2 as the head it will be. The commit of this cycle is
+  // left out, because the compare only runs on a held domain, whose packets do not commit.
+  assign flight_o.valid         = l2_valid_q;
+  assign flight_o.thread        = l2_q.thread;
+  assign flight_o.domain        = l2_q.domain;
+  assign flight_o.head          = !tail_stayed;
+
+  assign context_we_o           = l2_valid_q;
+  assign context_waddr_o        = l2_q.thread;
+  assign context_wdata_o.length = l2_q.length;
+  assign context_wdata_o.handle = l2_q.handle;
 
   // Bank ports
   always_comb begin
@@ -276,6 +306,11 @@ module adc_trk_dom
     if (!rst_ni) begin
       l1_valid_q      <= 1'b0;
       l1_q            <= '0;
+      l2_valid_q      <= 1'b0;
+      l2_q            <= '0;
+      l2_has_tail_q   <= 1'b0;
+      l2_tail_q       <= '0;
+      l2_turn_q       <= 1'b0;
       linked_valid_q  <= 1'b0;
       linked_thread_q <= '0;
       buf_valid_q     <= 1'b0;
@@ -297,8 +332,15 @@ module adc_trk_dom
       end else if (l1_fire) begin
         l1_valid_q <= 1'b0;
       end
-      linked_valid_q  <= l1_fire;
-      linked_thread_q <= l1_q.thread;
+      l2_valid_q <= l1_fire;
+      if (l1_fire) begin
+        l2_q          <= l1_q;
+        l2_has_tail_q <= tail_in_domain;
+        l2_tail_q     <= tail;
+        l2_turn_q     <= tail_turn;
+      end
+      linked_valid_q  <= l2_valid_q;
+      linked_thread_q <= l2_q.thread;
 
       for (int b = 0; b < 2; b++) begin
         write_q[b] <= bank_we[b];
@@ -333,7 +375,13 @@ module adc_trk_dom
   `ADC_NEVER(LinkBeforeInit, link_ready_o && !init_done)
   `ADC_NEVER(SideWhileFull, side_i.valid && !side_ready_o)
   `ADC_NEVER(LinkedNotFree, link_o.valid && (table_i[link_o.thread].state != THR_FREE))
-  `ADC_COVER(CoverTailLeaving, l1_fire && tail_in_domain && tail_leaving)
+  `ADC_NEVER(FlightTailPassed, l1_fire && tail_flight && tail_turn)
+  `ADC_NEVER(FlightNotTail, l1_fire && flight_domain && !tail_flight)
+  `ADC_NEVER(TailOtherDomain,
+             l2_valid_q && tail_stayed && (table_i[l2_tail_q].domain != l2_q.domain))
+  `ADC_COVER(CoverFlightTail, l1_fire && tail_flight)
+  `ADC_COVER(CoverTailGone, l2_valid_q && l2_has_tail_q && !tail_stayed)
+  `ADC_COVER(CoverTailLeaving, l2_valid_q && tail_stayed && tail_leaving)
   `ADC_COVER(CoverForward, l1_fire && !tail_from_ram)
 
 endmodule

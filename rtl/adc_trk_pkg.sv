@@ -102,6 +102,14 @@ package adc_trk_pkg;
     thread_t tail;
   } link_event_t;
 
+  // Link between its check and its table write
+  typedef struct packed {
+    logic    valid;
+    thread_t thread;
+    domain_t domain;
+    logic    head;
+  } link_flight_t;
+
   // Completion classified in C1
   typedef struct packed {
     logic    accept;

@@ -6,9 +6,10 @@ module adc_trk_rtg
   import adc_pkg::*;
   import adc_trk_pkg::*;
 (
-    input logic   clk_i,
-    input logic   rst_ni,
-    input entry_t table_i[NUM_THREADS],
+    input logic         clk_i,
+    input logic         rst_ni,
+    input entry_t       table_i [NUM_THREADS],
+    input link_flight_t flight_i,
 
     input  logic    start_i,
     input  thread_t start_thread_i,
@@ -65,7 +66,9 @@ module adc_trk_rtg
       member = entry.linked && (entry.domain == domain_q);
       pred_match[t] = member && stamp_older(entry.stamp, stamp_q) &&
           (entry.tail || !stamp_older(entry.succ_stamp, stamp_q));
-      head_match[t] = member && entry.head;
+      head_match[t] = (member && entry.head) ||
+          (flight_i.valid && flight_i.head && (flight_i.domain == domain_q) &&
+           (flight_i.thread == thread_t'(t)));
     end
   end
 
