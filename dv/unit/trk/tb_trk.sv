@@ -37,6 +37,12 @@ module tb_trk;
     T_PARITY_CONTEXT,
     T_TURN,
     T_RESET,
+    T_LINK_HEAD_GONE,
+    T_LINK_BACK_TO_BACK,
+    T_LINK_RETAG,
+    T_LINK_FLUSH,
+    T_LINK_EXPIRY,
+    T_LINK_TURN,
     T_COUNT
   } test_e;
 
@@ -56,7 +62,13 @@ module tb_trk;
       "parity_domain",
       "parity_context",
       "turn",
-      "reset_traffic"
+      "reset_traffic",
+      "link_head_gone",
+      "link_back_to_back",
+      "link_retag",
+      "link_flush",
+      "link_expiry",
+      "link_turn"
   };
   int unsigned test_checks[T_COUNT];
   int unsigned test_errors[T_COUNT];
@@ -1841,6 +1853,315 @@ module tb_trk;
   endtask
 
   // ---------------------------------------------------------------------
+  // Link pipeline cases. A link taken at edge h is checked in the cycle that ends at edge
+  // h + 1 (L1) and written into the thread table in the cycle that ends at edge h + 2 (L2).
+  // ---------------------------------------------------------------------
+
+  // Offer a link now, so that its handshake is at the next edge
+  function automatic int unsigned offer_link(domain_t domain);
+    link_item_t item;
+    item.domain = domain;
+    item.cls = class_e'(rand32() % 3);
+    item.auto_core = 1'b0;
+    link_queue.push_back(item);
+    return next_seq + link_queue.size() - 1;
+  endfunction
+
+  task automatic wait_running(int unsigned seq);
+    int unsigned waited = 0;
+    while (!(packets.exists(
+        seq
+    ) && (thread_seq[packets[seq].thread] == int'(seq)) &&
+             (thread_state[packets[seq].thread] == M_RUN)) && (waited < 100)) begin
+      run_cycles(1);
+      waited++;
+    end
+    check(waited < 100, $sformatf("packet %0d never ran", seq));
+  endtask
+
+  // The only entry of a domain is released while the next dispatch into it is in L1 or L2,
+  // and a second dispatch follows back to back
+  task automatic test_link_head_gone();
+    int unsigned hits_l1 = 0;
+    int unsigned hits_l2 = 0;
+    reset_dut(1'b0);
+    for (int k = 1; k <= 7; k++) begin
+      int unsigned first;
+      int unsigned second;
+      int unsigned third;
+      domain_t domain;
+      int start;
+      int when;
+      domain = DOMAIN_W'(1000 + k);
+      dispatch(domain, first);
+      run_cycles(3);
+      start = cycle;
+      complete_at(first, start + 3);
+      if (k > 1) run_cycles(k - 1);
+      second = offer_link(domain);
+      third = offer_link(domain);
+      wait_running(third);
+      wait_release(first, 20, when);
+      check(packets[second].link_cycle == start + k, $sformatf(
+            "link taken at edge %0d, planned %0d", packets[second].link_cycle, start + k));
+      check(packets[third].link_cycle == packets[second].link_cycle + 1,
+            "second dispatch not back to back");
+      if (when == packets[second].link_cycle + 1) hits_l1++;
+      if (when == packets[second].link_cycle + 2) hits_l2++;
+
+      // The younger entry finishes first and must wait for the new head
+      complete_at(third, cycle + 2);
+      run_cycles(8);
+      check(!packets[third].released, $sformatf("offset %0d: entry overtook the new head", k));
+      complete_at(second, cycle + 2);
+      wait_release(third, 20, when);
+      check(when > 0, $sformatf("offset %0d: domain hung after its head left", k));
+    end
+    check(hits_l1 != 0, "no release of the tail in the L1 cycle");
+    check(hits_l2 != 0, "no release of the tail in the L2 cycle");
+    drain(1'b0);
+    check_quiet(1'b1);
+  endtask
+
+  // Links in consecutive cycles into an empty and into a busy domain, released as a chain
+  task automatic test_link_back_to_back();
+    int unsigned seq[8];
+    int when;
+    int start;
+    reset_dut(1'b0);
+    for (int round = 0; round < 2; round++) begin
+      domain_t domain;
+      domain = DOMAIN_W'(1100 + round);
+      if (round == 1) dispatch(domain, seq[0]);
+      for (int i = round; i < 8; i++) seq[i] = offer_link(domain);
+      wait_running(seq[7]);
+      for (int i = round + 1; i < 8; i++) begin
+        check(packets[seq[i]].link_cycle == packets[seq[i-1]].link_cycle + 1, $sformatf(
+              "round %0d: link %0d not back to back", round, i));
+      end
+      run_cycles(4);
+      check(thr_turn[packets[seq[0]].thread], "head of the new list without the turn");
+      for (int i = 1; i < 8; i++) begin
+        check(!thr_turn[packets[seq[i]].thread], $sformatf("entry %0d holds the turn", i));
+      end
+      for (int i = 7; i >= 1; i--) complete_at(seq[i], cycle + 9 - i);
+      run_cycles(12);
+      start = cycle + 2;
+      complete_at(seq[0], start);
+      for (int i = 0; i < 8; i++) begin
+        wait_release(seq[i], 20, when);
+        check(when == start + DIRECT_CYCLES + i, $sformatf(
+              "round %0d: entry %0d released in %0d, head completed in %0d", round, i, when,
+              start));
+      end
+    end
+    drain(1'b0);
+    check_quiet(1'b1);
+  endtask
+
+  // A re-tag insertion into B matches B while a link into B is in L2. In the first sweep B's
+  // only older packet leaves as the re-tag is handed over, so the link in L2 is B's head. In
+  // the second the older packet stays and the link goes behind it.
+  int unsigned flight_seen;
+  int unsigned flight_head_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && (u_dut.u_rtg.state_q == u_dut.u_rtg.INSERT_MATCH) &&
+        u_dut.link_flight.valid && (u_dut.link_flight.domain == u_dut.u_rtg.domain_q)) begin
+      flight_seen++;
+      if (u_dut.link_flight.head) flight_head_seen++;
+    end
+  end
+
+  task automatic test_link_retag();
+    reset_dut(1'b0);
+    flight_seen = 0;
+    flight_head_seen = 0;
+    for (int sweep = 0; sweep < 2; sweep++) begin
+      for (int k = 1; k <= 7; k++) begin
+        int unsigned older;
+        int unsigned moved;
+        int unsigned linked;
+        domain_t a;
+        domain_t b;
+        int start;
+        int when;
+        a = DOMAIN_W'(1200 + 16 * sweep + 2 * k);
+        b = a + 1'b1;
+        dispatch(b, older);
+        dispatch(a, moved);
+        run_cycles(3);
+        start = cycle;
+        if (sweep == 0) complete_at(older, start + 2);
+        retag_at(moved, b, start + 3);
+        if (k > 1) run_cycles(k - 1);
+        linked = offer_link(b);
+        wait_running(linked);
+        check(packets[linked].link_cycle == start + k, $sformatf(
+              "link taken at edge %0d, planned %0d", packets[linked].link_cycle, start + k));
+        run_cycles(10);
+        complete_at(linked, cycle + 2);
+        if (sweep == 1) complete_at(older, cycle + 4);
+        wait_release(linked, 40, when);
+        check(when > 0, $sformatf("sweep %0d offset %0d: link behind the insertion hung", sweep, k));
+        check(packets[moved].released && (packets[moved].rel_cycle < when), $sformatf(
+              "sweep %0d offset %0d: re-tagged packet not released first", sweep, k));
+      end
+    end
+    check(flight_head_seen != 0, "no insertion met a link in L2 that becomes head");
+    check(flight_seen > flight_head_seen, "no insertion met a link in L2 behind a tail");
+    drain(1'b0);
+    check_quiet(1'b1);
+  endtask
+
+  // A flush of a domain starts while a link into that domain is in L2
+  int unsigned flush_flight_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.hold_flush.valid && u_dut.u_dom.l2_valid_q &&
+        (u_dut.u_dom.l2_q.domain == u_dut.hold_flush.domain)) begin
+      flush_flight_seen++;
+    end
+  end
+
+  task automatic test_link_flush();
+    reset_dut(1'b0);
+    flush_flight_seen = 0;
+    for (int k = 0; k <= 6; k++) begin
+      int unsigned seq[3];
+      int unsigned linked;
+      domain_t domain;
+      int start;
+      domain = DOMAIN_W'(1300 + k);
+      for (int i = 0; i < 3; i++) dispatch(domain, seq[i]);
+      for (int i = 1; i < 3; i++) packets[seq[i]].flush_ok = 1'b1;
+      complete_at(seq[1], cycle + 2);
+      run_cycles(8);
+      corrupt_record(packets[seq[1]].thread);
+      err_expected[ERR_PARITY_RECORD]++;
+      err_expected[ERR_FLUSH]++;
+      start = cycle;
+      complete_at(seq[0], start + 1);
+      if (k > 0) run_cycles(k);
+      linked = offer_link(domain);
+      run_cycles(1);
+      packets[linked].flush_ok = 1'b1;
+      run_cycles(60);
+      check(packets[seq[0]].released, $sformatf("offset %0d: head not released", k));
+      check(packets[seq[1]].released && packets[seq[2]].released, $sformatf(
+            "offset %0d: flushed entries left behind", k));
+      for (int i = 1; i < 3; i++) begin
+        if (!packets[seq[i]].completed) complete_at(seq[i], cycle + 2 + i);
+      end
+      if (!packets[linked].completed) complete_at(linked, cycle + 6);
+      run_cycles(30);
+      check(packets[linked].released, $sformatf("offset %0d: link during the flush lost", k));
+    end
+    check(flush_flight_seen != 0, "no flush hold began with a link of its domain in L2");
+    drain(1'b1);
+    check_quiet(1'b1);
+  endtask
+
+  // Expiries around a link: the linking thread itself, and the tail it links behind
+  task automatic test_link_expiry();
+    int unsigned seq;
+    int when;
+    reset_dut(1'b0);
+
+    // The linking thread, with another packet's stamp in L1 and with its own in L2. Neither
+    // may touch the new entry.
+    for (int k = 0; k < 2; k++) begin
+      thread_t t;
+      seq = offer_link(DOMAIN_W'(1400 + k));
+      while (!(packets.exists(seq) && (packets[seq].link_cycle != 0))) run_cycles(1);
+      t = packets[seq].thread;
+      if (k == 0) push_expiry(t, seq + 1000, cycle + 1);
+      else push_expiry(t, seq, cycle + 1);
+      wait_running(seq);
+      run_cycles(6);
+      check(!packets[seq].expired && (thread_state[t] == M_RUN), $sformatf(
+            "case %0d: expiry took the thread that was being linked", k));
+      complete_at(seq, cycle + 2);
+      wait_release(seq, 20, when);
+      check(when > 0, $sformatf("case %0d: packet not released", k));
+    end
+
+    // The tail expires, and its drop leaves, while the link behind it is in L1 or L2
+    begin
+      int unsigned applied_l1 = 0;
+      int unsigned applied_l2 = 0;
+      int unsigned left_l1 = 0;
+      int unsigned left_l2 = 0;
+      for (int j = 0; j <= 5; j++) begin
+        int unsigned tail;
+        int unsigned linked;
+        domain_t domain;
+        int start;
+        int l1_end;
+        domain = DOMAIN_W'(1410 + j);
+        dispatch(domain, tail);
+        run_cycles(3);
+        start = cycle;
+        push_expiry(packets[tail].thread, tail, start + 1 + j);
+        run_cycles(2);
+        linked = offer_link(domain);
+        wait_running(linked);
+        run_cycles(8);
+        l1_end = packets[linked].link_cycle + 1;
+        check(packets[linked].link_cycle == start + 3, "link not taken at once");
+        check(packets[tail].expired && packets[tail].released, $sformatf(
+              "offset %0d: expired tail not released", j));
+        if (packets[tail].exp_cycle + 1 == l1_end) applied_l1++;
+        if (packets[tail].exp_cycle + 1 == l1_end + 1) applied_l2++;
+        if (packets[tail].rel_cycle == l1_end) left_l1++;
+        if (packets[tail].rel_cycle == l1_end + 1) left_l2++;
+        complete_at(linked, cycle + 2);
+        wait_release(linked, 20, when);
+        check(when > 0, $sformatf("offset %0d: link behind an expired tail hung", j));
+      end
+      check((applied_l1 != 0) && (applied_l2 != 0), "expiry not applied in both link stages");
+      check((left_l1 != 0) && (left_l2 != 0), "expired tail did not leave in both link stages");
+    end
+    drain(1'b1);
+    check_quiet(1'b1);
+  endtask
+
+  // The tail skips its turn while the link behind it is in L1 or L2
+  task automatic test_link_turn();
+    reset_dut(1'b0);
+    for (int k = -1; k <= 4; k++) begin
+      int unsigned head;
+      int unsigned linked;
+      domain_t domain;
+      int start;
+      thread_item_t item;
+      domain = DOMAIN_W'(1500 + k + 1);
+      dispatch(domain, head);
+      run_cycles(2);
+      start = cycle;
+      item.thread = packets[head].thread;
+      item.due = start + 1 + k;
+      if (k >= 0) pass_queue.push_back(item);
+      linked = offer_link(domain);
+      if (k < 0) begin
+        item.due = start;
+        pass_queue.push_back(item);
+      end
+      wait_running(linked);
+      check(packets[linked].link_cycle == start + 1, "link not taken at once");
+      run_cycles(8);
+      check(packets[head].passed, $sformatf("offset %0d: skip not applied", k));
+      check(thr_turn[packets[linked].thread], $sformatf(
+            "offset %0d: turn did not reach the entry behind a skipped tail", k));
+      complete_at(linked, cycle + 2);
+      complete_at(head, cycle + 3);
+      run_cycles(10);
+    end
+    drain(1'b0);
+    check_quiet(1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------
 
@@ -1885,6 +2206,12 @@ module tb_trk;
         T_PARITY_DOMAIN: test_parity_domain();
         T_PARITY_CONTEXT: test_parity_context();
         T_TURN: test_turn();
+        T_LINK_HEAD_GONE: test_link_head_gone();
+        T_LINK_BACK_TO_BACK: test_link_back_to_back();
+        T_LINK_RETAG: test_link_retag();
+        T_LINK_FLUSH: test_link_flush();
+        T_LINK_EXPIRY: test_link_expiry();
+        T_LINK_TURN: test_link_turn();
         default: test_reset();
       endcase
       $display("tb_trk: %s done, %0d checks, %0d errors, %0d packets, %0d cycles", test_name[k],
