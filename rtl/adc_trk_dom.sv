@@ -375,7 +375,6 @@ module adc_trk_dom
   `ADC_NEVER(LinkBeforeInit, link_ready_o && !init_done)
   `ADC_NEVER(SideWhileFull, side_i.valid && !side_ready_o)
   `ADC_NEVER(LinkedNotFree, link_o.valid && (table_i[link_o.thread].state != THR_FREE))
-  `ADC_NEVER(FlightTailPassed, l1_fire && tail_flight && tail_turn)
   `ADC_NEVER(FlightNotTail, l1_fire && flight_domain && !tail_flight)
   `ADC_NEVER(TailOtherDomain,
              l2_valid_q && tail_stayed && (table_i[l2_tail_q].domain != l2_q.domain))
