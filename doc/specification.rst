@@ -152,7 +152,7 @@ idle. Cycle 0 is the cycle of the handshake named in the first column.
      - The beat with its drop and the first record of its finished
        successor. The target is 16.
    * - Link request taken by the tracker
-     - 3
+     - 4
      - The dispatch is valid on the dispatch bus.
    * - Semaphore request to a free semaphore
      - 4
@@ -169,12 +169,13 @@ the arbiter's queue is empty the release goes straight into the output
 register, so the beat is valid in cycle 3. The successor is released in
 cycle 3 and its beat is valid in cycle 4.
 
-The dispatch link has three stages. The first reads the domain table,
-the second resolves the tail, links the new entry and writes the thread
-table, the domain table and the context RAM, and the third tells the
-dispatcher, which presents the dispatch in the next cycle. The entry is
-linked before the dispatch is presented, so the length of this pipeline
-does not affect ordering. At most one descriptor is dispatched per cycle.
+The dispatch link has four stages. The first reads the domain table,
+the second resolves and checks the tail and decides the domain-table
+write, the third writes the new entry into the thread table and the
+context RAM, and the fourth tells the dispatcher, which presents the
+dispatch in the next cycle. The entry is linked before the dispatch is
+presented, so the length of this pipeline does not affect ordering. At
+most one descriptor is dispatched per cycle.
 
 An expiry in cycle E is applied in E + 1, in the same stage as the
 completions, and the expired head and its successor are released
@@ -204,10 +205,13 @@ and is handled like a parity error.
 
 Back-to-back dispatches into one domain link at one per cycle, because
 the tail read by a dispatch is forwarded from every dispatch and
-insertion still in the pipeline for that domain. The linking stage also
-checks its tail against the threads released or moved out since the
-read. If the tail has left, even in the linking cycle itself, the new
-entry becomes the head of an empty domain.
+insertion still in the pipeline for that domain, and the check takes a
+dispatch that is still waiting for its thread-table write as the linked
+tail. The writing stage checks the tail again against the threads
+released or moved out since the check. If the tail has left, even in
+the writing cycle itself, the new entry becomes the head of an empty
+domain. The compare port counts a dispatch waiting for its write as the
+head it will be.
 
 A compare port matches the domain, stamp and successor stamp of every
 thread against a query in two pipelined cycles. The re-tag inserter uses
@@ -832,13 +836,15 @@ open:
   in the same cycle. Without the second case the turn stops at a thread
   that passes in the cycle it gets the turn.
 * The dispatch link takes the new entry's turn from its predecessor's
-  turn and passed flags as they stand. A change to them in the link
-  cycle is carried on by the predecessor's own turn event.
+  turn and passed flags as they stand in its check. A change to them in
+  the check cycle or the write cycle is carried on by the predecessor's
+  own turn event.
 * A link that waits on a hold or on the write buffer keeps its tail up
   to date from every write to its domain.
-* The link check leaves out the threads that the release stage releases
-  or moves in the same cycle. The one-cycle query counts them, which can
-  only hold a candidate back once or send a re-tag through the inserter.
+* The link leaves out the threads that the release stage releases or
+  moves in the cycle of its table write. The one-cycle query counts
+  them, which can only hold a candidate back once or send a re-tag
+  through the inserter.
 * An expiry pairing runs the query on the successor's stamp. If it holds
   the successor back, the expired head goes through the mask on its own.
 * Selection sees a thread as finished from the state update of the same

@@ -179,7 +179,9 @@ Dispatch link
 -------------
 
 The dispatcher offers one link request per cycle on ``link_i``. The
-link pipeline has two stages.
+link pipeline checks the request in L1 and writes it in L2, so the
+write into the 256 thread-table entries starts at a register rather
+than at the domain table's read data.
 
 .. list-table::
    :header-rows: 1
@@ -190,11 +192,17 @@ link pipeline has two stages.
    * - L0
      - Handshake. The domain-table bank of the request's domain is read.
    * - L1
-     - The tail is resolved and checked, the entry is linked, and the
-       thread table, the domain table and the context RAM are written.
+     - The tail is resolved and checked against the thread table, and
+       the stall is decided. A link that goes on decides its write of
+       the domain table and is registered for L2 with its tail, whether
+       the tail is valid, and the tail's turn.
    * - L2
-     - ``linked_valid_o`` pulses with the thread. The dispatcher presents
-       the dispatch from this cycle on.
+     - The new entry and its predecessor are written into the thread
+       table, and the context RAM is written. L2 never stalls.
+   * - L3
+     - ``linked_valid_o`` pulses with the thread, and the table shows the
+       new entry. The dispatcher presents the dispatch from the next
+       cycle on, four cycles after the handshake.
 
 The RAM returns old data when it is read in the cycle it is written,
 and a write reaches the RAM one cycle after its decision. L1 therefore
@@ -202,29 +210,43 @@ resolves the tail from the newest of four places: the side-write buffer
 (a re-tag or flush write that has not been decided yet), the write
 decided in the previous cycle (in the registered port now), the write
 that the port made in the previous cycle, and the RAM data. For example,
-dispatches into domain 7 in cycles 10 and 11 read the RAM in 10 and 11.
-The first links in cycle 11 and decides its write as tail, which the
-RAM takes in cycle 12. The second resolves in cycle 12, finds the first
-in the registered write port and links behind it.
+dispatches into domain 7 are taken in cycles 10 and 11. The first is in
+L1 in cycle 11 and decides its write as tail, which the RAM takes in
+cycle 12, and the table entry is written in its L2 in cycle 12. The
+second is in L1 in cycle 12, finds the first in the registered write
+port and links behind it in cycle 13.
 
-The tail found is checked against the thread table. To keep the
-lookup off the choice of the source, L1 checks the tail of each of the
-four places in parallel and then picks the result of the newest one. It is valid when
-the thread is linked, belongs to the domain and has the tail flag, and
-when it is not being released or moved to the inserter in this very
-cycle. A tail that is not linked in the domain, or that leaves it now,
-has left the domain, so the new entry becomes the head of an empty
-domain. A tail that is linked in the domain but lacks the tail flag can
-only come from corruption. L1 then raises ``ERR_TAIL`` and asks for a
-flush, as it does on a parity error of the table entry
-(``ERR_PARITY_DOMAIN``). The corruption check does not look at the
-thread leaving in this cycle, so that the stall, and with it the write
-port and ``link_ready_o``, do not wait for the commit decision.
+The tail found is checked against the thread table. To keep the lookup
+off the choice of the source, L1 checks the tail of each of the four
+places in parallel and then picks the result of the newest one. The
+tail is valid when the thread is linked, belongs to the domain and has
+the tail flag. A tail that is not linked in the domain has left it, so
+the new entry becomes the head of an empty domain. A tail that is
+linked in the domain but lacks the tail flag can only come from
+corruption. L1 then raises ``ERR_TAIL`` and asks for a flush, as it does
+on a parity error of the table entry (``ERR_PARITY_DOMAIN``).
 
-The new entry is written as running and linked, with the tail flag, the
-head flag if the domain was empty, and the turn if the domain was empty
-or the old tail has the turn and has passed. The old tail gets the new
-entry as its successor and loses the tail flag.
+In the example above the first entry is not in the thread table yet
+while the second is in L1. A tail that is the thread in L2, in the same
+domain, is therefore taken as linked in the domain with the tail flag,
+and without the turn, because that is how L2 writes it. Nothing else
+can change an entry in L2, because its thread does not run before the
+dispatch, so this bypass is exact.
+
+L2 writes the new entry as running and linked, with the tail flag. It
+takes the tail found by L1 unless the tail has left since. A tail
+released or moved to the inserter in the L1 cycle is already unlinked
+in the table when L2 starts, and one that leaves in L2 itself shows in
+the commit's unlink. When the tail stayed, the new entry gets the turn
+if the tail had the turn and had passed in L1, and the old tail gets the
+new entry as its successor and loses the tail flag. Otherwise the new
+entry is written as the head with the turn, and the old tail is left
+alone. L2 does not compare the tail's domain again. A thread that was
+linked in the domain in L1 and is still linked in L2 is still in that
+domain. A thread changes its domain only through the inserter, which
+writes it two cycles after it left its list at the earliest, and a
+thread that left for the pool is linked again only through the
+dispatcher and a new link.
 
 L1 stalls, and ``link_ready_o`` is low, in these cases:
 
@@ -237,7 +259,61 @@ L1 stalls, and ``link_ready_o`` is low, in these cases:
 
 ``link_ready_o`` is also low before initialization is done, and for one
 cycle when the side-write buffer has waited a cycle for its bank (see
-below).
+below). The stall does not depend on the commit of the same cycle, so
+neither ``link_ready_o`` nor the write port waits for the commit
+decision.
+
+Link in flight
+~~~~~~~~~~~~~~
+
+A link spends one cycle in L2 after its check, and the rest of the
+tracker only sees the thread table. These are the cases where that
+matters.
+
+Commit and chain
+   A tail whose successor is still in L2 is flagged as tail, so its
+   commit moves no head and its successor lookup finds nothing. L2 then
+   makes the new entry the head, as above. No chain is lost, because the
+   new entry runs and could not be chained.
+
+Turn
+   L1 takes the new entry's turn from the tail's turn and passed flags.
+   A change of them in L1 or L2 is carried on by the tail's turn step,
+   which runs at least two cycles after the change (pick, then step),
+   when the table holds the new entry as the tail's successor. A step
+   that runs in L1 or L2 finds no successor and does nothing. It belongs
+   to a change that L1 has already seen, so the new entry got the turn
+   from L1. The tail keeps its own turn flag, as after every step, and
+   because it has passed, the semaphore unit takes no ordered request
+   from it.
+
+Compare port
+   The inserter's hold starts the cycle after the commit that hands the
+   packet over, so a link into B can be in L1 in the hand-over cycle and
+   in L2 while I0 matches B. The new entry is younger than the re-tagged
+   packet X, so it is never X's predecessor, and I1 reads the
+   predecessor's successor from the table, which holds the new entry by
+   then. If B has no head in the table, though, I0 would find none and
+   I1 would make X the head and tail of B beside the new entry. The
+   compare port therefore also counts the link in L2 as B's head when it
+   becomes the head (``flight_o``). This answer leaves out the commit of
+   the same cycle, which is exact because B is held in I0 and none of
+   its packets commits.
+
+Flush
+   A flush can start while a link of its domain is in L2. Its hold stops
+   the next link in L1, and it searches for the head in the cycle after
+   the hold starts at the earliest, when L2 has written the new entry,
+   so the new entry is flushed with the rest of the domain.
+
+Expiry of the linking thread
+   The thread's state stays free until L2 writes the entry, and an
+   expiry is applied only to a running thread with the expiry's stamp.
+   The watchdog of the new packet starts at the dispatch handshake, so
+   only a stale expiry of the thread's previous packet can arrive during
+   L1 or L2, and it is ignored. An expiry of the tail leaves the tail
+   linked and quarantined, so the link goes on normally, and no pair
+   forms with the new entry while it runs.
 
 Side writes
 ~~~~~~~~~~~
@@ -252,119 +328,6 @@ waited one cycle lowers ``link_ready_o`` for one cycle, so that L1 is
 idle in the next cycle and the buffer drains. A side write therefore
 reaches the RAM at most three cycles after it is made, and a second side
 write waits while the buffer is full.
-
-Link write one cycle later
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-This is the planned change of the link pipeline. Today L1 takes the
-tail from the RAM, looks it up in the thread table and writes the new
-entry into all 256 entries in one cycle, and in a tracker-alone
-synthesis that path misses the clock by 174 ps. We split it. L1 keeps
-the tail lookup, the check and the stall, and registers the finished
-link. A new stage L2 writes the thread table and the context RAM from
-that register, so the write into 256 entries starts at a flop.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
-
-   * - Stage
-     - Work
-   * - L0
-     - Handshake. The domain-table bank of the request's domain is read.
-   * - L1
-     - The tail is resolved from the same four places as today and
-       checked against the thread table, with the link in L2 treated as
-       an entry of its domain (below). L1 stalls exactly as today. When
-       it does not stall, it decides the domain-table write, which
-       reaches the RAM in the next cycle as before, and registers the
-       link: thread, domain, stamp, class, context, whether a tail was
-       found, the tail thread and the tail's turn and passed flags.
-   * - L2
-     - The link is applied. The new entry and its predecessor are
-       written in the thread table and the context RAM is written.
-       L2 never stalls.
-   * - L3
-     - ``linked_valid_o`` pulses with the thread, and the table shows the
-       new entry. The dispatcher presents the dispatch from the next
-       cycle on.
-
-The dispatch is therefore presented four cycles after the link
-handshake instead of three. Links still go at one per cycle, and the
-dispatcher's buffer of eight entries covers the extra cycle. The
-enqueue latency and the expiry budget do not depend on the link
-pipeline.
-
-Back-to-back links
-   A link in L1 whose tail is the thread in L2, in the same domain,
-   takes that tail as linked in the domain with the tail flag, and with
-   turn and passed clear, because the entry is written so at the end of
-   the cycle. The tail itself comes from the registered write port as
-   today. For example, dispatches into domain 7 are taken in cycles 10,
-   11 and 12. The first is in L1 in cycle 11 and in L2 in cycle 12. The
-   second is in L1 in cycle 12, finds the first in the write port and
-   through the bypass, and links behind it in cycle 13, when the first
-   entry is already in the table. Nothing else can change the entry in
-   L2, because its thread is not yet running, so the bypass is exact.
-
-Tail that leaves
-   L1 no longer compares its tail with the commit of its own cycle.
-   Instead L2 decides that the tail is still there when L1 found one,
-   the tail is linked in the table at the start of L2, and no commit
-   unlinks it in L2. A tail released or moved to the inserter in the L1
-   cycle is already unlinked in the table in L2, and one that leaves in
-   L2 shows in the commit's unlink. A domain whose head is the tail and
-   is released in the same cycle as the dispatch therefore works in
-   both cycles. When the tail is gone, the new entry is written as head
-   with the turn, and nothing is written into the old tail.
-
-Commit and chain
-   The release engine sees the table only. A tail whose successor is
-   still in L2 is flagged as tail, so its commit moves no head and its
-   successor lookup finds nothing. L2 then makes the new entry the head,
-   as above. No chain is lost, because the new entry runs and could not
-   be chained anyway.
-
-Turn
-   The new entry's turn is the tail's turn and passed from the flops in
-   L1, as today. A change in L1 or L2 is carried on by the tail's turn
-   step, which runs at least two cycles after the change (pick, then
-   step), when the table already holds the new entry as the tail's
-   successor. A step that runs in L1 or L2 belongs to a change that L1
-   has already seen.
-
-Compare port
-   The inserter's hold starts the cycle after the commit that hands the
-   packet over, so a link into B can be in L1 in the hand-over cycle and
-   in L2 while I0 matches B. The new entry is younger than the re-tagged
-   packet X, so it is never X's predecessor. The predecessor found in
-   the table is then still right, and I1 reads its successor from the
-   table, which holds the new entry by then. If B had no head in the
-   table, though, I0 would find none and I1 would make X the head and
-   tail of B beside the new entry. The compare port therefore also
-   counts the link in L2 as B's head when L2 makes it the head. That
-   answer leaves out the commit of the same cycle, which is exact
-   because B is held in I0 and none of its packets can be committed.
-   The flush uses the compare port two cycles after its hold starts at
-   the earliest, so it always finds the new entry in the table.
-
-Flush
-   A flush can start while a link of its domain is in L2. The hold stops
-   the next link in L1, and the flush's head search and releases come
-   after L2 has written the entry, so the new entry is flushed with the
-   rest of the domain.
-
-Expiry of the linking thread
-   The thread's state stays free until L2 writes the entry, and an
-   expiry is applied only to a running thread with the expiry's stamp.
-   The watchdog of the new packet starts at the dispatch handshake,
-   after L3, so only a stale expiry of the thread's previous packet can
-   arrive during L1 or L2, and it is ignored as today. An expiry of the
-   tail leaves the tail linked and quarantined, so the link goes on
-   normally, and a pairing with the new entry cannot form while it runs.
-
-The side-write buffer, the forwarding of the domain-table writes and
-the stall rules are unchanged.
 
 Completion intake
 -----------------
@@ -842,4 +805,8 @@ known values of every valid output, and these invariants:
 * ``free_set_o`` never returns a thread that is linked or not free.
 * The compare port finds at most one predecessor and one head, and an
   inserted thread is not linked anywhere while it waits.
+* A link in L1 whose domain has a link in L2 takes that link as its
+  tail, and a tail still linked in L2 is in L2's domain.
+* The flush never searches a domain while a link of that domain is in
+  L2.
 * The completion classification picks exactly one result.
