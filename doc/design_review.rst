@@ -6,9 +6,10 @@ concrete cases through it: operations that meet on the same state, full
 queues, errors and resets in mid-operation, and the latency and area
 budgets. Each row gives a failing case that was shown, its severity, the
 fix now in the design (or the reason for none), and the test or run that
-covers it. Rows 1 to 10 come from the review of the first plan and rows
+covers it. Rows 1 to 10 come from the review of the first plan, rows
 11 to 16 from the review of the semaphore, re-tag and release rules that
-followed it.
+followed it, and rows 17 to 24 from the review of the change that writes
+the dispatch link into the thread table one cycle after its check.
 
 A test is named by its bench and its name: ``tb_trk retag`` is the
 test ``retag`` of the tracker's unit testbench, which ``make test`` runs
@@ -20,7 +21,9 @@ order, a lock can be held by two threads, or an ordered grant can
 overtake an older thread of its domain. High means that a stated
 target is missed or a thread can hang until its watchdog expires.
 Medium means that a domain can be delayed well beyond its share without
-breaking a rule.
+breaking a rule. Low means that a rule was right but rested on an
+argument that was not written down, and none means that the case was
+worked through and nothing was found.
 
 .. list-table::
    :header-rows: 1
@@ -203,3 +206,93 @@ breaking a rule.
        cancelled request is removed in one step.
      - ``tb_sem request_errors``, ``tb_sem end_cancel``,
        ``tb_top sem_protocol``
+   * - 17
+     - A dispatch into a domain whose only entry is its tail and is
+       released in the cycle before the check, in the check cycle (L1),
+       in the write cycle (L2) or in the cycle after it.
+     - none
+     - No fault. A tail that left in L1 is unlinked in the table in L2,
+       and one that leaves in L2 shows in the commit's unlink, so the
+       new entry becomes the head. Released one cycle later, the new
+       entry is already its successor and the commit moves the head.
+     - ``tb_trk link_head_gone``, ``tb_trk link_release_race``,
+       ``tb_top link_release_race``, tracker pipeline model
+   * - 18
+     - Back-to-back dispatches X, Y and Z into one domain whose old tail
+       is released in X's write cycle. Y is checked while X is still in
+       L2. If Y took its tail from a stale source, it would overwrite
+       the old tail's successor and lose X.
+     - none
+     - No fault. The tail comes from the registered write port and the
+       check takes the link in L2 as the linked tail. The assertion
+       ``FlightNotTail`` now checks that a link checked while a link of
+       its domain is in L2 always takes that link as its tail.
+     - ``tb_trk link_head_gone``, ``tb_trk link_back_to_back``,
+       ``tb_trk one_domain_256``, ``tb_top one_domain_256``
+   * - 19
+     - A re-tag into B is handed over in the cycle in which a link into
+       B is checked, so the inserter's compare runs while the link is
+       in L2. With B empty in the table the compare finds no head, and
+       the insertion and the link both become heads of B.
+     - critical
+     - The compare port counts the link in L2 as the head of its domain
+       when L2 makes it the head. With B not empty the predecessor
+       found in the table is right, and the insertion reads its
+       successor from the table after L2 has written it.
+     - ``tb_trk link_retag`` (empty and non-empty B), tracker pipeline
+       model
+   * - 20
+     - A flush of a domain starts while a link into it is in L2. The
+       new entry is only safe if the flush's head search comes after
+       the write, which rests on the flush's own timing.
+     - medium
+     - No fault now. The search runs in the cycle after the hold starts
+       at the earliest, when L2 has written the entry, and the hold
+       stops the next link. The assertion ``FlushFindAfterLink`` fails
+       if a change of the flush ever searches a domain with a link in
+       L2.
+     - ``tb_trk link_flush``, ``tb_trk parity_head``
+   * - 21
+     - An expiry of the thread being linked, and an expiry of the tail
+       that is applied, or whose drop is released, in the check or the
+       write cycle of the link behind it.
+     - none
+     - No fault. The thread's state is free until L2, so an expiry in
+       L1 or L2 is ignored, and only a stale one can arrive there. An
+       expired tail stays linked until its drop is committed, which is
+       the case of row 17.
+     - ``tb_trk link_expiry``, ``tb_trk expiry_latency``
+   * - 22
+     - The write stage checks that the tail is still linked but not
+       that it is still in the domain. A thread that left and was
+       linked again elsewhere within one cycle would pass the check.
+     - low
+     - No fault. An insertion writes a thread two cycles after it left
+       its list at the earliest, and a thread back in the pool needs a
+       new dispatch. The argument is in the tracker chapter, and the
+       assertion ``TailOtherDomain`` checks it.
+     - ``tb_trk link_retag``, ``tb_trk retag``, ``tb_trk random``
+   * - 23
+     - The tail passes in the check or the write cycle of the link
+       behind it, or its turn step runs while the link is in L2 and
+       finds no successor yet.
+     - medium
+     - No fault. A change in L1 or L2 is stepped two cycles later at the
+       earliest, when the table holds the new entry, and a step in L1
+       or L2 belongs to a change that L1 saw and gave to the new entry.
+       The tail keeps its own turn flag after it passed, as after every
+       step, and the semaphore unit takes no ordered request from a
+       thread that has passed. A top-level test with an ordered request
+       at once from the new thread was not added.
+     - ``tb_trk link_turn``, ``tb_trk turn``, tracker pipeline model
+   * - 24
+     - The dispatch is presented one cycle later, four cycles after the
+       link handshake. With another cycle added in the dispatcher, its
+       buffer of eight could run dry and dispatch fall below one per
+       cycle.
+     - high
+     - An entry now stays five cycles in the buffer at one dispatch per
+       cycle, within its eight entries. The throughput tests were run
+       on this change with the dispatcher as it was, and must be run
+       again with any change that lengthens the dispatcher.
+     - ``tb_top throughput``, ``tb_top throughput_retag``

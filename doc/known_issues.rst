@@ -66,6 +66,18 @@ Verification not yet done
        top-level test sees it, and no proof was made that the second
        unlink leaves every state unchanged. A directed test of unlinks
        in back-to-back cycles is the next step.
+   * - No top-level test makes an ordered semaphore request from a new
+       thread whose predecessor passed while its link was being written.
+     - The review of the delayed link asked for one. The unit test
+       ``tb_trk link_turn`` checks that the turn reaches the new thread
+       when its predecessor skips in either link stage, and the
+       semaphore unit reads only that flag, but the request itself was
+       not driven.
+   * - Throughput of the delayed link is measured with the dispatcher as
+       it was before it.
+     - The delayed link adds a cycle between the dispatcher's pick and
+       the dispatch. A change of the dispatcher that adds another one
+       needs ``tb_top throughput`` run again with both.
    * - Planted fault m02 is waived.
      - It changes the reset value of the watchdog's enable flag, which
        only gates threads that are armed, and arming is reset with it.
