@@ -236,7 +236,9 @@ module adc_trk_dom
 
   // L2 write. A tail released or moved in the L1 cycle is unlinked in the table by now, and
   // one that leaves in this cycle is in the commit's unlink. Either way the new entry becomes
-  // the head of an empty domain.
+  // the head of an empty domain. The old tail's successor is written from the flops alone,
+  // even when the tail leaves now, so that the late unlink only reaches the new entry's head
+  // and turn. An unlinked entry's successor is never read.
   logic tail_stayed;
   logic tail_leaving;
   logic has_tail;
@@ -255,7 +257,7 @@ module adc_trk_dom
     link_o.cls      = l2_q.cls;
     link_o.head     = !has_tail;
     link_o.turn     = !has_tail || l2_turn_q;
-    link_o.has_tail = has_tail;
+    link_o.has_tail = tail_stayed;
     link_o.tail     = l2_tail_q;
   end
 
