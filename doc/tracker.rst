@@ -238,10 +238,13 @@ takes the tail found by L1 unless the tail has left since. A tail
 released or moved to the inserter in the L1 cycle is already unlinked
 in the table when L2 starts, and one that leaves in L2 itself shows in
 the commit's unlink. When the tail stayed, the new entry gets the turn
-if the tail had the turn and had passed in L1, and the old tail gets the
-new entry as its successor and loses the tail flag. Otherwise the new
-entry is written as the head with the turn, and the old tail is left
-alone. L2 does not compare the tail's domain again. A thread that was
+if the tail had the turn and had passed in L1. Otherwise the new entry
+is written as the head with the turn. The old tail gets the new entry
+as its successor and loses the tail flag whenever it is still linked at
+the start of L2, even if it leaves in L2 itself. No one reads the
+successor of an entry that is not linked, and this way the commit's
+unlink, which comes late in the cycle, only decides two bits of the new
+entry. L2 does not compare the tail's domain again. A thread that was
 linked in the domain in L1 and is still linked in L2 is still in that
 domain. A thread changes its domain only through the inserter, which
 writes it two cycles after it left its list at the earliest, and a
