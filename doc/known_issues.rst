@@ -25,12 +25,13 @@ Missed targets
        pick and grant selection (-118 ps) also fail in the ingress
        build. In a synthesis of the tracker alone the link stage, from
        the domain-table read through the tail check into all 256
-       thread-table entries, misses by 174 ps, and the semaphore unit
-       alone misses by 36 ps. Two rounds of RTL changes were made on
-       each of these units. The next step for the tracker is to apply
-       the link one cycle later, with a bypass into the next link, the
-       commit's successor lookup and the compare port. No path was fixed
-       by relaxing the clock.
+       thread-table entries, missed by 174 ps, and the semaphore unit
+       alone misses by 36 ps. The link now writes the thread table one
+       cycle after its check. Its paths are no longer among the 500
+       worst endpoints of the tracker-alone run, whose worst slack is
+       now -268 ps, from the release engine's direct candidates into
+       its mask pick and shared-path registers. No path was fixed by
+       relaxing the clock.
 
 Verification not yet done
 -------------------------
