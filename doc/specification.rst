@@ -861,7 +861,13 @@ of semaphore messages, the query leaving out released threads, the
 watchdog running until the completion handshake, the re-tag hold of
 younger packets, the quarantine wait for the drop, and the round-robin
 mask. The verification plan, section Model cases, pairs each of them
-with its directed test.
+with its directed test. The two rules added with the delayed link write
+were removed the same way. Without the compare port's view of a link
+still waiting for its write, the pipeline model finds a head that is
+not the oldest of its domain (``tb_trk link_retag``). Without the
+write stage's check of a tail that leaves in the same cycle, it finds a
+listed thread with no predecessor that is not a head
+(``tb_trk link_head_gone``).
 
 The pipeline model was written from the plan's timing. The RTL adds
 one cycle to the mask path of the release engine (pick, then query and
