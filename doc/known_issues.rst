@@ -27,10 +27,11 @@ Missed targets
        the domain-table read through the tail check into all 256
        thread-table entries, missed by 174 ps, and the semaphore unit
        alone misses by 36 ps. The link now writes the thread table one
-       cycle after its check. Its paths are no longer among the 500
-       worst endpoints of the tracker-alone run, whose worst slack is
-       now -268 ps, from the release engine's direct candidates into
-       its mask pick and shared-path registers. No path was fixed by
+       cycle after its check. In the tracker-alone run its paths now
+       have at least +241 ps, and the commit's paths into the head and
+       turn flags, which its write also depends on, +229 ps. The worst
+       slack of that run is -268 ps, from the release engine's direct
+       candidates into its mask pick and shared-path registers. No path was fixed by
        relaxing the clock.
 
 Verification not yet done
