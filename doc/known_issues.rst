@@ -25,14 +25,14 @@ Missed targets
        pick and grant selection (-118 ps) also fail in the ingress
        build. In a synthesis of the tracker alone the link stage, from
        the domain-table read through the tail check into all 256
-       thread-table entries, misses by 174 ps. The semaphore unit alone
-       missed by 36 ps and passes with 77 ps since its rework, after
-       which the full design was not synthesized again. Two rounds of
-       RTL changes were made on
-       each of these units. The next step for the tracker is to apply
-       the link one cycle later, with a bypass into the next link, the
-       commit's successor lookup and the compare port. No path was fixed
-       by relaxing the clock.
+       thread-table entries, missed by 174 ps, and the semaphore unit
+       alone misses by 36 ps. The link now writes the thread table one
+       cycle after its check. In the tracker-alone run its paths now
+       have at least +241 ps, and the commit's paths into the head and
+       turn flags, which its write also depends on, +229 ps. The worst
+       slack of that run is -268 ps, from the release engine's direct
+       candidates into its mask pick and shared-path registers. No path was fixed by
+       relaxing the clock.
 
 Verification not yet done
 -------------------------
@@ -79,6 +79,18 @@ Verification not yet done
        top-level test.
      - They are tested only in the semaphore unit's testbench
        (``tb_sem seq_parity_end`` and its neighbours).
+   * - No top-level test makes an ordered semaphore request from a new
+       thread whose predecessor passed while its link was being written.
+     - The review of the delayed link asked for one. The unit test
+       ``tb_trk link_turn`` checks that the turn reaches the new thread
+       when its predecessor skips in either link stage, and the
+       semaphore unit reads only that flag, but the request itself was
+       not driven.
+   * - Throughput of the delayed link is measured with the dispatcher as
+       it was before it.
+     - The delayed link adds a cycle between the dispatcher's pick and
+       the dispatch. A change of the dispatcher that adds another one
+       needs ``tb_top throughput`` run again with both.
    * - Planted fault m02 is waived.
      - It changes the reset value of the watchdog's enable flag, which
        only gates threads that are armed, and arming is reset with it.
