@@ -19,6 +19,10 @@ module tb_trk;
   localparam int unsigned EXPIRY_CYCLES = 15;
   localparam int unsigned DRAIN_LIMIT = 40000;
 
+  // Lists that fill most of the thread pool are shortened at the reduced size
+  localparam int unsigned EXPIRY_CHAIN = (NUM_THREADS - 8 < 80) ? NUM_THREADS - 8 : 80;
+  localparam int unsigned LIMIT_CHAIN = (NUM_THREADS - 4 < 60) ? NUM_THREADS - 4 : 60;
+
   // Tests
   typedef enum int {
     T_INIT,
@@ -655,6 +659,17 @@ module tb_trk;
     if (chance(duplicate_percent)) begin
       push_completion(random_outcome(t, seq), done_at + between(1, 6));
     end
+  endfunction
+
+  // Least number of packets a traffic run must release, as a share in percent of the rate
+  // that the link offer or the thread pool allows, whichever is lower. The pool allows one
+  // release per thread and mean run time.
+  function automatic int unsigned release_floor(int unsigned cycles, int unsigned share);
+    int unsigned offer_rate;
+    int unsigned pool_rate;
+    offer_rate = link_percent * 10;
+    pool_rate  = NUM_THREADS * 1000 / ((run_min + run_max) / 2);
+    return cycles * ((pool_rate < offer_rate) ? pool_rate : offer_rate) / 1000 * share / 100;
   endfunction
 
   function automatic domain_t random_domain();
@@ -1317,6 +1332,7 @@ module tb_trk;
 
   // Every thread in one domain, back-to-back links, random completion order
   task automatic test_one_domain();
+    int unsigned floor;
     reset_dut(1'b0);
     domain_base = DOMAIN_W'(12'h5a3);
     domain_count = 1;
@@ -1325,13 +1341,16 @@ module tb_trk;
     auto_links = 1'b1;
     link_percent = 100;
     run_cycles(3000);
+    floor = release_floor(3000, 34);
     drain(1'b0);
     check_quiet(1'b1);
-    check(released_total > 1000, $sformatf("only %0d packets released", released_total));
+    check(released_total > floor, $sformatf(
+          "only %0d packets released, at least %0d expected", released_total, floor));
   endtask
 
   // Many domains, every outcome, backpressure
   task automatic test_random();
+    int unsigned floor;
     reset_dut(1'b0);
     domain_count = 24;
     auto_links = 1'b1;
@@ -1346,9 +1365,11 @@ module tb_trk;
     hang_percent = 2;
     wdog_limit = 300;
     run_cycles(12000);
+    floor = release_floor(12000, 47);
     drain(1'b1);
     check_quiet(1'b1);
-    check(released_total > 5000, $sformatf("only %0d packets released", released_total));
+    check(released_total > floor, $sformatf(
+          "only %0d packets released, at least %0d expected", released_total, floor));
   endtask
 
   // Completion to release in two cycles, and one more per finished packet of a chain
@@ -1448,7 +1469,7 @@ module tb_trk;
   task automatic test_expiry_latency();
     int unsigned head;
     int unsigned next;
-    int unsigned chain[80];
+    int unsigned chain[EXPIRY_CHAIN];
     int unsigned heads[4];
     int unsigned nexts[4];
     int expiry;
@@ -1469,9 +1490,9 @@ module tb_trk;
     // Long chain in another domain
     dispatch(DOMAIN_W'(201), head);
     dispatch(DOMAIN_W'(201), next);
-    for (int i = 0; i < 80; i++) dispatch(DOMAIN_W'(202), chain[i]);
+    for (int i = 0; i < EXPIRY_CHAIN; i++) dispatch(DOMAIN_W'(202), chain[i]);
     run_cycles(2);
-    for (int i = 1; i < 80; i++) complete_at(chain[i], cycle + 2 + i / 2);
+    for (int i = 1; i < EXPIRY_CHAIN; i++) complete_at(chain[i], cycle + 2 + i / 2);
     complete_at(next, cycle + 2);
     run_cycles(50);
     complete_at(chain[0], cycle + 2);
@@ -1675,15 +1696,15 @@ module tb_trk;
 
   // A chain gives way to other heads after the chain limit
   task automatic test_chain_limit();
-    int unsigned chain[60];
+    int unsigned chain[LIMIT_CHAIN];
     int unsigned other;
     int start;
     int when;
     reset_dut(1'b0);
-    for (int i = 0; i < 60; i++) dispatch(DOMAIN_W'(700), chain[i]);
+    for (int i = 0; i < LIMIT_CHAIN; i++) dispatch(DOMAIN_W'(700), chain[i]);
     dispatch(DOMAIN_W'(701), other);
     run_cycles(2);
-    for (int i = 1; i < 60; i++) complete_at(chain[i], cycle + 2 + i / 2);
+    for (int i = 1; i < LIMIT_CHAIN; i++) complete_at(chain[i], cycle + 2 + i / 2);
     run_cycles(40);
     start = cycle + 2;
     complete_at(chain[0], start);
@@ -1691,7 +1712,8 @@ module tb_trk;
     wait_release(other, 100, when);
     check((when > 0) && (when <= start + 3 + DIRECT_CYCLES + CHAIN_LIMIT + 4), $sformatf(
           "other head waited %0d cycles behind a chain", when - start - 3));
-    check(!packets[chain[59]].released || (packets[chain[59]].rel_cycle > when),
+    check(!packets[chain[LIMIT_CHAIN-1]].released ||
+          (packets[chain[LIMIT_CHAIN-1]].rel_cycle > when),
           "chain was not interrupted");
     drain(1'b0);
     check_quiet(1'b1);
@@ -1781,7 +1803,7 @@ module tb_trk;
     skip_percent = 60;
     run_min = 20;
     run_max = 300;
-    inflight_limit = 200;
+    inflight_limit = NUM_THREADS * 25 / 32;
     run_cycles(5000);
     // Let the turn settle, then every running thread must hold it exactly when due
     auto_links = 1'b0;
