@@ -96,6 +96,14 @@ module adc_trk_rel
   chain_t       chain_q;
   chain_t       chain_d;
 
+  // Successor of each candidate, read from the table one cycle ahead
+  thread_ref_t  direct_next_q[2];
+  thread_ref_t  direct_next_d[2];
+  thread_ref_t  slow_next_q;
+  thread_ref_t  slow_next_d;
+  thread_ref_t  chain_next_q;
+  thread_ref_t  chain_next_d;
+
   // Masks of the table
   thread_mask_t releasable;
   thread_mask_t pending_mask;
@@ -182,18 +190,19 @@ module adc_trk_rel
 
   assign fire = source != SRC_NONE;
 
-  // Successors of the chain and direct candidates
-  thread_ref_t next_of_chain;
-  thread_ref_t next_of_direct[2];
-
-  always_comb begin
-    next_of_chain.valid  = table_i[chain_q.cand.thread].next_valid;
-    next_of_chain.thread = table_i[chain_q.cand.thread].next;
-    for (int port = 0; port < 2; port++) begin
-      next_of_direct[port].valid  = table_i[direct_q[port].cand.thread].next_valid;
-      next_of_direct[port].thread = table_i[direct_q[port].cand.thread].next;
-    end
-  end
+  // Successors for the chain lookup come from registers, so that the lookup reads the table
+  // once. A successor linked behind a tail in the cycle its copy is taken shows up one cycle
+  // late, which only delays a chain, and a candidate whose successor changes through an
+  // insertion leaves its register anyway.
+  // Only some fields of this entry are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic thread_ref_t next_of(entry_t entry);
+    thread_ref_t next;
+    next.valid  = entry.next_valid;
+    next.thread = entry.next;
+    return next;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic becomes_head(thread_ref_t head, thread_t thread);
     return head.valid && (head.thread == thread);
@@ -214,6 +223,7 @@ module adc_trk_rel
       logic    leave;
       thread_t thread;
       direct_d[port] = direct_q[port];
+      direct_next_d[port] = next_of(table_i[direct_q[port].cand.thread]);
       leave = (source == ((port == 0) ? SRC_DIRECT0 : SRC_DIRECT1)) ||
               direct_q[port].blocked || leaves(unlink_o, insert_written_i, direct_q[port].cand);
       if (leave) begin
@@ -236,6 +246,7 @@ module adc_trk_rel
         direct_d[port].blocked           = direct_pending[port];
         direct_d[port].older             = direct_older[port];
         direct_d[port].outcome           = cmp_outcome_i[port];
+        direct_next_d[port]              = next_of(table_i[thread]);
       end
     end
   end
@@ -411,11 +422,10 @@ module adc_trk_rel
 
   always_comb begin
     unique case (predicted_source)
-      SRC_SLOW:
-      chain_next = c_q.pair ? table_i[c_q.pair_thread].next : table_i[c_q.cand.thread].next;
-      SRC_CHAIN: chain_next = next_of_chain.thread;
-      SRC_DIRECT0: chain_next = next_of_direct[0].thread;
-      SRC_DIRECT1: chain_next = next_of_direct[1].thread;
+      SRC_SLOW: chain_next = slow_next_q.thread;
+      SRC_CHAIN: chain_next = chain_next_q.thread;
+      SRC_DIRECT0: chain_next = direct_next_q[0].thread;
+      SRC_DIRECT1: chain_next = direct_next_q[1].thread;
       default: chain_next = '0;
     endcase
   end
@@ -426,46 +436,41 @@ module adc_trk_rel
   // wait for the source choice before the second table lookup
   thread_mask_t chain_done_mask;
   thread_mask_t chain_quar_mask;
-  logic         next_done       [5];
-  logic         next_quar       [5];
+  logic         next_done       [4];
+  logic         next_quar       [4];
   logic         chain_next_done;
   logic         chain_next_quar;
 
   always_comb begin
-    thread_ref_t next_ref[5];
+    thread_ref_t next_ref[4];
     for (int t = 0; t < NUM_THREADS; t++) begin
       chain_done_mask[t] = table_i[t].linked && (table_i[t].state == THR_DONE) && !table_i[t].retag;
       chain_quar_mask[t] = table_i[t].linked && (table_i[t].state == THR_QUAR);
     end
-    next_ref[0] = thread_ref_t'({
-      table_i[c_q.cand.thread].next_valid, table_i[c_q.cand.thread].next
-    });
-    next_ref[1] = thread_ref_t'({
-      table_i[c_q.pair_thread].next_valid, table_i[c_q.pair_thread].next
-    });
-    next_ref[2] = next_of_chain;
-    next_ref[3] = next_of_direct[0];
-    next_ref[4] = next_of_direct[1];
-    for (int k = 0; k < 5; k++) begin
+    next_ref[0] = slow_next_q;
+    next_ref[1] = chain_next_q;
+    next_ref[2] = direct_next_q[0];
+    next_ref[3] = direct_next_q[1];
+    for (int k = 0; k < 4; k++) begin
       next_done[k] = next_ref[k].valid && chain_done_mask[next_ref[k].thread];
       next_quar[k] = next_ref[k].valid && chain_quar_mask[next_ref[k].thread];
     end
     unique case (predicted_source)
       SRC_SLOW: begin
-        chain_next_done = c_q.pair ? next_done[1] : next_done[0];
-        chain_next_quar = c_q.pair ? next_quar[1] : next_quar[0];
+        chain_next_done = next_done[0];
+        chain_next_quar = next_quar[0];
       end
       SRC_CHAIN: begin
+        chain_next_done = next_done[1];
+        chain_next_quar = next_quar[1];
+      end
+      SRC_DIRECT0: begin
         chain_next_done = next_done[2];
         chain_next_quar = next_quar[2];
       end
-      SRC_DIRECT0: begin
+      SRC_DIRECT1: begin
         chain_next_done = next_done[3];
         chain_next_quar = next_quar[3];
-      end
-      SRC_DIRECT1: begin
-        chain_next_done = next_done[4];
-        chain_next_quar = next_quar[4];
       end
       default: begin
         chain_next_done = 1'b0;
@@ -537,6 +542,7 @@ module adc_trk_rel
   // Next shared-path commit register
   always_comb begin
     c_d = '0;
+    slow_next_d = pair_found ? next_of(pair_entry) : next_of(a_entry);
     if (a_grant) begin
       c_d.cand        = a_q;
       c_d.blocked     = !a_q.flush && slow_pending;
@@ -554,6 +560,7 @@ module adc_trk_rel
   always_comb begin
     chain_d = '0;
     chain_d.cand = cand_of(chain_entry, chain_next);
+    chain_next_d = next_of(chain_entry);
     chain_d.cand.valid = chain_found && fire && (source == predicted_source) &&
                          !((source == SRC_SLOW) && c_q.pair && !pair_ok) &&
                          !(insert_written_i.valid &&
@@ -565,18 +572,57 @@ module adc_trk_rel
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      direct_q[0] <= '0;
-      direct_q[1] <= '0;
-      a_q         <= '0;
-      c_q         <= '0;
-      chain_q     <= '0;
+      direct_q[0]      <= '0;
+      direct_q[1]      <= '0;
+      a_q              <= '0;
+      c_q              <= '0;
+      chain_q          <= '0;
+      direct_next_q[0] <= '0;
+      direct_next_q[1] <= '0;
+      slow_next_q      <= '0;
+      chain_next_q     <= '0;
     end else begin
-      direct_q[0] <= direct_d[0];
-      direct_q[1] <= direct_d[1];
-      a_q         <= a_d;
-      c_q         <= c_d;
-      chain_q     <= chain_d;
+      direct_q[0]      <= direct_d[0];
+      direct_q[1]      <= direct_d[1];
+      a_q              <= a_d;
+      c_q              <= c_d;
+      chain_q          <= chain_d;
+      direct_next_q[0] <= direct_next_d[0];
+      direct_next_q[1] <= direct_next_d[1];
+      slow_next_q      <= slow_next_d;
+      chain_next_q     <= chain_next_d;
     end
   end
+
+  // A successor copy that says valid must match the table, and one that says none may only
+  // miss a successor that is still running, which the chain would not take. The entries are
+  // passed in, so that the assertions read them sampled.
+  // Only some fields of these entries are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic next_current(thread_ref_t next, entry_t entry, entry_t successor);
+    if (next.valid) begin
+      return entry.next_valid && (entry.next == next.thread);
+    end
+    return !entry.next_valid || (successor.state == THR_RUNNING);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  thread_t slow_last;
+
+  assign slow_last = c_q.pair ? c_q.pair_thread : c_q.cand.thread;
+
+  `ADC_ASSERT(DirectNext0Current, direct_q[0].cand.valid |-> next_current(
+                                  direct_next_q[0], table_i[direct_q[0].cand.thread],
+                                  table_i[table_i[direct_q[0].cand.thread].next]))
+  `ADC_ASSERT(DirectNext1Current, direct_q[1].cand.valid |-> next_current(
+                                  direct_next_q[1], table_i[direct_q[1].cand.thread],
+                                  table_i[table_i[direct_q[1].cand.thread].next]))
+  `ADC_ASSERT(ChainNextCurrent, chain_q.cand.valid |-> next_current(
+                                chain_next_q, table_i[chain_q.cand.thread],
+                                table_i[table_i[chain_q.cand.thread].next]))
+  `ADC_ASSERT(SlowNextCurrent, c_q.cand.valid |-> next_current(slow_next_q, table_i[slow_last],
+                                                               table_i[table_i[slow_last].next]))
+  `ADC_COVER(CoverChainFromDirect, chain_found && (predicted_source == SRC_DIRECT0))
+  `ADC_COVER(CoverChainFromSlow, chain_found && (predicted_source == SRC_SLOW))
 
 endmodule
