@@ -44,6 +44,7 @@ module adc_trk_rtg
   state_e  state_d;
   thread_t thread_q;
   domain_t domain_q;
+  domain_t hold_domain_q;
   stamp_t  stamp_q;
   logic    pred_found_q;
   thread_t pred_q;
@@ -113,11 +114,11 @@ module adc_trk_rtg
   always_comb begin
     side_o             = '0;
     side_o.valid       = write_done && needs_side;
-    side_o.domain      = domain_q;
+    side_o.domain      = hold_domain_q;
     side_o.entry.valid = 1'b1;
     side_o.entry.tail  = thread_q;
     written_o.valid    = write_done;
-    written_o.domain   = domain_q;
+    written_o.domain   = hold_domain_q;
   end
 
   // Ready from the state alone, because the commit that starts an insertion comes late in its
@@ -128,7 +129,9 @@ module adc_trk_rtg
   assign found_o = head_found_q;
   assign found_thread_o = head_q;
   assign hold_o.valid = (state_q == INSERT_MATCH) || (state_q == INSERT_WRITE);
-  assign hold_o.domain = domain_q;
+  // The hold and the write use their own copy of the domain, loaded only for insertions, so
+  // that the commit's domain compares do not wait for the buffers of the compare port.
+  assign hold_o.domain = hold_domain_q;
 
   always_comb begin
     state_d = state_q;
@@ -149,20 +152,22 @@ module adc_trk_rtg
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= IDLE;
-      thread_q     <= '0;
-      domain_q     <= '0;
-      stamp_q      <= '0;
-      pred_found_q <= 1'b0;
-      pred_q       <= '0;
-      head_found_q <= 1'b0;
-      head_q       <= '0;
+      state_q       <= IDLE;
+      thread_q      <= '0;
+      domain_q      <= '0;
+      hold_domain_q <= '0;
+      stamp_q       <= '0;
+      pred_found_q  <= 1'b0;
+      pred_q        <= '0;
+      head_found_q  <= 1'b0;
+      head_q        <= '0;
     end else begin
       state_q <= state_d;
       if (start_i && ready_o) begin
-        thread_q <= start_thread_i;
-        domain_q <= start_domain_i;
-        stamp_q  <= start_stamp_i;
+        thread_q      <= start_thread_i;
+        domain_q      <= start_domain_i;
+        hold_domain_q <= start_domain_i;
+        stamp_q       <= start_stamp_i;
       end else if (find_ready_o) begin
         domain_q <= find_domain_i;
       end
@@ -176,6 +181,7 @@ module adc_trk_rtg
   end
 
   `ADC_NEVER(StartWhileBusy, start_i && !ready_o)
+  `ADC_NEVER(HoldCopyDiffers, hold_o.valid && (hold_domain_q != domain_q))
   `ADC_ASSERT(OnePredecessor, (state_q == INSERT_MATCH) |-> $onehot0(pred_match))
   `ADC_ASSERT(OneHead, ((state_q == INSERT_MATCH) || (state_q == FIND_MATCH)) |-> $onehot0
                        (head_match))
