@@ -43,6 +43,16 @@ module adc_trk_turn
   assign taken_o.valid  = grant != '0;
   assign taken_o.thread = onehot_index(grant);
 
+  // The stamp is selected by the one-hot grant itself, not by its encoded index
+  stamp_t taken_stamp;
+
+  always_comb begin
+    taken_stamp = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      taken_stamp = taken_stamp | (table_i[t].stamp & {STAMP_W{grant[t]}});
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_valid_q  <= 1'b0;
@@ -51,7 +61,7 @@ module adc_trk_turn
     end else begin
       step_valid_q  <= taken_o.valid;
       step_thread_q <= taken_o.thread;
-      step_stamp_q  <= table_i[taken_o.thread].stamp;
+      step_stamp_q  <= taken_stamp;
     end
   end
 
