@@ -30,8 +30,7 @@ module adc_trk_tab
 
   entry_t       table_q    [NUM_THREADS];
   entry_t       table_d    [NUM_THREADS];
-  thread_mask_t free_set_d;
-  thread_mask_t free_set_q;
+  thread_mask_t was_busy_q;
 
   always_comb begin
     for (int i = 0; i < NUM_THREADS; i++) begin
@@ -178,7 +177,6 @@ module adc_trk_tab
            (entry.turn && entry.passed && !old_ready));
 
       table_d[i] = entry;
-      free_set_d[i] = (old_entry.state != THR_FREE) && (entry.state == THR_FREE);
     end
   end
 
@@ -187,17 +185,25 @@ module adc_trk_tab
       for (int i = 0; i < NUM_THREADS; i++) begin
         table_q[i] <= '0;
       end
-      free_set_q <= '0;
+      was_busy_q <= '0;
     end else begin
       for (int i = 0; i < NUM_THREADS; i++) begin
         table_q[i] <= table_d[i];
+        was_busy_q[i] <= table_q[i].state != THR_FREE;
       end
-      free_set_q <= free_set_d;
     end
   end
 
-  assign table_o    = table_q;
-  assign free_set_o = free_set_q;
+  // A thread returns to the pool in the cycle after its state became free. The edge is found
+  // from the state and a copy of it one cycle older, both registers, so that the late
+  // updates of the state do not have to pass another gate before a register.
+  always_comb begin
+    for (int i = 0; i < NUM_THREADS; i++) begin
+      free_set_o[i] = was_busy_q[i] && (table_q[i].state == THR_FREE);
+    end
+  end
+
+  assign table_o = table_q;
 
 `ifndef SYNTHESIS
   // List integrity, checked on every linked entry
@@ -270,6 +276,6 @@ module adc_trk_tab
     end
   end
 
-  `ADC_NEVER(FreeSetBusy, (free_set_q & linked_mask) != '0)
+  `ADC_NEVER(FreeSetBusy, (free_set_o & linked_mask) != '0)
 
 endmodule
