@@ -261,6 +261,15 @@ module adc_trk_commit
     endcase
   end
 
+  // Flush candidates come only through the shared path, so the flush outcomes of the commit
+  // are looked up from the shared-path register rather than from the winner, whose thread is
+  // known only once the source is chosen.
+  logic slow_fire;
+  logic flush_fire;
+
+  assign slow_fire  = source == SRC_SLOW;
+  assign flush_fire = slow_fire && slow_i.cand.flush;
+
   // Table updates of the commit
   always_comb begin
     unlink_o[0].valid      = fire;
@@ -271,12 +280,12 @@ module adc_trk_commit
     unlink_o[1].keep_retag = 1'b0;
     head_o.valid           = fire && next_after.valid;
     head_o.thread          = next_after.thread;
-    revoke_o.valid         = fire && win.flush && (table_i[win.thread].state == THR_RUNNING);
-    revoke_o.thread        = win.thread;
+    revoke_o.valid         = flush_fire && (table_i[slow_i.cand.thread].state == THR_RUNNING);
+    revoke_o.thread        = slow_i.cand.thread;
   end
 
-  assign flush_done_o.valid = fire && win.flush;
-  assign flush_done_o.thread = win.thread;
+  assign flush_done_o.valid = flush_fire;
+  assign flush_done_o.thread = slow_i.cand.thread;
   assign flush_next_o = head_o;
 
   assign insert_start_o = to_ins;
@@ -285,9 +294,8 @@ module adc_trk_commit
   assign insert_stamp_o = win.stamp;
 
   assign retag_count_o = fire && win.retag && !win.flush;
-  assign unpark_o = (fire && win.retag && !to_ins && !win.flush) ||
-                    (fire && win.flush && entry_pending(
-      table_i[win.thread]
+  assign unpark_o = (fire && win.retag && !to_ins && !win.flush) || (flush_fire && entry_pending(
+      table_i[slow_i.cand.thread]
   )) || insert_done_i;
 
   // Held-back heads are parked unless a pending re-tag went away since their query
@@ -405,6 +413,7 @@ module adc_trk_commit
   `ADC_ASSERT(
       PairIsSuccessor,
       rel_fire[1] |-> (table_i[win.thread].next_valid && (table_i[win.thread].next == slow_i.pair_thread) && (table_i[slow_i.pair_thread].state == THR_DONE)))
+  `ADC_NEVER(FlushNotShared, fire && win.flush && !slow_fire)
   `ADC_ASSERT(ExpiryIsSynth, (fire && win.expiry) |-> (table_i[win.thread].state == THR_QUAR))
   `ADC_KNOWN(ReleaseKnown, rel_valid_o[0], rel_o[0])
   `ADC_COVER(CoverPair, rel_fire[1])
