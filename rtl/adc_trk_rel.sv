@@ -297,6 +297,23 @@ module adc_trk_rel
     end
   end
 
+  // An insertion written now drops a new shared-path candidate of its domain. For the pick,
+  // every entry is compared with the written domain beforehand and the grant selects the
+  // result, so that the compare does not wait for the picked domain.
+  thread_mask_t written_mask;
+  logic         pick_written;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      written_mask[t] = table_i[t].domain == insert_written_i.domain;
+    end
+    pick_written = insert_written_i.valid && ((pick_grant & written_mask) != '0);
+  end
+
+  function automatic logic written_into(hold_t written, domain_t domain);
+    return written.valid && (written.domain == domain);
+  endfunction
+
   assign expiry_take = expire_i.valid && (table_i[expire_i.thread].head || becomes_head(
       head_o, expire_i.thread
   ));
@@ -318,17 +335,21 @@ module adc_trk_rel
       a_d.synth  = 1'b1;
       a_d.retag  = 1'b0;
       a_d.expiry = 1'b1;
+      if (written_into(insert_written_i, table_i[expire_i.thread].domain)) begin
+        a_d.valid = 1'b0;
+      end
     end else if (flush_take) begin
       a_d       = cand_of(table_i[flush_offer_i.thread], flush_offer_i.thread);
       a_d.synth = table_i[flush_offer_i.thread].state != THR_DONE;
       a_d.retag = 1'b0;
       a_d.flush = 1'b1;
+      if (written_into(insert_written_i, table_i[flush_offer_i.thread].domain)) begin
+        a_d.valid = 1'b0;
+      end
     end else if (pick_take) begin
       a_d = pick_cand;
+      if (pick_written) a_d.valid = 1'b0;
     end else if (!a_free && a_leave) begin
-      a_d.valid = 1'b0;
-    end
-    if (insert_written_i.valid && (insert_written_i.domain == a_d.domain)) begin
       a_d.valid = 1'b0;
     end
   end
