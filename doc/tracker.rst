@@ -411,6 +411,20 @@ shared path holds an expiry in its query stage, because that expiry
 reads the context RAM and its successor's record in this cycle. A
 successor that is not chained waits in the mask.
 
+To keep the lookup to one read of the thread table, every candidate
+register has a companion register with the candidate's successor
+(thread and valid bit). It is written when the candidate is loaded and
+refreshed from the table in every cycle while the candidate waits. For a
+shared-path candidate it holds the successor of the pair when a pair
+formed. The copy is one cycle old, and the only successor it can miss
+is one linked behind a tail candidate in the previous cycle. Such a
+successor is still running and could not chain anyway. An insertion is
+the other event that changes a successor, and it drops every candidate
+of its domain. Assertions in ``adc_trk_rel`` check in simulation that a
+copy marked valid matches the table and that a missed successor is
+running, so the chain decisions are the same as with a direct read of
+the table.
+
 The chain limit is applied at commit, not when the chain is formed.
 After 8 consecutive chained commits (``CHAIN_LIMIT``), each further
 chain candidate commits only if no direct candidate and no shared-path
@@ -533,10 +547,16 @@ Inserter and compare port
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The inserter takes one packet at a time and holds domain B from I0 until
-the write in I1, which is two cycles unless I1 waits. It accepts a new
-packet only while idle, because the commit that hands it over is decided
-late in its cycle. Two insertions are therefore at least three cycles
-apart.
+the write in I1, which is two cycles unless I1 waits. B is kept in two
+registers. One feeds the compare port, which has a comparator for every
+thread, and the other only the hold and the writes. The commit compares
+the hold with the domains of all its candidates late in its cycle, and
+the second register keeps that compare away from the buffer tree of
+the first.
+
+The inserter accepts a new packet only while idle, because the commit
+that hands it over is decided late in its cycle. Two insertions are
+therefore at least three cycles apart.
 
 .. list-table::
    :header-rows: 1
@@ -706,7 +726,9 @@ Status outputs
    * - ``quar_count_o``, ``quar_mask_o``
      - Quarantined threads, with the same lag for the count.
    * - ``free_set_o``
-     - Threads returned to the pool in this cycle.
+     - Threads returned to the pool in this cycle. Decoded from the
+       state register and a copy of the state one cycle older, so it
+       leaves through one gate, not straight from a register.
    * - ``thr_running_o``, ``thr_stamp_o``
      - Running flag and stamp of every thread, straight from the table.
 
