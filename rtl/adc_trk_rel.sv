@@ -253,6 +253,8 @@ module adc_trk_rel
 
   // Shared path: expiry, then flush, then the round-robin pick of the mask
   thread_mask_t busy_mask;
+  thread_mask_t a_onehot_q;
+  thread_mask_t a_onehot_d;
   thread_mask_t pick_request;
   thread_mask_t pick_grant;
   logic         pick_take;
@@ -271,7 +273,7 @@ module adc_trk_rel
       if (direct_q[port].cand.valid) busy_mask[direct_q[port].cand.thread] = 1'b1;
     end
     if (chain_q.cand.valid) busy_mask[chain_q.cand.thread] = 1'b1;
-    if (a_q.valid) busy_mask[a_q.thread] = 1'b1;
+    if (a_q.valid) busy_mask = busy_mask | a_onehot_q;
     if (c_q.cand.valid) busy_mask[c_q.cand.thread] = 1'b1;
     if (c_q.cand.valid && c_q.pair) busy_mask[c_q.pair_thread] = 1'b1;
   end
@@ -351,6 +353,21 @@ module adc_trk_rel
       if (pick_written) a_d.valid = 1'b0;
     end else if (!a_free && a_leave) begin
       a_d.valid = 1'b0;
+    end
+  end
+
+  // The shared-path thread is also kept one-hot for the busy mask, because the decoder of
+  // a_q.thread is shared with the table lookups of that thread and carries their load.
+  always_comb begin
+    a_onehot_d = a_onehot_q;
+    if (expiry_take) begin
+      a_onehot_d = '0;
+      a_onehot_d[expire_i.thread] = 1'b1;
+    end else if (flush_take) begin
+      a_onehot_d = '0;
+      a_onehot_d[flush_offer_i.thread] = 1'b1;
+    end else if (pick_take) begin
+      a_onehot_d = pick_grant;
     end
   end
 
@@ -596,6 +613,7 @@ module adc_trk_rel
       direct_q[0]      <= '0;
       direct_q[1]      <= '0;
       a_q              <= '0;
+      a_onehot_q       <= '0;
       c_q              <= '0;
       chain_q          <= '0;
       direct_next_q[0] <= '0;
@@ -606,6 +624,7 @@ module adc_trk_rel
       direct_q[0]      <= direct_d[0];
       direct_q[1]      <= direct_d[1];
       a_q              <= a_d;
+      a_onehot_q       <= a_onehot_d;
       c_q              <= c_d;
       chain_q          <= chain_d;
       direct_next_q[0] <= direct_next_d[0];
@@ -643,6 +662,7 @@ module adc_trk_rel
                                 table_i[table_i[chain_q.cand.thread].next]))
   `ADC_ASSERT(SlowNextCurrent, c_q.cand.valid |-> next_current(slow_next_q, table_i[slow_last],
                                                                table_i[table_i[slow_last].next]))
+  `ADC_ASSERT(OneHotThread, a_q.valid |-> (a_onehot_q == (thread_mask_t'(1) << a_q.thread)))
   `ADC_COVER(CoverChainFromDirect, chain_found && (predicted_source == SRC_DIRECT0))
   `ADC_COVER(CoverChainFromSlow, chain_found && (predicted_source == SRC_SLOW))
 
