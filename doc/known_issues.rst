@@ -31,6 +31,19 @@ Missed targets
        the link one cycle later, with a bypass into the next link, the
        commit's successor lookup and the compare port. No path was fixed
        by relaxing the clock.
+   * - The release engine's round-robin pick misses the clock in a
+       synthesis of the tracker alone.
+     - After the release and re-tag changes the tracker alone misses by
+       135.6 ps at the slow corner, from the thread of the chain
+       register through the busy mask, the pick and the selected entry
+       into the shared-path register. The decoder of each candidate's
+       thread feeds both the busy mask and the table lookups of that
+       thread. The shared-path register already keeps a one-hot copy for
+       the busy mask, and the chain, direct and commit registers need
+       the same. The full design has not been synthesized again since.
+       Successive syntheses of the tracker alone moved single path
+       groups by up to 200 ps after small RTL changes elsewhere, so a
+       gain on one path is judged over more than one run.
 
 Verification not yet done
 -------------------------
