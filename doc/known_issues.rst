@@ -33,6 +33,19 @@ Missed targets
        slack of that run is -268 ps, from the release engine's direct
        candidates into its mask pick and shared-path registers. No path was fixed by
        relaxing the clock.
+   * - The release engine's round-robin pick misses the clock in a
+       synthesis of the tracker alone.
+     - After the release and re-tag changes the tracker alone misses by
+       135.6 ps at the slow corner, from the thread of the chain
+       register through the busy mask, the pick and the selected entry
+       into the shared-path register. The decoder of each candidate's
+       thread feeds both the busy mask and the table lookups of that
+       thread. The shared-path register already keeps a one-hot copy for
+       the busy mask, and the chain, direct and commit registers need
+       the same. The full design has not been synthesized again since.
+       Successive syntheses of the tracker alone moved single path
+       groups by up to 200 ps after small RTL changes elsewhere, so a
+       gain on one path is judged over more than one run.
 
 Verification not yet done
 -------------------------
