@@ -8,6 +8,12 @@
  * slave error, reads as zero and ignores writes. Writes to read-only registers
  * are ignored without an error. Byte strobes apply to read-write registers and
  * to the write-1-to-clear bits.
+ *
+ * The masks below are those of the full-size block (256 threads, 4,096
+ * domains, 64 semaphores). A build with fewer of them keeps every offset and
+ * field position. Its thread numbers, thread counts, domains and semaphore
+ * numbers are zero-extended into the same fields, and THREAD_EN and
+ * QUAR_STATUS bits of threads that the build lacks read 0.
  */
 
 /* Control and status */
