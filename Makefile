@@ -20,7 +20,7 @@ VL_RUN := {work}/obj/sim +TEST={test} +SEED={seed} +PACKETS={packets} \
 
 KNOWN_FAILS := dv/known_fails.txt
 
-.PHONY: all lint test header-check test-one test-long elab model mutants clean
+.PHONY: all lint test header-check test-one test-long elab model mutants formal clean
 
 all: lint test elab
 
@@ -81,6 +81,13 @@ elab-%:
 mutants:
 	python3 dv/mutants/run.py dv/mutants/mutants.tsv $(MUTANTS) --out $(OUT)/mutants --jobs $(JOBS) \
 	  --build-cmd '$(SIM_BUILD_$(SIM_TEAM))' --run-cmd '$(SIM_RUN_$(SIM_TEAM))'
+
+# Proofs of the tracker and the semaphore unit at small sizes, run side by side. A task that
+# fails, times out or stays undecided fails the target.
+FORMAL_TIMEOUT ?= 480
+
+formal:
+	python3 formal/sby/run.py --out $(abspath $(OUT))/formal --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT) $(FORMAL_TASKS)
 
 # Murphi models of the ordering protocol, outside CI
 model:

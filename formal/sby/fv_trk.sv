@@ -1,0 +1,466 @@
+// Formal harness of the order tracker
+module fv_trk
+  import adc_pkg::*;
+  import adc_trk_pkg::*;
+#(
+    parameter int unsigned PROGRESS_BOUND = 8,
+    parameter int unsigned EXPIRY_BOUND   = 16
+) (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        link_valid_i,
+    input link_req_t   link_i,
+    input logic        cmp0_valid_i,
+    input completion_t cmp0_data_i,
+    input logic        cmp1_valid_i,
+    input completion_t cmp1_data_i,
+    input logic        expire_valid_i,
+    input thread_t     expire_thread_i,
+    input stamp_t      expire_stamp_i,
+    input logic        rel_ready_i,
+    input logic        pass_valid_i,
+    input thread_t     pass_thread_i,
+    input logic        qrel_valid_i,
+    input thread_t     qrel_thread_i
+);
+
+  localparam int unsigned WAIT_W = $clog2(PROGRESS_BOUND + 2);
+  localparam int unsigned AGE_W = $clog2(EXPIRY_BOUND + 2);
+
+  logic                     init_done;
+  logic                     link_ready;
+  logic                     linked_valid;
+  thread_t                  linked_thread;
+  logic        [EPOCHS-1:0] epoch_live;
+  logic                     cmp0_ready;
+  logic                     cmp1_ready;
+  logic        [       1:0] rel_valid;
+  release_t                 rel                 [          2];
+  thread_mask_t             free_set;
+  thread_mask_t             thr_running;
+  thread_mask_t             thr_turn;
+  thread_mask_t             thr_passed;
+  stamp_t                   thr_stamp           [NUM_THREADS];
+  thread_end_t              thread_end          [  END_SLOTS];
+  err_event_t               trk_err             [          4];
+  logic        [THREAD_W:0] inflight_count;
+  logic        [THREAD_W:0] quar_count;
+  thread_mask_t             quar_mask;
+  logic                     retag_count;
+
+  adc_trk u_trk (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_o     (init_done),
+      .link_valid_i    (link_valid_i),
+      .link_ready_o    (link_ready),
+      .link_i          (link_i),
+      .linked_valid_o  (linked_valid),
+      .linked_thread_o (linked_thread),
+      .epoch_live_o    (epoch_live),
+      .cmp0_valid_i    (cmp0_valid_i),
+      .cmp0_ready_o    (cmp0_ready),
+      .cmp0_data_i     (cmp0_data_i),
+      .cmp1_valid_i    (cmp1_valid_i),
+      .cmp1_ready_o    (cmp1_ready),
+      .cmp1_data_i     (cmp1_data_i),
+      .expire_valid_i  (expire_valid_i),
+      .expire_thread_i (expire_thread_i),
+      .expire_stamp_i  (expire_stamp_i),
+      .rel_valid_o     (rel_valid),
+      .rel_ready_i     (rel_ready_i),
+      .rel_o           (rel),
+      .free_set_o      (free_set),
+      .thr_running_o   (thr_running),
+      .thr_turn_o      (thr_turn),
+      .thr_passed_o    (thr_passed),
+      .thr_stamp_o     (thr_stamp),
+      .pass_valid_i    (pass_valid_i),
+      .pass_thread_i   (pass_thread_i),
+      .thread_end_o    (thread_end),
+      .qrel_valid_i    (qrel_valid_i),
+      .qrel_thread_i   (qrel_thread_i),
+      .err_o           (trk_err),
+      .inflight_count_o(inflight_count),
+      .quar_count_o    (quar_count),
+      .quar_mask_o     (quar_mask),
+      .retag_count_o   (retag_count)
+  );
+
+  // Thread table, the one internal state the properties read
+  entry_t table_view[NUM_THREADS];
+
+  assign table_view = u_trk.table_q;
+
+  // Reset in the first cycle only
+  logic started_q;
+
+  initial started_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_ni == started_q);
+  end
+
+  // Dispatcher: stamps count up from any value, and a waiting request is held
+  (* anyconst *) stamp_t first_stamp;
+
+  stamp_t    next_stamp_q;
+  logic      link_wait_q;
+  link_req_t link_held_q;
+  logic      link_take;
+
+  assign link_take = link_valid_i && link_ready;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      next_stamp_q <= first_stamp;
+      link_wait_q  <= 1'b0;
+      link_held_q  <= '0;
+    end else begin
+      if (link_take) begin
+        next_stamp_q <= next_stamp_q + 1'b1;
+      end
+      link_wait_q <= link_valid_i && !link_ready;
+      link_held_q <= link_i;
+    end
+  end
+
+  // Thread sets seen at the ports: the free pool, in flight (dispatched, not yet released),
+  // listed (in flight and reported linked) and released (waiting to return to the pool)
+  thread_mask_t pool_q;
+  thread_mask_t flight_q;
+  thread_mask_t listed_q;
+  thread_mask_t left_q;
+
+  // A release is new in the first cycle it is presented, which is its commit cycle
+  logic         present_q;
+  logic         taken_q;
+  logic         fresh;
+  logic         released   [2];
+  thread_t      rel_thread [2];
+
+  assign fresh = !present_q || taken_q;
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      released[slot]   = fresh && rel_valid[slot];
+      rel_thread[slot] = rel[slot].handle[THREAD_W-1:0];
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pool_q    <= '1;
+      flight_q  <= '0;
+      listed_q  <= '0;
+      left_q    <= '0;
+      present_q <= 1'b0;
+      taken_q   <= 1'b0;
+    end else begin
+      present_q <= rel_valid != 2'b00;
+      taken_q   <= rel_ready_i;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (link_take && (link_i.thread == thread_t'(t))) begin
+          pool_q[t]   <= 1'b0;
+          flight_q[t] <= 1'b1;
+        end
+        if (linked_valid && (linked_thread == thread_t'(t))) begin
+          listed_q[t] <= 1'b1;
+        end
+        for (int slot = 0; slot < 2; slot++) begin
+          if (released[slot] && (rel_thread[slot] == thread_t'(t))) begin
+            flight_q[t] <= 1'b0;
+            listed_q[t] <= 1'b0;
+            left_q[t]   <= 1'b1;
+          end
+        end
+        if (free_set[t]) begin
+          left_q[t] <= 1'b0;
+          pool_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Environment
+  always_comb begin
+    if (rst_ni) begin
+      if (link_wait_q) begin
+        assume (link_valid_i && (link_i == link_held_q));
+      end
+      if (link_valid_i) begin
+        assume (pool_q[link_i.thread]);
+        assume (link_i.stamp == next_stamp_q);
+        assume (link_i.handle[THREAD_W-1:0] == link_i.thread);
+        assume (link_i.cls != class_e'(2'd3));
+      end
+      if (cmp0_valid_i) begin
+        assume (cmp0_data_i.handle[THREAD_W-1:0] == cmp0_data_i.thread);
+      end
+      if (cmp1_valid_i) begin
+        assume (cmp1_data_i.handle[THREAD_W-1:0] == cmp1_data_i.thread);
+      end
+    end
+  end
+
+  // Effective domain, and whether an entry still counts as in flight
+  function automatic domain_t effective_domain(entry_t entry);
+    return entry.retag ? entry.retag_domain : entry.domain;
+  endfunction
+
+  // Cycle in which each thread finished (left the running state), from the table. Both ports
+  // and the expiry reach the table after the same latency, so this orders the completion
+  // handshakes as the re-tag hold rule needs.
+  localparam int unsigned TIME_W = 8;
+
+  logic         [TIME_W-1:0] now_q;
+  logic         [TIME_W-1:0] finish_q   [NUM_THREADS];
+  logic         [TIME_W-1:0] finish_time[NUM_THREADS];
+  thread_mask_t              running_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      finish_time[t] = (running_q[t] && (table_view[t].state != THR_RUNNING)) ? now_q : finish_q[t];
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      now_q     <= '0;
+      running_q <= '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        finish_q[t] <= '0;
+      end
+    end else begin
+      now_q <= now_q + 1'b1;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        running_q[t] <= table_view[t].state == THR_RUNNING;
+        finish_q[t]  <= finish_time[t];
+      end
+    end
+  end
+
+  // An older packet that the released one must not overtake: one linked in its effective
+  // domain without a re-tag of its own, or one that finished in an earlier cycle with a re-tag
+  // into that domain still pending
+  logic older_in_flight[2];
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      entry_t  own;
+      thread_t other;
+      own   = table_view[rel_thread[slot]];
+      other = rel_thread[1-slot];
+      older_in_flight[slot] = 1'b0;
+      for (int p = 0; p < NUM_THREADS; p++) begin
+        entry_t entry;
+        entry = table_view[p];
+        if ((thread_t'(p) != rel_thread[slot]) && !(rel_valid[1-slot] && (thread_t'(p) == other))
+            && stamp_older(entry.stamp, own.stamp)) begin
+          if (entry.linked && !entry_pending(entry) &&
+              (entry.domain == effective_domain(own))) begin
+            older_in_flight[slot] = 1'b1;
+          end
+          if (entry_pending(entry) && (entry.retag_domain == effective_domain(own)) &&
+              (finish_time[p] < finish_time[rel_thread[slot]])) begin
+            older_in_flight[slot] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Heads that are finished and not held back by an older pending re-tag
+  thread_mask_t finished_head;
+  thread_mask_t held_back;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      finished_head[t] = table_view[t].linked && table_view[t].head &&
+          ((table_view[t].state == THR_DONE) || (table_view[t].state == THR_QUAR));
+      held_back[t] = 1'b0;
+      for (int p = 0; p < NUM_THREADS; p++) begin
+        if ((p != t) && entry_pending(table_view[p])
+            && (table_view[p].retag_domain == effective_domain(table_view[t]))) begin
+          held_back[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Cycles each releasable head has waited with the output ready
+  logic [WAIT_W-1:0] wait_q[NUM_THREADS];
+
+  always @(posedge clk_i) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!rst_ni || !(finished_head[t] && !held_back[t] && rel_ready_i)) begin
+        wait_q[t] <= '0;
+      end else if (wait_q[t] <= WAIT_W'(PROGRESS_BOUND)) begin
+        wait_q[t] <= wait_q[t] + 1'b1;
+      end
+    end
+  end
+
+  // Expiry of a head whose successor is done and has no re-tag
+  logic              expiry_armed_q;
+  logic              expiry_spoiled_q;
+  thread_t           expiry_successor_q;
+  logic [AGE_W-1:0]  expiry_age_q;
+  logic              expiry_start;
+  thread_t           expiry_successor;
+  logic              expiry_done;
+
+  always_comb begin
+    entry_t head;
+    head             = table_view[expire_thread_i];
+    expiry_successor = head.next;
+    expiry_start = init_done && expire_valid_i && !expiry_armed_q && head.linked && head.head &&
+        (head.state == THR_RUNNING) && (head.stamp == expire_stamp_i) && head.next_valid &&
+        (table_view[head.next].state == THR_DONE) && !table_view[head.next].retag;
+    expiry_done = (released[0] && (rel_thread[0] == expiry_successor_q)) ||
+        (released[1] && (rel_thread[1] == expiry_successor_q));
+  end
+
+  // The expiry bound holds with the release engine otherwise idle
+  logic busy_elsewhere;
+
+  always_comb begin
+    busy_elsewhere = 1'b0;
+    for (int u = 0; u < NUM_THREADS; u++) begin
+      if (finished_head[u] && (table_view[u].domain != table_view[expiry_successor_q].domain)) begin
+        busy_elsewhere = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      expiry_armed_q     <= 1'b0;
+      expiry_spoiled_q   <= 1'b0;
+      expiry_successor_q <= '0;
+      expiry_age_q       <= '0;
+    end else if (expiry_start) begin
+      expiry_armed_q     <= 1'b1;
+      expiry_spoiled_q   <= !rel_ready_i;
+      expiry_successor_q <= expiry_successor;
+      expiry_age_q       <= AGE_W'(1);
+    end else if (expiry_armed_q) begin
+      if (expiry_done) begin
+        expiry_armed_q <= 1'b0;
+      end
+      if (!rel_ready_i || held_back[expiry_successor_q] || busy_elsewhere) begin
+        expiry_spoiled_q <= 1'b1;
+      end
+      if (expiry_age_q <= AGE_W'(EXPIRY_BOUND)) begin
+        expiry_age_q <= expiry_age_q + 1'b1;
+      end
+    end
+  end
+
+  // Properties, one group per proof
+  logic checking;
+
+  assign checking = rst_ni && started_q;
+
+`ifdef FV_ORDER
+  always_comb begin
+    if (checking) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (released[slot] && (rel[slot].status != REC_DROP_FLUSH)) begin
+          assert (!older_in_flight[slot]);
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef FV_LOSS
+  always_comb begin
+    if (checking) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (released[slot]) begin
+          assert (flight_q[rel_thread[slot]]);
+        end
+      end
+      if (rel_valid[1]) begin
+        assert (rel_valid[0]);
+      end
+      if (released[0] && released[1]) begin
+        assert (rel_thread[0] != rel_thread[1]);
+      end
+      if (linked_valid) begin
+        assert (flight_q[linked_thread] && !listed_q[linked_thread]);
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (free_set[t]) begin
+          assert (left_q[t]);
+        end
+        if (pool_q[t]) begin
+          assert ((table_view[t].state == THR_FREE) && !table_view[t].linked);
+        end
+        if (table_view[t].state == THR_FREE) begin
+          assert (pool_q[t] || free_set[t] || (flight_q[t] && !listed_q[t]));
+        end
+        if (listed_q[t]) begin
+          assert (table_view[t].state != THR_FREE);
+        end
+        if (left_q[t]) begin
+          assert (!table_view[t].linked);
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef FV_TURN
+  always_comb begin
+    if (checking) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (thr_turn[t]) begin
+          for (int p = 0; p < NUM_THREADS; p++) begin
+            assert (!(table_view[p].linked && (table_view[p].domain == table_view[t].domain) &&
+                      stamp_older(table_view[p].stamp, table_view[t].stamp) &&
+                      (table_view[p].state == THR_RUNNING) && !table_view[p].passed));
+          end
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef FV_PROGRESS
+  always_comb begin
+    if (checking) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        assert (wait_q[t] <= WAIT_W'(PROGRESS_BOUND));
+      end
+    end
+  end
+`endif
+
+`ifdef FV_EXPIRY
+  always_comb begin
+    if (checking) begin
+      if (expiry_armed_q && !expiry_spoiled_q && !expiry_done) begin
+        assert (expiry_age_q < AGE_W'(EXPIRY_BOUND));
+      end
+    end
+  end
+`endif
+
+  // Reachability
+  always_comb begin
+    if (checking) begin
+      cover (released[0]);
+      cover (released[0] && released[1]);
+      cover (retag_count);
+      cover (expiry_armed_q && expiry_done);
+      cover (free_set != '0);
+    end
+  end
+
+endmodule

@@ -1,0 +1,43 @@
+[tasks]
+order
+loss
+turn
+progress
+expiry
+cover
+
+[options]
+order: mode bmc
+order: depth 10
+loss: mode bmc
+loss: depth 10
+turn: mode bmc
+turn: depth 10
+progress: mode bmc
+progress: depth 18
+expiry: mode bmc
+expiry: depth 26
+cover: mode cover
+cover: depth 14
+
+[engines]
+order: abc bmc3
+loss: abc bmc3
+turn: abc bmc3
+progress: abc bmc3
+expiry: abc bmc3
+cover: smtbmc yices
+
+[script]
+order: read_slang -D FV_ORDER -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+loss: read_slang -D FV_LOSS -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+turn: read_slang -D FV_TURN -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+progress: read_slang -D FV_PROGRESS -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+expiry: read_slang -D FV_EXPIRY -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+cover: read_slang -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+prep -top fv_trk
+
+[files]
+rtl/ ../../rtl/
+size.f trk_size.f
+fv_trk.sv
