@@ -1,1 +1,2 @@
 tb_sem.sv
+../../tb/adc_tb_props.sv

@@ -1,1 +1,2 @@
 tb_trk.sv
+../../tb/adc_tb_props.sv
