@@ -274,7 +274,7 @@ module fv_trk
     end
   end
 
-  // Heads that are finished and not held back by an older pending re-tag
+  // Heads that are finished, with no re-tag into their domain pending
   thread_mask_t finished_head;
   thread_mask_t held_back;
 
@@ -379,65 +379,76 @@ module fv_trk
 `endif
 
 `ifdef FV_LOSS
+  // Per-thread checks folded into one flag each, so that the solver sees few outputs
+  thread_mask_t return_bad;
+  thread_mask_t pool_bad;
+  thread_mask_t free_bad;
+  thread_mask_t listed_bad;
+  thread_mask_t left_bad;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      return_bad[t] = free_set[t] && !left_q[t];
+      pool_bad[t] = pool_q[t] && ((table_view[t].state != THR_FREE) || table_view[t].linked);
+      free_bad[t] = (table_view[t].state == THR_FREE) && !pool_q[t] && !free_set[t] &&
+          !(flight_q[t] && !listed_q[t]);
+      listed_bad[t] = listed_q[t] && (table_view[t].state == THR_FREE);
+      left_bad[t] = left_q[t] && table_view[t].linked;
+    end
+  end
+
   always_comb begin
     if (checking) begin
-      for (int slot = 0; slot < 2; slot++) begin
-        if (released[slot]) begin
-          assert (flight_q[rel_thread[slot]]);
-        end
-      end
-      if (rel_valid[1]) begin
-        assert (rel_valid[0]);
-      end
-      if (released[0] && released[1]) begin
-        assert (rel_thread[0] != rel_thread[1]);
-      end
-      if (linked_valid) begin
-        assert (flight_q[linked_thread] && !listed_q[linked_thread]);
-      end
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (free_set[t]) begin
-          assert (left_q[t]);
-        end
-        if (pool_q[t]) begin
-          assert ((table_view[t].state == THR_FREE) && !table_view[t].linked);
-        end
-        if (table_view[t].state == THR_FREE) begin
-          assert (pool_q[t] || free_set[t] || (flight_q[t] && !listed_q[t]));
-        end
-        if (listed_q[t]) begin
-          assert (table_view[t].state != THR_FREE);
-        end
-        if (left_q[t]) begin
-          assert (!table_view[t].linked);
-        end
-      end
+      assert (!(released[0] && !flight_q[rel_thread[0]]));
+      assert (!(released[1] && !flight_q[rel_thread[1]]));
+      assert (!(rel_valid[1] && !rel_valid[0]));
+      assert (!(released[0] && released[1] && (rel_thread[0] == rel_thread[1])));
+      assert (!(linked_valid && (!flight_q[linked_thread] || listed_q[linked_thread])));
+      assert (return_bad == '0);
+      assert (pool_bad == '0);
+      assert (free_bad == '0);
+      assert (listed_bad == '0);
+      assert (left_bad == '0);
     end
   end
 `endif
 
 `ifdef FV_TURN
+  thread_mask_t turn_bad;
+
   always_comb begin
-    if (checking) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (thr_turn[t]) begin
-          for (int p = 0; p < NUM_THREADS; p++) begin
-            assert (!(table_view[p].linked && (table_view[p].domain == table_view[t].domain) &&
-                      stamp_older(table_view[p].stamp, table_view[t].stamp) &&
-                      (table_view[p].state == THR_RUNNING) && !table_view[p].passed));
-          end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      turn_bad[t] = 1'b0;
+      for (int p = 0; p < NUM_THREADS; p++) begin
+        if (thr_turn[t] && table_view[p].linked &&
+            (table_view[p].domain == table_view[t].domain) &&
+            stamp_older(table_view[p].stamp, table_view[t].stamp) &&
+            (table_view[p].state == THR_RUNNING) && !table_view[p].passed) begin
+          turn_bad[t] = 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      assert (turn_bad == '0);
     end
   end
 `endif
 
 `ifdef FV_PROGRESS
+  thread_mask_t wait_bad;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      wait_bad[t] = wait_q[t] > WAIT_W'(PROGRESS_BOUND);
+    end
+  end
+
   always_comb begin
     if (checking) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        assert (wait_q[t] <= WAIT_W'(PROGRESS_BOUND));
-      end
+      assert (wait_bad == '0);
     end
   end
 `endif

@@ -4,9 +4,9 @@ cover
 
 [options]
 owner: mode bmc
-owner: depth 12
+owner: depth 10
 cover: mode cover
-cover: depth 14
+cover: depth 12
 
 [engines]
 owner: abc bmc3

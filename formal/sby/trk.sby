@@ -10,7 +10,7 @@ cover
 order: mode bmc
 order: depth 10
 loss: mode bmc
-loss: depth 10
+loss: depth 12
 turn: mode bmc
 turn: depth 10
 progress: mode bmc
