@@ -105,8 +105,10 @@ module fv_trk
     assume (rst_ni == started_q);
   end
 
-  // Dispatcher: stamps count up from any value, and a waiting request is held
-  (* anyconst *) stamp_t first_stamp;
+  // Dispatcher: stamps count up by one per link, and a waiting request is held. They start
+  // four below the wrap so that every trace of useful length crosses it. A free start value
+  // made the solver reason about 18-bit differences and stalled it at the first commit.
+  localparam stamp_t FIRST_STAMP = stamp_t'(-4);
 
   stamp_t    next_stamp_q;
   logic      link_wait_q;
@@ -117,7 +119,7 @@ module fv_trk
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      next_stamp_q <= first_stamp;
+      next_stamp_q <= FIRST_STAMP;
       link_wait_q  <= 1'b0;
       link_held_q  <= '0;
     end else begin

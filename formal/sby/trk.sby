@@ -8,11 +8,11 @@ cover
 
 [options]
 order: mode bmc
-order: depth 10
+order: depth 12
 loss: mode bmc
 loss: depth 12
 turn: mode bmc
-turn: depth 10
+turn: depth 12
 progress: mode bmc
 progress: depth 18
 expiry: mode bmc
