@@ -200,11 +200,16 @@ module fv_trk
         assume (link_i.handle[THREAD_W-1:0] == link_i.thread);
         assume (link_i.cls != class_e'(2'd3));
       end
+      // A core gets its packet only after linked_valid_o, so no completion of a thread comes
+      // while it is being linked. The completion stage reads the thread's domain in its first
+      // cycle and would take a stale one.
       if (cmp0_valid_i) begin
         assume (cmp0_data_i.handle[THREAD_W-1:0] == cmp0_data_i.thread);
+        assume (!(flight_q[cmp0_data_i.thread] && !listed_q[cmp0_data_i.thread]));
       end
       if (cmp1_valid_i) begin
         assume (cmp1_data_i.handle[THREAD_W-1:0] == cmp1_data_i.thread);
+        assume (!(flight_q[cmp1_data_i.thread] && !listed_q[cmp1_data_i.thread]));
       end
     end
   end

@@ -4,7 +4,7 @@ cover
 
 [options]
 owner: mode bmc
-owner: depth 10
+owner: depth 11
 cover: mode cover
 cover: depth 12
 
