@@ -41,11 +41,29 @@ Verification not yet done
 
    * - Issue
      - Reason
-   * - Line and branch coverage and formal proofs are not run.
-     - The coverage and formal stages of CI are not built yet. The
-       testbench runs under Verilator, which will measure coverage, but
-       only the unit tests and four top-level tests run there, because
-       its build of the top takes many minutes.
+   * - Line and branch coverage is not run.
+     - The coverage stage of CI is not built yet. The testbench runs
+       under Verilator, which will measure coverage, but only the unit
+       tests and four top-level tests run there, because its build of the
+       top takes many minutes.
+   * - The formal proofs are bounded and shallow, and the expiry bound
+       is not proved.
+     - The tracker is checked at 16 threads and 4 domains to 10 or 11
+       steps from reset (18 for the head progress bound), and the
+       semaphore unit at 4 threads and 2 semaphores to 11 steps. The
+       first release can come in step 9, so few commits are covered.
+       No unbounded proof finished, because PDR did not converge on
+       either unit in runs of 5 to 10 minutes. The expiry task can only
+       fail after about 26 steps, because an expiry arms only once a
+       head and a done successor are linked (around step 10) and the
+       bound adds 16. Step 25 alone did not finish in 12 minutes, so
+       ``make formal`` fails on this task. The successor bound after an expiry is checked only by the
+       simulation assertion, with no finished head in another domain.
+   * - The formal harness of the semaphore unit restricts its inputs.
+     - Thread ends come in one slot, a core waits for the answer to a
+       request before the next one, and sequence numbers stay below 16
+       and never go back. Without these the search did not reach depth
+       8 in 10 minutes.
    * - Place and route, equivalence and a gate-level test are not run.
      - They belong to a release, which this is not.
    * - Parity errors in the context RAM and in the semaphore table have
@@ -86,6 +104,15 @@ Design weaknesses
      - A flush cannot wait for a pending re-tag into its domain,
        because that re-tag waits for the flush. This needs a parity
        error, and the order of the flushed domain is already lost then.
+   * - A done head can wait more than 8 cycles with the output ready
+       while re-tags into its domain go on.
+     - In a proof trace at 16 threads a done head of one domain was not
+       committed for 9 cycles with ``rel_ready_i`` high. Two younger
+       packets were re-tagged into its domain in that time, and the
+       inserter held the domain twice. The cause of the first cycles of
+       the wait has not been traced. The progress property leaves out
+       heads whose domain has a re-tag pending, and holds with a bound
+       of 8 cycles for the others.
    * - A re-tagged successor never chains, and a chain stops while a
        re-tag into its domain is pending.
      - Such packets take the mask path, about two cycles more. Order is

@@ -422,11 +422,8 @@ Line and branch coverage is collected from the simulation runs by
 ``make coverage``. The goal is 90% of the RTL's lines and branches, with
 every exclusion given a reason, and every cover point above hit.
 
-``make formal`` proves at small sizes the properties that simulation
-misses most easily: record order within a domain, exclusive ownership of
-a semaphore, nothing lost or duplicated, and release within a bound. A
-bounded proof states its depth. Each property is also written as a
-concurrent assertion and checked in every simulation run.
+``make formal`` checks at small sizes the properties that simulation
+misses most easily, as described in Formal proofs below.
 
 ``make mutants`` applies 30 one-line faults to copies of the RTL, drawn
 once by a script over the units, half of them in control logic, and runs
@@ -439,3 +436,68 @@ own tests first pass.
 The Murphi models of the ordering protocol are run by ``make model``,
 outside the per-landing runs. The specification, section Model
 checking, gives what they cover and what they found.
+
+Formal proofs
+-------------
+
+The tracker and the semaphore unit are checked one at a time with
+SymbiYosys, in the harnesses ``formal/sby/fv_trk.sv`` and
+``formal/sby/fv_sem.sv``. Each harness drives the unit's inputs freely
+within the rules of its neighbours, which it states as assumptions, and
+keeps a small model of the ports (which threads are in the pool or in
+flight, who holds each semaphore) in helper flops. The same properties
+are written a second time as concurrent assertions in
+``dv/tb/adc_tb_props.sv``, which binds them into ``adc_trk`` and
+``adc_sem``. The top-level testbench, ``tb_trk`` and ``tb_sem`` compile
+that file, so the assertions run in every simulation of the top level on
+both simulators.
+
+The checks read the ports and one internal array, the tracker's thread
+table ``table_q``. A release is told apart at the port by the handle,
+whose low bits the harness sets to the thread. In simulation the handles
+are free, so the assertions find the committed thread as the table entry
+that left its list without moving to the re-tag inserter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Property
+     - Statement
+   * - Order
+     - A packet is committed only when no older packet is linked in its
+       effective domain (the re-tag target if it re-tags, otherwise its
+       domain) without a re-tag of its own, and no older packet that
+       finished in an earlier cycle waits with a re-tag into that
+       domain. Flush drops are exempt. This is the re-tag hold rule of
+       the specification, section Ordering rules, so two completions of
+       one cycle may leave in either order.
+   * - Nothing lost or duplicated
+     - A release names a thread in flight, the two slots of a pair name
+       different threads, a thread is reported linked once per dispatch,
+       ``free_set_o`` returns only released threads, a pool thread is free
+       in the table, and every free thread is in the pool, returning or
+       being linked.
+   * - Exclusive ownership
+     - A ``GNT_OK`` never goes out for a semaphore that an earlier
+       ``GNT_OK`` still holds, until that holder's release or the end of
+       its thread. An ordered ``GNT_OK`` goes only to a thread that was
+       seen with ``thr_turn_i`` since its request, and a running thread
+       with the turn has no older running thread in its domain that has
+       not passed. Together these give the ordered-grant rule, because a
+       thread that has passed stays passed while it runs.
+   * - Progress
+     - A finished head, with no re-tag into its domain pending, is
+       committed within ``PROGRESS_BOUND`` cycles while ``rel_ready_i``
+       stays high (8 in the proof, ``NUM_THREADS`` + 8 in simulation).
+       The done successor of an expiring head is committed within 16
+       cycles of the expiry input while ``rel_ready_i`` is high, no
+       re-tag into its domain is pending and no other domain has a
+       finished head.
+
+The proofs are bounded. The tracker runs with 4 cores of 4 threads (the
+fewest threads it builds with) and 4 domains, so its domain table is
+ready 5 cycles after reset. The semaphore unit runs with 2 cores of 2
+threads and 2 semaphores. Depths, engines and results are in
+``formal/sby/README.rst``. A task that fails, times out or stays
+undecided fails ``make formal``.

@@ -8,15 +8,15 @@ cover
 
 [options]
 order: mode bmc
-order: depth 12
+order: depth 11
 loss: mode bmc
-loss: depth 12
+loss: depth 11
 turn: mode bmc
-turn: depth 12
+turn: depth 10
 progress: mode bmc
 progress: depth 18
 expiry: mode bmc
-expiry: depth 26
+expiry: depth 28
 cover: mode cover
 cover: depth 14
 
