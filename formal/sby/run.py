@@ -7,6 +7,7 @@ import os
 import pathlib
 import subprocess
 import sys
+import tempfile
 import time
 
 HERE = pathlib.Path(__file__).resolve().parent
@@ -28,7 +29,8 @@ def run_task(sby_file, task, out, timeout):
     workdir = out / f"{pathlib.Path(sby_file).stem}_{task}"
     log = out / f"{pathlib.Path(sby_file).stem}_{task}.log"
     start = time.monotonic()
-    env = dict(os.environ, TMPDIR="/tmp")
+    # yosys-abc needs a writable TMPDIR
+    env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", tempfile.gettempdir()))
     with open(log, "w") as handle:
         try:
             result = subprocess.run(
