@@ -117,9 +117,9 @@ Design weaknesses
        16 cycles.
      - In ``tb_trk`` ``random`` (256 threads, seed 1) the bound
        assertion first saw four successors not committed within 16
-       cycles of the expiry, with ``rel_ready_i`` high and no re-tag
-       into their domain pending, while other domains had finished heads
-       waiting. The target is measured only in the three cases of the
+       cycles of the expiry, with ``rel_ready_i`` high and no older
+       re-tag into their domain pending, while other domains had
+       finished heads waiting. The target is measured only in the three cases of the
        verification plan, so the assertion now holds the bound only
        while no other domain has a finished head.
    * - A re-tagged successor never chains, and a chain stops while a
