@@ -51,7 +51,10 @@ Verification not yet done
      - The tracker is checked at 16 threads and 4 domains to 10 or 11
        steps from reset (18 for the head progress bound), and the
        semaphore unit at 4 threads and 2 semaphores to 11 steps. The
-       first release can come in step 9, so few commits are covered.
+       first release can come in step 9, so few commits are covered. A
+       breach of the re-tag hold needs about 13 steps, and a planted
+       fault that disables the hold was not caught by the order task to
+       depth 12, so the re-tag hold rests on simulation.
        No unbounded proof finished, because PDR did not converge on
        either unit in runs of 5 to 10 minutes. The expiry task can only
        fail after about 26 steps, because an expiry arms only once a
