@@ -3,6 +3,17 @@
 // The RAM wrapper keeps each entry in an array named mem with the parity bit on top, so
 // flipping that bit makes the next read of the entry a parity error. These paths are the
 // only internal names the testbench uses.
+`ifdef ADC_TB_NETLIST
+// A netlist keeps no RAM arrays by these names, so injection is refused there and the parity
+// tests fail rather than pass without a fault.
+function automatic bit flip_domain_entry(int unsigned domain);
+  return 0;
+endfunction
+
+function automatic bit flip_record_entry(thread_t thread);
+  return 0;
+endfunction
+`else
 `define ADC_TB_DOMAIN_BANK_MEM(bank) tb_top.u_dut.u_trk.u_dom.u_``bank``_ram.mem
 `define ADC_TB_RECORD_MEM(port) tb_top.u_dut.u_trk.u_rec``port``_ram.mem
 
@@ -33,3 +44,4 @@ function automatic bit flip_record_entry(thread_t thread);
   end
   return 1;
 endfunction
+`endif
