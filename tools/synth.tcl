@@ -71,14 +71,25 @@ proc write_figures {file figures} {
   close $channel
 }
 
-if {$mode eq "synth"} {
+if {$mode in {synth layout}} {
   read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
   read_lef $lefs
   set_thread_count 8
 
-  # A unit alone is read from the list with the files still missing left out
-  lassign $rest file_list skip_missing
-  lassign [read_file_list $file_list [expr {$skip_missing eq "unit"}]] sources options
+  # A unit alone is read from the list with the files still missing left out. The layout
+  # netlist takes several lists, such as the reduced sizes ahead of a build.
+  if {$mode eq "synth"} {
+    lassign $rest file_list skip_missing
+    lassign [read_file_list $file_list [expr {$skip_missing eq "unit"}]] sources options
+  } else {
+    set sources {}
+    set options {}
+    foreach file_list $rest {
+      lassign [read_file_list $file_list] list_sources list_options
+      lappend sources {*}$list_sources
+      lappend options {*}$list_options
+    }
+  }
   read_rtl -top $top {*}$options {*}$sources
 
   set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
@@ -90,7 +101,12 @@ if {$mode eq "synth"} {
   # netlist as it stands and a macro pin bus left to layout showed up as a 1.1 ns miss.
   set_layout_estimate -figures {derate 0.05 pin_trees 4}
 
-  synthesize -effort high
+  # The layout netlist keeps its stage records, which the equivalence check reads as hints
+  if {$mode eq "layout"} {
+    synthesize -effort high -stages $out/stages
+  } else {
+    synthesize -effort high
+  }
   write_netlist $out/netlist.v
   time_data_pins_only
 
