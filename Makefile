@@ -6,6 +6,7 @@ SIM ?= verilator
 BUILDS := ingress egress
 
 include tools/flow.mk
+include tools/pnr.mk
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -20,7 +21,7 @@ VL_RUN := {work}/obj/sim +TEST={test} +SEED={seed} +PACKETS={packets} \
 
 KNOWN_FAILS := dv/known_fails.txt
 
-.PHONY: all lint test header-check test-one test-long elab model mutants clean
+.PHONY: all lint test header-check test-one test-long elab model mutants pnr gate clean
 
 all: lint test elab
 
@@ -81,6 +82,13 @@ elab-%:
 mutants:
 	python3 dv/mutants/run.py dv/mutants/mutants.tsv $(MUTANTS) --out $(OUT)/mutants --jobs $(JOBS) \
 	  --build-cmd '$(SIM_BUILD_$(SIM_TEAM))' --run-cmd '$(SIM_RUN_$(SIM_TEAM))'
+
+# Layout of the reduced configuration with its equivalence checks, and the synthesized
+# netlists in the simulator, all outside CI
+pnr: $(addprefix pnr-,$(BUILDS))
+	$(MAKE) $(addprefix lec-,$(BUILDS))
+
+gate: $(addprefix gate-,$(BUILDS))
 
 # Murphi models of the ordering protocol, outside CI
 model:
