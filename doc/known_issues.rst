@@ -46,8 +46,36 @@ Verification not yet done
        testbench runs under Verilator, which will measure coverage, but
        only the unit tests and four top-level tests run there, because
        its build of the top takes many minutes.
-   * - Place and route, equivalence and a gate-level test are not run.
-     - They belong to a release, which this is not.
+   * - The routed netlists are not proved equal to the RTL.
+     - The job in ``tools/`` was run with a one-hour budget on the
+       routed ingress netlist and, as a trial, on the synthesized one.
+       The synthesized netlist ended with no answer (budget spent,
+       which counts as a failure). The machine was shared with the
+       other members' jobs at a load of about 60 on 8 cores. The egress
+       check was started last. A run on an idle machine, or unit by
+       unit, is the next step.
+   * - The layout covers the reduced configuration only.
+     - The full design of about 440,000 cells is past the 40,000 cells
+       at which the layout runs whole, so ``make pnr`` lays out
+       ``rtl/adc_reduced.f``. Its arrays all stay under 4,096 bits, so
+       no memory macro is placed, while the full design has 12
+       (ingress) and 14 (egress). The full-size floorplan with macros
+       has not been laid out.
+   * - On this branch the gate-level smoke test fails, as the RTL one
+       does at the reduced size.
+     - The top-level testbench still checks the full-size
+       initialization time (``INIT_DONE after 137 cycles``). With the
+       testbench sized from the package (the branch of that work applied
+       to a copy), ``make gate`` passed for both builds: the reset
+       check and ``smoke`` with seeds 3 (ingress) and 4 (egress). The
+       reset check passes here too.
+   * - Gate-level runs are functional only.
+     - They use the typical-corner cell models with ``-nospecify`` and
+       no back-annotated delays, so timing rests on the layout's static
+       timing alone. The smoke test starts the netlist's flops from
+       random values (``-initreg``), as the RTL runs do. Only the reset
+       check starts from X. It holds the data inputs at 0, every valid
+       low and every downstream ready high.
    * - Parity errors in the context RAM and in the semaphore table have
        no top-level test.
      - Both are tested only in the unit testbenches (``tb_trk``,
@@ -98,3 +126,9 @@ Design weaknesses
        pending request in flops.
      - About 8,000 flops that a RAM behind the wrapper could hold, read
        at the select stage.
+   * - At the fast corner the layout's timer ignores one arc of the
+       XOR2 and XNOR2 cells, with a warning for each in the log.
+     - The FF library gives these cells an unconditioned A-to-Y arc
+       that the SS library lacks. The conditioned A-to-Y arcs are still
+       timed at both corners, so a path through such a cell is not
+       lost, but its fast-corner delay comes from those arcs only.

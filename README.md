@@ -84,6 +84,32 @@ Synthesis and timing, from `make synth` (slow corner RVT SS, fast corner FF, 2.0
 The slow corner misses the clock. The failing paths and the work left are listed in
 `doc/known_issues.rst`.
 
+## Layout
+
+The full design is about 440,000 cells, well past the 40,000 cells at which the layout runs
+whole, so `make pnr` lays out the reduced configuration of `rtl/adc_reduced.f` (8 cores of 4
+threads, 256 domains, 8 semaphores) for each build. It still holds about 90,000 (ingress) and
+99,000 (egress) cells after synthesis. None of its arrays is past 4,096 bits, so the RAM
+wrapper keeps them all in flops and the layout places no memory macro. The layout runs the
+stock OpenROAD flow scripts on ASAP7 from one configuration, `pnr/config.mk`, with the
+synthesis constraints `syn/adc.sdc` (2.08 ns, separate minimum and maximum delays on every data
+port), and is timed after extraction at the slow (WC, RVT SS) and fast (BC, RVT FF) corners.
+
+Results of the layout, run as `make pnr-synth-BUILD` and then `make pnr-layout-BUILD` (the two
+steps of `make pnr-BUILD`) and printed by `pnr/figures.py`. Cells and area are counted after
+layout, without tap and fill cells, and slack is in ps.
+
+| Build | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets |
+|---|---|---|---|---|---|---|---|---|---|
+| ingress | 107,035 | 14,961 um2 | 56.2% | +288.6 | +41.0 | +939.8 | +14.1 | 0 | 0 |
+| egress | 117,527 | 16,753 um2 | 56.2% | +242.0 | +48.0 | +915.4 | +21.6 | 0 | 0 |
+
+The gate-level runs of `make gate` pass for both builds with the reduced top-level testbench
+(see `doc/known_issues.rst` for the state of this branch): the synthesized netlist leaves
+reset with every control output known when started from X, and it passes the `smoke` test
+against the reference model. The equivalence check of the routed netlists (`make lec-BUILD`,
+part of `make pnr`) has given no answer yet. `make pnr` and `make gate` are not part of CI.
+
 ## Running
 
 | Command | What it does |
@@ -95,11 +121,14 @@ The slow corner misses the clock. The failing paths and the work left are listed
 | `make model` | The Murphi models of the ordering protocol (needs the `rumur` package; outside CI) |
 | `make mutants` | The planted-fault table in `dv/mutants/mutants.tsv` against its tests |
 | `make synth` | Full-size synthesis and timing of both builds |
+| `make pnr` | Layout of the reduced configuration of both builds, then the equivalence check of each routed netlist (outside CI) |
+| `make gate` | The synthesized reduced netlists in the simulator: reset check from X and the smoke test (outside CI) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab` and `make test`. The tools and the steps
 they run are listed in `tools/README.rst`.
 
 ## Not yet there
 
-See `doc/known_issues.rst` for the list with reasons. In short: timing closure at 2.08 ns, line
-and branch coverage, formal proofs, place and route and equivalence checks have not been done.
+See `doc/known_issues.rst` for the list with reasons. In short: timing closure of the full
+design at 2.08 ns, line and branch coverage, formal proofs and an equivalence proof of the
+routed netlists have not been done, and the layout covers the reduced configuration only.
