@@ -49,8 +49,8 @@ Verification not yet done
    * - The routed netlists are not proved equal to the RTL.
      - The job in ``tools/`` was run with a one-hour budget on the
        routed ingress netlist and, as a trial, on the synthesized one.
-       The synthesized netlist ended with no answer (budget spent,
-       which counts as a failure). The machine was shared with the
+       Both ended with no answer (budget spent, exit code 2), which
+       counts as a failure. The machine was shared with the
        other members' jobs at a load of about 60 on 8 cores. The egress
        check was started last. A run on an idle machine, or unit by
        unit, is the next step.
