@@ -420,13 +420,28 @@ grant per cycle.
      - ``GNT_ERR_PARITY``
      - The semaphore's entry failed its parity check and was reset. The
        request was taken out of its queue, or was checked in the cycle
-       of the failure and never queued.
+       of the failure and never queued. The same code answers a request
+       whose stored sequence number failed its parity check when its
+       grant was made. The thread then does not hold the semaphore, and
+       ``seq`` may be wrong.
    * - 3
      - ``GNT_ERR_REQUEST``
      - The thread already had a pending request, already held the
        semaphore, or made an ordered request after passing its turn
        (nothing was queued), or it skipped while its ordered request was
        still waiting for the turn (the request was cancelled).
+
+A request, release or skip is judged against its thread's state in the
+cycle of its handshake. A thread counts as ended from the second cycle
+after its completion handshake or its expiry cycle. A message in that
+cycle or later is from a thread that is not running (``GNT_ERR_THREAD``
+or ``ERR_SEM_STALE``). A message in an earlier cycle is handled as from
+a running thread, and a request that it leaves pending is then cancelled
+by the end without a grant. A skip counts from its own handshake cycle,
+so an ordered request of the same thread in that cycle or later gets
+``GNT_ERR_REQUEST``. For example, a thread that completes in cycle 200
+and requests a semaphore in cycle 201 has the request taken and then
+cancelled, while a request in cycle 202 gets ``GNT_ERR_THREAD``.
 
 Every request yields exactly one grant unless its thread completes,
 expires or is revoked while the request is pending, in which case the
@@ -609,6 +624,12 @@ Registers
 
 Offsets are in bytes. Every register is 32 bits wide and unlisted bits
 read as zero.
+
+The sizes can be reduced for verification (``rtl/adc_reduced.f`` gives
+32 threads, 256 domains and 8 semaphores). The register map and every
+field position stay the same in such a build. Bits of ``THREAD_EN`` and
+``QUAR_STATUS`` for threads that do not exist read 0 and ignore writes,
+and ``THREAD`` and ``AUX`` fields are zero-extended.
 
 .. list-table::
    :header-rows: 1
@@ -826,10 +847,11 @@ Register fields
    It stays set until a 1 is written to it.
 
 ``THREAD_EN[k]``
-   Bit i enables thread 32k + i for dispatch, from the second cycle
-   after the write. A disabled thread that is
-   in flight finishes normally and then stays in the free pool without
-   being chosen.
+   Bit i enables thread 32k + i for dispatch. A cleared bit stops the
+   thread from being dispatched from the second cycle after the write,
+   and a set bit makes it eligible from the third cycle. A disabled
+   thread that is in flight finishes normally and then stays in the
+   free pool without being chosen.
 
 ``QUAR_STATUS[k]``
    Bit i is set while thread 32k + i is quarantined.
@@ -849,6 +871,20 @@ Error log entry and error kinds
 A log entry (``err_log_t``) has ``KIND`` in [31:28], zero in [27:24],
 ``THREAD`` in [23:16] and ``AUX`` in [15:0]. ``AUX`` holds the domain
 for tracker errors and the semaphore for semaphore errors.
+
+For a completion event (kinds 0 to 4) ``THREAD`` is the thread named in
+the completion and ``AUX`` is the domain that the tracker holds for that
+thread. This is the domain of its latest dispatch, or the re-tag target
+once the packet has been moved into it, and 0 for a thread not
+dispatched since reset. A thread that has just returned to the pool can
+already hold the domain of its next dispatch, which is linked a few
+cycles before it is presented on the dispatch bus. The tracker's other
+events carry the thread of their packet and its domain. A flush logs
+its cause and ``ERR_FLUSH`` with the thread of the cause (the linking
+thread for a domain-table error, the tail for a tail error, the head for
+a record error). ``ERR_PARITY_SEM`` has ``THREAD`` 0, and the other
+semaphore events carry the thread of the message or of the revoked
+owner.
 
 .. list-table::
    :header-rows: 1
@@ -903,7 +939,8 @@ for tracker errors and the semaphore for semaphore errors.
    * - 10
      - ``ERR_PARITY_SEM``
      - semaphore
-     - Parity error on a semaphore entry. ``THREAD`` is 0.
+     - Parity error on a semaphore entry, or on the stored sequence
+       number of a request for the semaphore. ``THREAD`` is 0.
    * - 11
      - ``ERR_SEM_THREAD``
      - semaphore
@@ -972,6 +1009,13 @@ the statement that the order between them is free.
    * - Completion of a thread in the cycle its predecessor is released
      - The thread is selected for release directly from the completion,
        so the four-cycle latency holds.
+   * - Second completion of a done thread, or second late completion of
+       a quarantined thread
+     - Dropped. It is logged as ``ERR_DUPLICATE`` (``ERR_LATE``) while
+       the tracker still holds the thread and as ``ERR_UNKNOWN`` once
+       the thread is back in the pool. The order is free, because the
+       ports do not show when the thread returns (see the specification,
+       section Completion classification).
    * - Two completions of one thread in one cycle (one on the wrong port)
      - The one on the wrong port is logged as ``ERR_WRONG_PORT`` and
        dropped. The other is classified as if it were alone.
@@ -1032,10 +1076,11 @@ the statement that the order between them is free.
        reported. A request already queued stays queued.
    * - Semaphore request or release and completion, expiry or revoke of
        its thread
-     - A request checked once the thread has ended gets
-       ``GNT_ERR_THREAD``, and such a release is logged as
-       ``ERR_SEM_STALE``. A pending request is cancelled without a
-       grant.
+     - A request with its handshake two or more cycles after the
+       completion handshake or expiry cycle gets ``GNT_ERR_THREAD``, and
+       such a release or skip is logged as ``ERR_SEM_STALE``. An earlier
+       message is handled as from a running thread. A pending request is
+       cancelled without a grant.
    * - Grant and the end of its thread
      - A grant made before the end is applied is still delivered, and
        the semaphore is then released (completion) or revoked (expiry,
@@ -1077,10 +1122,12 @@ the statement that the order between them is free.
      - Only the flag is set. The thread stays out of the pool until its
        drop is released.
    * - ``THREAD_EN`` change against a thread in flight
-     - The thread is not affected until it returns to the pool. The
-       dispatcher uses the new mask from the second cycle after the
-       access phase of the write, and a thread chosen before that is
-       still dispatched.
+     - The thread is not affected until it returns to the pool. A
+       thread that is disabled while the dispatcher offers it is
+       withdrawn from the second cycle after the access phase of the
+       write, and that cycle dispatches nothing. An enable takes effect
+       one cycle later than a disable, because the dispatcher picks
+       one cycle ahead.
    * - ``CTRL.DISPATCH_EN`` cleared against a dispatch in progress
      - Every descriptor that the dispatcher has already taken is still
        linked and presented. No further descriptor is taken.

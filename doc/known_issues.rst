@@ -25,8 +25,10 @@ Missed targets
        pick and grant selection (-118 ps) also fail in the ingress
        build. In a synthesis of the tracker alone the link stage, from
        the domain-table read through the tail check into all 256
-       thread-table entries, misses by 174 ps, and the semaphore unit
-       alone misses by 36 ps. Two rounds of RTL changes were made on
+       thread-table entries, misses by 174 ps. The semaphore unit alone
+       missed by 36 ps and passes with 77 ps since its rework, after
+       which the full design was not synthesized again. Two rounds of
+       RTL changes were made on
        each of these units. The next step for the tracker is to apply
        the link one cycle later, with a bypass into the next link, the
        commit's successor lookup and the compare port. No path was fixed
@@ -41,11 +43,23 @@ Verification not yet done
 
    * - Issue
      - Reason
-   * - Line and branch coverage and formal proofs are not run.
-     - The coverage and formal stages of CI are not built yet. The
-       testbench runs under Verilator, which will measure coverage, but
-       only the unit tests and four top-level tests run there, because
-       its build of the top takes many minutes.
+   * - Formal proofs are not run.
+     - The formal stage of CI is not built yet.
+   * - ``make coverage`` is not yet in CI, and its time at ``JOBS=8``
+       was not measured.
+     - The stage was run once at ``JOBS=2`` on a heavily loaded
+       machine (68 minutes of wall time, 73 minutes of CPU time). The
+       verification plan, section Coverage, gives the figures.
+   * - Some cover points are not reached by any test and are excluded
+       with a reason in ``dv/cov/exclusions.txt``.
+     - No test provokes ``ERR_TAIL``, ends four threads in one cycle
+       (``FourEnds``), reaches the flush case ``CoverFlushEmpty``, or
+       resets the block during register traffic.
+   * - The chain-limit cover point is inferred, not read from the
+       design.
+     - The tracker has no signal for a chained commit, so the sampler
+       counts runs of releases of one domain in consecutive cycles,
+       which a direct release can also extend.
    * - The routed netlists are not proved equal to the RTL.
      - The job in ``tools/`` was run with a one-hour budget on the
        routed ingress netlist and, as a trial, on the synthesized one.
@@ -61,14 +75,12 @@ Verification not yet done
        no memory macro is placed, while the full design has 12
        (ingress) and 14 (egress). The full-size floorplan with macros
        has not been laid out.
-   * - On this branch the gate-level smoke test fails, as the RTL one
-       does at the reduced size.
-     - The top-level testbench still checks the full-size
-       initialization time (``INIT_DONE after 137 cycles``). With the
-       testbench sized from the package (the branch of that work applied
-       to a copy), ``make gate`` passed for both builds: the reset
-       check and ``smoke`` with seeds 3 (ingress) and 4 (egress). The
-       reset check passes here too.
+   * - The layout figures in the README predate the latest dispatcher,
+       semaphore unit and register changes.
+     - They were measured on the RTL before those changes were merged.
+       A layout took about 50 minutes per build on the shared machine
+       and could not be repeated in time, so ``make pnr`` must run
+       again on the current RTL.
    * - Gate-level runs are functional only.
      - They use the typical-corner cell models with ``-nospecify`` and
        no back-annotated delays, so timing rests on the layout's static
@@ -76,24 +88,23 @@ Verification not yet done
        random values (``-initreg``), as the RTL runs do. Only the reset
        check starts from X. It holds the data inputs at 0, every valid
        low and every downstream ready high.
-   * - Parity errors in the context RAM and in the semaphore table have
-       no top-level test.
-     - Both are tested only in the unit testbenches (``tb_trk``,
-       ``tb_sem``).
-   * - Some top-level checks accept two outcomes.
-     - The reference model accepts either error kind for a duplicate or
-       unknown, a wrong-port or unknown, and a late or unknown
-       completion, and compares only the completion and timeout error
-       counters in random tests. A semaphore request within four cycles
-       of its thread's state change may get either answer. Under a
-       backlog of expired threads the watchdog model gives a window
-       rather than an exact cycle.
-   * - Planted fault m27 survives and is waived.
-     - It changes the semaphore unit's unlink candidate mask so that a
-       thread in the last unlink stage can be picked again. No unit or
-       top-level test sees it, and no proof was made that the second
-       unlink leaves every state unchanged. A directed test of unlinks
-       in back-to-back cycles is the next step.
+   * - Error log entries that find the log full are checked only
+       through the counters.
+     - The testbench reads one entry per four cycles over APB. Tests
+       with a higher error rate overflow the log (in the last full run
+       ``malformed``, ``bad_completions``, ``hang_random``,
+       ``sem_ordered``, ``sem_ordered_reuse``, ``wdog_limit_lower``,
+       ``torture`` and ``expiry_storm``), and the model cannot tell
+       which events were left out. Every entry that was read is still
+       matched, and every counter is compared exactly.
+   * - A semaphore revoke by a flush is optional in the model.
+     - The model does not know the cycle in which the flush revokes a
+       running thread, so a grant delivered after that may or may not be
+       revoked. Only the parity tests flush.
+   * - Parity errors in the semaphore unit's sequence RAM have no
+       top-level test.
+     - They are tested only in the semaphore unit's testbench
+       (``tb_sem seq_parity_end`` and its neighbours).
    * - Planted fault m02 is waived.
      - It changes the reset value of the watchdog's enable flag, which
        only gates threads that are armed, and arming is reset with it.
@@ -114,18 +125,19 @@ Design weaknesses
      - A flush cannot wait for a pending re-tag into its domain,
        because that re-tag waits for the flush. This needs a parity
        error, and the order of the flushed domain is already lost then.
+   * - A grant whose stored sequence number fails parity carries the
+       number as it was read.
+     - The stored number is the only copy, so it cannot be corrected.
+       The grant goes out as ``GNT_ERR_PARITY`` to the right thread, and
+       a thread has one pending request, so software should take any
+       ``GNT_ERR_PARITY`` to its thread as the answer to that request.
+       The random unit tests do not inject this error, only the directed
+       tests ``seq_parity`` and ``seq_parity_end`` do.
    * - A re-tagged successor never chains, and a chain stops while a
        re-tag into its domain is pending.
      - Such packets take the mask path, about two cycles more. Order is
        kept. The latency target is met with re-tags in the measured
        mix.
-   * - ``adc_sem.sv`` holds about 790 lines of logic.
-     - It is past the team's guide of 600 lines and should be split at
-       its grant stages.
-   * - The semaphore unit keeps 32 bits of sequence number for every
-       pending request in flops.
-     - About 8,000 flops that a RAM behind the wrapper could hold, read
-       at the select stage.
    * - At the fast corner the layout's timer ignores one arc of the
        XOR2 and XNOR2 cells, with a warning for each in the log.
      - The FF library gives these cells an unconditioned A-to-Y arc

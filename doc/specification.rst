@@ -98,13 +98,11 @@ control first, then timer, then data, except that a data descriptor
 goes next once ``STARVE_LIMIT`` descriptors of the other classes have
 been dispatched while it waited.
 
-The dispatcher picks a thread for it. The free pool is a 256-bit mask of
-free threads, masked by ``THREAD_EN``. The dispatcher chooses the core
-with the most eligible threads, round-robin among equal cores, and the
-lowest eligible thread in that core. The choice and the clearing of the
-chosen bit close in one cycle, so back-to-back dispatches never pick the
-same thread. It then assigns the sequence number and asks the tracker to
-link the thread into its domain.
+The dispatcher gives it a thread from the free pool, a 256-bit mask of
+free threads masked by ``THREAD_EN``. It prefers the core with the most
+eligible threads, takes turns among equal cores and takes the lowest
+eligible thread of the chosen core (see Dispatcher). It then assigns the
+sequence number and asks the tracker to link the thread into its domain.
 
 The tracker appends the thread to the tail of the domain's list and
 writes the handle and length into its context RAM. Only after the link
@@ -179,6 +177,65 @@ does not affect ordering. At most one descriptor is dispatched per cycle.
 An expiry in cycle E is applied in E + 1, in the same stage as the
 completions, and the expired head and its successor are released
 together in E + 3 when the engine is otherwise idle.
+
+Dispatcher
+----------
+
+The dispatcher has a thread on offer in every cycle, and a descriptor
+that arrives takes it, so one descriptor can be dispatched per cycle.
+The offer for the next cycle is chosen one cycle ahead from registers:
+the eligible threads (free and enabled) and, for each core, a level mask
+in which level k is set when the core has more than k eligible threads.
+We make the choice twice in parallel, once as if the current offer is
+taken and once as if it is not, and the descriptor handshake only
+selects between the two results. The "taken" choice leaves the offered
+thread out, moves its core down one level and starts the round-robin
+after that core. Back-to-back dispatches therefore account for each
+other exactly and never pick the same thread, while the loop from the
+registers through the round-robin and back stays short.
+
+A user sees the following rule. For a dispatch in cycle t, each core
+counts its threads that were eligible at the start of cycle t - 1, less
+the thread dispatched in cycle t - 1, if there was one. The dispatcher
+takes the core with the highest count. Among cores with that count it
+takes the first one after the core of the previous dispatch, in
+ascending order and wrapping from the last core to core 0. After reset
+the search starts at core 0. Within the chosen core it takes the
+lowest-numbered thread that was counted.
+
+For example, suppose that at the start of cycle t - 1 cores 0 to 3 have
+2, 4, 4 and 3 eligible threads, and the last dispatch, some cycles
+earlier, went to core 1. A descriptor in cycle t goes to core 2, the
+first core with four threads after core 1. A descriptor in cycle t + 1
+then goes to core 1, because core 2 now counts three. A thread of
+core 0 that returns to the pool in cycle t is not counted yet.
+
+Because the choice is made a cycle ahead, changes to the pool reach it
+one cycle later than they reach the pool itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - First dispatch that takes it into account
+   * - A thread returns to the pool in cycle r
+     - Cycle r + 2
+   * - A ``THREAD_EN`` write clears a thread's bit, access phase in
+       cycle w
+     - Cycle w + 2. The thread is not dispatched from then on.
+   * - A ``THREAD_EN`` write sets a thread's bit, access phase in cycle w
+     - Cycle w + 3
+   * - Reset
+     - The first choice is made from the reset value of the eligible
+       register, which holds every thread, so thread 0 is on offer in
+       the second cycle after reset.
+
+An offer whose thread has been disabled since it was chosen is
+withdrawn. The dispatcher then takes no descriptor in that cycle and
+offers a new thread in the next, so a disable can cost one dispatch
+slot. The same happens after reset when thread 0 is disabled. A thread
+on offer stays in the pool until a descriptor takes it.
 
 Thread table and domain lists
 -----------------------------
@@ -409,7 +466,9 @@ step. The rules at the ports are these:
   (logged as ``ERR_SEM_REVOKE``) and its pending request is cancelled.
 * A parity error on a semaphore's entry resets that semaphore. Its
   waiters get ``GNT_ERR_PARITY`` and the event is logged as
-  ``ERR_PARITY_SEM``.
+  ``ERR_PARITY_SEM``. A parity error on the sequence number stored for
+  a request turns its grant into ``GNT_ERR_PARITY``, leaves the
+  semaphore free and is logged the same way.
 
 A thread that holds a semaphore and then waits for its ordered turn can
 deadlock with an older thread of its domain that is waiting for that
@@ -485,6 +544,23 @@ The first row that matches decides.
      - unknown
      - Dropped, ``ERR_UNKNOWN`` logged. No record.
 
+The classification uses the thread's state in the cycle after the
+handshake. The port, the stamp and the running state are therefore
+exact at the ports, but the moment at which a done or quarantined thread
+returns to the pool is not. A done thread returns when its release is
+handed to the enqueue arbiter, and its record can then wait in the
+arbiter's queue behind backpressure. A quarantined thread returns once
+its drop has been handed over and its late completion or register
+release has arrived. So a second completion of a done thread is either a
+duplicate or unknown, and a second late completion of a quarantined
+thread is either late or unknown, depending on that hidden moment. Both
+kinds drop the completion without a record, change no state, and log
+the same thread and domain, so software can treat them alike. A
+completion whose handshake comes after the cycle in which the packet's
+first record (or its drop) was taken on the record stream, and for a
+quarantined thread also after its first late completion or register
+release, always finds the thread free and is unknown.
+
 An accepted completion whose outcome is malformed (see the outcome
 rules in :doc:`interface`) is still accepted. Its packet is released in
 order as one drop record with status ``REC_DROP_MALFORMED``, and
@@ -509,15 +585,28 @@ effect in cycle x. A thread becomes due in the first cycle x with
 x >= D + 3, L(x - 3) not 0 and x - D >= L(x - 3), as long as it has not
 completed, expired or been dispatched again. Once due it stays due. In
 every cycle the lowest-numbered due thread expires, and that cycle is
-its expiry cycle. If that thread's end (sent by the tracker two cycles
-after its completion handshake) or a new dispatch of it comes in the
-same cycle, no thread expires in that cycle. It follows that lowering
-the limit never skips an expiry, that threads which become due together
-after the limit is lowered expire one per cycle in thread order, that a
-raised limit applies to threads not yet due, and that setting the limit
-to 0 stops new expiries but not those already due. A thread that stays
+its expiry cycle. The end of a completed thread reaches the watchdog
+three cycles after its completion handshake (the tracker sends it two
+cycles after, and the watchdog registers it). If that end or a new
+dispatch of the lowest due thread comes in the same cycle, no thread
+expires in that cycle. It follows that lowering the limit never skips
+an expiry, that threads which become due together after the limit is
+lowered expire one per cycle in thread order, that a raised limit
+applies to threads not yet due, and that setting the limit to 0 stops
+new expiries but not those already due. A thread that stays
 in flight for more than 2\ :sup:`20` cycles while the watchdog is
 disabled becomes due as soon as a limit is set.
+
+A thread stays a candidate until its end reaches the watchdog, so a
+thread that completed in the cycle of its slot or up to two cycles
+before still takes that slot. The tracker then drops the expiry,
+because the completion came first (see Expiry meets completion), and no
+other thread expires in that cycle. For example, threads 3 and 9 are both due and
+thread 3 completes in cycle 100. Thread 3 takes the slot of cycle 100,
+where its expiry is dropped, and thread 9 expires in cycle 101. Had
+thread 3 completed in cycle 97, its end would reach the watchdog in
+cycle 100, nothing would expire in that cycle, and thread 9 would again
+expire in cycle 101.
 
 On expiry the thread is quarantined and its packet becomes a
 synthesized drop, whose handle and length come from the context RAM.
@@ -566,7 +655,8 @@ Every tracker and semaphore RAM carries one parity bit per entry,
 computed on write and checked on read. The tracker RAMs are the two
 domain-table banks, the two record RAMs and the context RAM. The
 semaphore table is kept in flops and every entry is checked in every
-cycle.
+cycle. The semaphore unit's sequence RAM is checked when a grant reads
+it.
 
 A parity error in a domain's table entry, in the record of a domain's
 head, or an inconsistent tail, flushes that domain. The tracker finds
@@ -708,11 +798,18 @@ Memories
      - flops
      - semaphore unit
      - semaphore unit
+   * - Sequence RAM
+     - 256 x 32 (sequence number of each thread's pending request)
+     - 1R1W
+     - semaphore request check
+     - semaphore grant
 
 Arrays over 4,096 bits are mapped onto the ASAP7 ``fakeregfile_128x64``
 macros, packing several entries per word with the write mask, so every
-tracker RAM is a macro. The semaphore table is read in full every cycle
-and is kept in flops with its own parity bit per entry.
+tracker RAM is a macro. The sequence RAM takes two macros, one entry
+per word, because an entry of 33 bits with its parity does not fit twice
+in 64 bits. The semaphore table is read in full every cycle and is kept
+in flops with its own parity bit per entry.
 
 Targets
 -------

@@ -4,6 +4,7 @@ adc_fifo.sv
 adc_rr_arb.sv
 adc_ram_1r1w.sv
 adc_inq.sv
+adc_dsp_pool.sv
 adc_dsp.sv
 adc_trk_pkg.sv
 adc_trk_qry.sv
@@ -16,7 +17,12 @@ adc_trk_rtg.sv
 adc_trk_turn.sv
 adc_trk_flush.sv
 adc_trk.sv
+adc_sem_pkg.sv
+adc_sem_pick.sv
 adc_sem_table.sv
+adc_sem_unlink.sv
+adc_sem_grant.sv
+adc_sem_log.sv
 adc_sem.sv
 adc_err_wdog.sv
 adc_err_log.sv

@@ -12,8 +12,8 @@ import sys
 UNITS = {
     "adc_inq": (["rtl/adc_inq.sv"], "tb_inq unit ingress 1 0", None),
     "adc_fifo": (["rtl/adc_fifo.sv"], "tb_inq unit ingress 1 0", None),
-    "adc_dsp": (["rtl/adc_dsp.sv"], "tb_dsp unit ingress 1 0", None),
-    "adc_rr_arb": (["rtl/adc_rr_arb.sv"], "tb_dsp unit ingress 1 0", None),
+    "adc_dsp": (["rtl/adc_dsp.sv", "rtl/adc_dsp_pool.sv"], "tb_dsp unit ingress 1 0", None),
+    "adc_rr_arb": (["rtl/adc_rr_arb.sv"], "tb_sem unit ingress 1 0", None),
     "adc_enq": (["rtl/adc_enq.sv"], "tb_enq unit egress 1 0", None),
     "adc_regs": (["rtl/adc_regs.sv"], "tb_regs unit ingress 1 0", None),
     "adc_err": (["rtl/adc_err.sv"], "tb_err unit ingress 1 0", None),
@@ -25,7 +25,9 @@ UNITS = {
                  "rtl/adc_trk_dom.sv", "rtl/adc_trk_cmp.sv", "rtl/adc_trk_rel.sv",
                  "rtl/adc_trk_commit.sv", "rtl/adc_trk_rtg.sv", "rtl/adc_trk_turn.sv",
                  "rtl/adc_trk_flush.sv"], "tb_trk all egress 2 0", None),
-    "adc_sem": (["rtl/adc_sem.sv", "rtl/adc_sem_table.sv"], "tb_sem unit ingress 1 0", None),
+    "adc_sem": (["rtl/adc_sem.sv", "rtl/adc_sem_table.sv", "rtl/adc_sem_pick.sv",
+                 "rtl/adc_sem_unlink.sv", "rtl/adc_sem_grant.sv", "rtl/adc_sem_log.sv"],
+                "tb_sem unit ingress 1 0", None),
 }
 
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]

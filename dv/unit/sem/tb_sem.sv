@@ -225,6 +225,9 @@ module tb_sem;
   // Grant order log for directed checks
   grant_t      grant_log         [        $];
 
+  // Threads whose stored sequence number was given a parity error
+  bit          seq_flipped       [       NT];
+
   function automatic void model_reset();
     rq_next = 0;
     for (int t = 0; t < NT; t++) begin
@@ -242,6 +245,7 @@ module tb_sem;
       skipped[t] = 1'b0;
       unlink_until[t] = -1;
       free_due[t] = NEVER;
+      seq_flipped[t] = 1'b0;
     end
     for (int d = 0; d < ND; d++) begin
       domain_list[d].delete();
@@ -417,6 +421,11 @@ module tb_sem;
     skipped[u] = 1'b0;
   endfunction
 
+  // An end also forgets a broken sequence number, because the next request rewrites its word
+  function automatic void forget_seq_flip(int u);
+    seq_flipped[u] = 1'b0;
+  endfunction
+
   // Parity failure of one entry in this cycle
   function automatic void apply_parity(int s);
     int keep[$];
@@ -574,6 +583,45 @@ module tb_sem;
     t = int'(g.thread);
     s = int'(g.sem);
     grant_log.push_back(make_grant(t, g.seq, s, g.status));
+
+    // a grant whose sequence number failed parity answers the pending request, and its semaphore
+    // stays free
+    if (g.status == GNT_ERR_PARITY && seq_flipped[t]) begin
+      id = pend[t];
+      seq_flipped[t] = 1'b0;
+      grants_err++;
+      if (id >= 0 && rq[id].seq == g.seq && rq[id].sem == s
+          && (rq[id].state == RQ_JOIN || rq[id].state == RQ_OWED)) begin
+        if (rq[id].state == RQ_JOIN) begin
+          expect_true(owner[s] == -1, $sformatf(
+                      "parity grant of sem %0d to thread %0d while thread %0d owns it", s, t,
+                      owner[s]));
+          leave_queue(id);
+        end
+        rq[id].state = RQ_GRANTED;
+        pend[t] = -1;
+        exp_reports.push_back(make_event(ERR_PARITY_SEM, 0, s));
+        checks++;
+        agent_granted(t, s, GNT_ERR_PARITY);
+        return;
+      end
+      foreach (optional_ids[i]) begin
+        int o;
+        o = optional_ids[i];
+        if (rq[o].thread == t && rq[o].seq == g.seq && rq[o].sem == s && rq[o].owed == GNT_OK
+            && !rq[o].seen) begin
+          // no automatic release or revoke may follow for this one
+          rq[o].seen = 1'b1;
+          rq[o].reported = 1'b1;
+          exp_reports.push_back(make_event(ERR_PARITY_SEM, 0, s));
+          checks++;
+          return;
+        end
+      end
+      fail($sformatf("parity grant of sem %0d to thread %0d without its request", s, t));
+      return;
+    end
+
     if (g.status == GNT_OK) begin
       grants_ok++;
       id = -1;
@@ -825,7 +873,7 @@ module tb_sem;
   function automatic void config_default();
     cfg_sems.delete();
     for (int i = 0; i < 4; i++) begin
-      cfg_sems.push_back(i * 17 + 3);
+      cfg_sems.push_back(sm(i * 17 + 3));
     end
     cfg_domains = 3;
     cfg_dispatch = 300;
@@ -1183,6 +1231,7 @@ module tb_sem;
       for (int i = 0; i < END_SLOTS; i++) begin
         if (chk_end_valid[i]) begin
           apply_end(chk_end[i]);
+          forget_seq_flip(int'(chk_end[i].thread));
         end
       end
       if (parity_sem >= 0) begin
@@ -1305,8 +1354,15 @@ module tb_sem;
     end
   end
 
+  // Break the parity of a thread's stored sequence number, leaving its value intact
+  function automatic void flip_seq_parity(int t);
+    dut.u_grant.u_seq_ram.mem[t][SEQ_W] = !dut.u_grant.u_seq_ram.mem[t][SEQ_W];
+    seq_flipped[t] = 1'b1;
+  endfunction
+
   // Flip one stored bit of a semaphore entry for the next cycle
   function automatic void flip_parity(int s, int position);
+    position = position % $bits(dut.u_table.entry_q[0]);
     dut.u_table.entry_q[s][position] = !dut.u_table.entry_q[s][position];
     parity_sem_next = s;
   endfunction
@@ -1478,6 +1534,16 @@ module tb_sem;
     return n;
   endfunction
 
+  // Directed tests name threads and semaphores of the full-size build, and a reduced build folds
+  // them onto its own. The numbers are chosen to stay distinct after folding.
+  function automatic int th(int n);
+    return n % NT;
+  endfunction
+
+  function automatic int sm(int n);
+    return n % NS;
+  endfunction
+
   // Channels closed until the unit accepts, then a stale request in the first cycle
   task automatic test_accept();
     start_test("accept");
@@ -1505,43 +1571,49 @@ module tb_sem;
     int order[$];
     start_test("unordered_fifo");
     for (int i = 0; i < 8; i++) begin
-      dispatch(10 + 20 * i, i % 3);
+      dispatch(th(10 + 20 * i), i % 3);
     end
     step(3);
-    send_req(10, thread_seq[10], 9, SEM_UNORDERED);
+    send_req(th(10), thread_seq[th(10)], sm(9), SEM_UNORDERED);
     step(8);
     order = '{10, 150, 30, 130, 50, 110, 70, 90};
+    foreach (order[i]) begin
+      order[i] = th(order[i]);
+    end
     for (int i = 1; i < order.size(); i++) begin
-      send_req(order[i], thread_seq[order[i]], 9, SEM_UNORDERED);
+      send_req(order[i], thread_seq[order[i]], sm(9), SEM_UNORDERED);
     end
     step(30);
     foreach (order[i]) begin
-      send_rel(order[i], thread_seq[order[i]], 9, SEM_RELEASE);
+      send_rel(order[i], thread_seq[order[i]], sm(9), SEM_RELEASE);
       step(6);
     end
     step(10);
-    expect_order(9, order);
+    expect_order(sm(9), order);
     finish_test();
   endtask
 
   // Ordered requests are granted in dispatch order whatever the request order
   task automatic test_ordered_turn();
     int threads[$];
+    int other;
     start_test("ordered_turn");
     threads = '{5, 9, 12, 200, 77};
     foreach (threads[i]) begin
+      threads[i] = th(threads[i]);
       dispatch(threads[i], 1);
     end
-    dispatch(40, 2);
+    other = th(42);
+    dispatch(other, 2);
     step(4);
     for (int i = threads.size() - 1; i >= 1; i--) begin
       send_req(threads[i], thread_seq[threads[i]], 3, SEM_ORDERED);
       step(2);
     end
-    send_req(40, thread_seq[40], 3, SEM_ORDERED);
+    send_req(other, thread_seq[other], 3, SEM_ORDERED);
     step(20);
-    expect_true(owner[3] == 40, "domain 2 thread not granted first");
-    send_rel(40, thread_seq[40], 3, SEM_RELEASE);
+    expect_true(owner[3] == other, "domain 2 thread not granted first");
+    send_rel(other, thread_seq[other], 3, SEM_RELEASE);
     send_req(threads[0], thread_seq[threads[0]], 3, SEM_ORDERED);
     step(20);
     foreach (threads[i]) begin
@@ -1555,7 +1627,7 @@ module tb_sem;
       step(6);
     end
     step(10);
-    expect_order(3, '{40, 5, 9, 12, 200, 77});
+    expect_order(3, '{other, threads[0], threads[1], threads[2], threads[3], threads[4]});
     finish_test();
   endtask
 
@@ -1583,10 +1655,10 @@ module tb_sem;
     expect_true(status == GNT_OK, "first ordered grant");
     send_rel(20, thread_seq[20], 6, SEM_RELEASE);
     step(3);
-    send_req(20, thread_seq[20], 8, SEM_ORDERED);
+    send_req(20, thread_seq[20], sm(8), SEM_ORDERED);
     step(10);
     expect_true(count_status(20, GNT_OK) == 2, "second ordered grant");
-    send_rel(20, thread_seq[20], 8, SEM_RELEASE);
+    send_rel(20, thread_seq[20], sm(8), SEM_RELEASE);
     send_rel(20, thread_seq[20], 0, SEM_SKIP);
     step(8);
 
@@ -1602,16 +1674,16 @@ module tb_sem;
     step(8);
 
     // two requests for one semaphore back to back, the second finds it pending or held
-    send_req(20, thread_seq[20], 11, SEM_UNORDERED);
-    send_req(20, thread_seq[20], 11, SEM_UNORDERED);
+    send_req(20, thread_seq[20], sm(11), SEM_UNORDERED);
+    send_req(20, thread_seq[20], sm(11), SEM_UNORDERED);
     step(10);
     expect_true(count_status(20, GNT_OK) == 4 && count_status(20, GNT_ERR_REQUEST) == 2,
                 "request of a held semaphore");
-    expect_true(owner[11] == 20 && waiters[11].size() == 0, "held semaphore changed");
-    send_req(20, thread_seq[20], 11, SEM_UNORDERED);
+    expect_true(owner[sm(11)] == 20 && waiters[sm(11)].size() == 0, "held semaphore changed");
+    send_req(20, thread_seq[20], sm(11), SEM_UNORDERED);
     step(8);
     expect_true(count_status(20, GNT_ERR_REQUEST) == 3, "request of a held semaphore, later");
-    send_rel(20, thread_seq[20], 11, SEM_RELEASE);
+    send_rel(20, thread_seq[20], sm(11), SEM_RELEASE);
     step(6);
 
     // an ordered request right behind a skip, before the tracker shows the thread passed
@@ -1619,19 +1691,19 @@ module tb_sem;
     step(3);
     send_rel(23, thread_seq[23], 0, SEM_SKIP);
     step(1);
-    send_req(23, thread_seq[23], 10, SEM_ORDERED);
+    send_req(23, thread_seq[23], sm(10), SEM_ORDERED);
     step(10);
     expect_true(count_status(23, GNT_ERR_REQUEST) == 1, "ordered request one cycle after a skip");
 
     // skip and ordered request checked in one cycle: the skip comes first
     dispatch(22, 3);
     step(3);
-    send_req(22, thread_seq[22], 10, SEM_ORDERED);
+    send_req(22, thread_seq[22], sm(10), SEM_ORDERED);
     send_rel(22, thread_seq[22], 0, SEM_SKIP);
     step(10);
     expect_true(count_status(22, GNT_ERR_REQUEST) + count_status(22, GNT_OK) == 1,
                 "request with a skip in one cycle");
-    send_rel(22, thread_seq[22], 10, SEM_RELEASE);
+    send_rel(22, thread_seq[22], sm(10), SEM_RELEASE);
     step(6);
     finish_test();
   endtask
@@ -1645,34 +1717,34 @@ module tb_sem;
     start_test("thread_order");
     cfg_msg_gap = 0;
     for (int round = 0; round < 4; round++) begin
-      t = 40 + round;
-      other = 80 + round;
+      t = th(40 + round);
+      other = th(80 + round);
       dispatch(t, round);
       dispatch(other, round);
       step(3 + round % 2);
 
       // double request of one semaphore
-      send_req(other, thread_seq[other], 50 + round, SEM_UNORDERED);
+      send_req(other, thread_seq[other], sm(50 + round), SEM_UNORDERED);
       step(8);
-      send_req(t, thread_seq[t], 20 + round, SEM_UNORDERED);
-      send_req(t, thread_seq[t], 20 + round, SEM_UNORDERED);
+      send_req(t, thread_seq[t], sm(20 + round), SEM_UNORDERED);
+      send_req(t, thread_seq[t], sm(20 + round), SEM_UNORDERED);
       step(12);
       expect_thread_order(t, '{GNT_OK, GNT_ERR_REQUEST});
-      send_rel(t, thread_seq[t], 20 + round, SEM_RELEASE);
-      send_rel(other, thread_seq[other], 50 + round, SEM_RELEASE);
+      send_rel(t, thread_seq[t], sm(20 + round), SEM_RELEASE);
+      send_rel(other, thread_seq[other], sm(50 + round), SEM_RELEASE);
       step(4);
 
       // after passing, a request and an ordered request right behind it
       send_rel(t, thread_seq[t], 0, SEM_SKIP);
       step(6);
-      send_req(other, thread_seq[other], 50 + round, SEM_UNORDERED);
+      send_req(other, thread_seq[other], sm(50 + round), SEM_UNORDERED);
       step(8);
-      send_req(t, thread_seq[t], 30 + round, SEM_UNORDERED);
-      send_req(t, thread_seq[t], 30 + round, SEM_ORDERED);
+      send_req(t, thread_seq[t], sm(30 + round), SEM_UNORDERED);
+      send_req(t, thread_seq[t], sm(30 + round), SEM_ORDERED);
       step(12);
       expect_thread_order(t, '{GNT_OK, GNT_ERR_REQUEST, GNT_OK, GNT_ERR_REQUEST});
-      send_rel(t, thread_seq[t], 30 + round, SEM_RELEASE);
-      send_rel(other, thread_seq[other], 50 + round, SEM_RELEASE);
+      send_rel(t, thread_seq[t], sm(30 + round), SEM_RELEASE);
+      send_rel(other, thread_seq[other], sm(50 + round), SEM_RELEASE);
       step(4);
     end
     finish_test();
@@ -1708,30 +1780,33 @@ module tb_sem;
     int order[$];
     start_test("end_cancel");
     for (int i = 0; i < 7; i++) begin
-      dispatch(100 + i, 4);
+      dispatch(th(100 + i), 4);
     end
     step(3);
     for (int i = 0; i < 7; i++) begin
-      send_req(100 + i, thread_seq[100+i], 12, SEM_UNORDERED);
+      send_req(th(100 + i), thread_seq[th(100 + i)], sm(12), SEM_UNORDERED);
     end
     step(20);
-    expect_true(owner[12] == 100, "head of the queue not granted");
-    send_req(100, thread_seq[100], 13, SEM_UNORDERED);
+    expect_true(owner[sm(12)] == th(100), "head of the queue not granted");
+    send_req(th(100), thread_seq[th(100)], sm(13), SEM_UNORDERED);
     step(10);
-    expect_true(owner[13] == 100, "second semaphore not granted");
-    end_thread(101, END_EXPIRE);
-    end_thread(103, END_REVOKE);
-    end_thread(106, END_COMPLETE);
+    expect_true(owner[sm(13)] == th(100), "second semaphore not granted");
+    end_thread(th(101), END_EXPIRE);
+    end_thread(th(103), END_REVOKE);
+    end_thread(th(106), END_COMPLETE);
     step(4);
-    end_thread(100, END_COMPLETE);
+    end_thread(th(100), END_COMPLETE);
     step(12);
 
     // re-dispatch a cancelled waiter at once and queue it again
-    dispatch(101, 4);
+    dispatch(th(101), 4);
     step(1);
-    send_req(101, thread_seq[101], 12, SEM_UNORDERED);
+    send_req(th(101), thread_seq[th(101)], sm(12), SEM_UNORDERED);
     step(10);
     order = '{100, 102, 104, 105, 101};
+    foreach (order[i]) begin
+      order[i] = th(order[i]);
+    end
     for (int i = 1; i < order.size(); i++) begin
       gnt_status_e status;
       wait_grant(order[i], status);
@@ -1739,12 +1814,12 @@ module tb_sem;
       if (i == 2) begin
         end_thread(order[i], END_EXPIRE);
       end else begin
-        send_rel(order[i], thread_seq[order[i]], 12, SEM_RELEASE);
+        send_rel(order[i], thread_seq[order[i]], sm(12), SEM_RELEASE);
       end
       step(4);
     end
     step(10);
-    expect_order(12, order);
+    expect_order(sm(12), order);
     finish_test();
   endtask
 
@@ -1753,39 +1828,311 @@ module tb_sem;
     gnt_status_e status;
     start_test("parity");
     for (int i = 0; i < 5; i++) begin
-      dispatch(60 + i, i % 2);
+      dispatch(th(60 + i), i % 2);
     end
     step(3);
     for (int i = 0; i < 4; i++) begin
-      send_req(60 + i, thread_seq[60+i], 33, SEM_UNORDERED);
+      send_req(th(60 + i), thread_seq[th(60 + i)], sm(33), SEM_UNORDERED);
     end
     step(20);
-    expect_true(owner[33] == 60, "owner");
-    flip_parity(33, 4);
+    expect_true(owner[sm(33)] == th(60), "owner");
+    flip_parity(sm(33), 4);
     step(20);
     for (int i = 1; i < 4; i++) begin
-      expect_true(count_status(60 + i, GNT_ERR_PARITY) == 1, $sformatf(
-                  "waiter %0d without parity grant", 60 + i));
+      expect_true(count_status(th(60 + i), GNT_ERR_PARITY) == 1, $sformatf(
+                  "waiter %0d without parity grant", th(60 + i)));
     end
-    send_rel(60, thread_seq[60], 33, SEM_RELEASE);
-    send_req(64, thread_seq[64], 33, SEM_UNORDERED);
-    wait_grant(64, status);
+    send_rel(th(60), thread_seq[th(60)], sm(33), SEM_RELEASE);
+    send_req(th(64), thread_seq[th(64)], sm(33), SEM_UNORDERED);
+    wait_grant(th(64), status);
     expect_true(status == GNT_OK, "semaphore unusable after reset");
-    send_rel(64, thread_seq[64], 33, SEM_RELEASE);
+    send_rel(th(64), thread_seq[th(64)], sm(33), SEM_RELEASE);
 
     // an idle entry and one failing in the cycle a request joins
-    flip_parity(50, 26);
+    flip_parity(sm(50), 26);
     step(6);
-    send_req(61, thread_seq[61], 40, SEM_UNORDERED);
+    send_req(th(61), thread_seq[th(61)], sm(40), SEM_UNORDERED);
     step(2);
-    flip_parity(40, 0);
+    flip_parity(sm(40), 0);
     step(12);
-    expect_true(count_status(61, GNT_ERR_PARITY) + count_status(61, GNT_OK) >= 2,
+    expect_true(count_status(th(61), GNT_ERR_PARITY) + count_status(th(61), GNT_OK) >= 2,
                 "request meeting a parity failure");
-    if (owner[40] == 61) begin
-      send_rel(61, thread_seq[61], 40, SEM_RELEASE);
+    if (owner[sm(40)] == th(61)) begin
+      send_rel(th(61), thread_seq[th(61)], sm(40), SEM_RELEASE);
     end
     step(6);
+    finish_test();
+  endtask
+
+  // Cycle in which the unit sees the first of the ends queued by the test
+  task automatic await_first_end(output longint at);
+    at = NEVER;
+    for (int n = 0; n < 20 && at == NEVER; n++) begin
+      step(1);
+      for (int i = 0; i < END_SLOTS; i++) begin
+        if (thread_end[i].valid) begin
+          at = cycle;
+        end
+      end
+    end
+    expect_true(at != NEVER, "ends not driven");
+  endtask
+
+  // Cancelled nodes leave at one per cycle. An end seen in cycle e is applied in e + 1, the node
+  // is a registered candidate from e + 3, and a node picked in cycle p is unlinked in p + 2, so
+  // the last of n nodes whose candidates are all there by their turn is gone in cycle e + 5 + n.
+  task automatic expect_unlinks(int nodes[$], int sem, longint first_end);
+    longint deadline;
+    longint gone_at;
+    deadline = first_end + 5 + nodes.size();
+    gone_at  = NEVER;
+    while (cycle <= deadline + 40 && gone_at == NEVER) begin
+      bit any;
+      any = 1'b0;
+      foreach (nodes[i]) begin
+        any |= dut.u_table.linked_q[nodes[i]] && dut.u_table.link_sem_q[nodes[i]] == sem_t'(sem);
+      end
+      if (!any) begin
+        gone_at = cycle;
+      end else begin
+        step(1);
+      end
+    end
+    $display("tb_sem: %0d cancelled nodes out %0d cycles after the first end", nodes.size(),
+             gone_at - first_end);
+    expect_true(gone_at <= deadline, $sformatf(
+                "%0d cancelled nodes out %0d cycles after the first end, limit %0d", nodes.size(),
+                gone_at - first_end, deadline - first_end));
+  endtask
+
+  // Unlink picks in back-to-back cycles, where a node that joins the candidates late lies between
+  // the first pick and the pointer. The node in the last unlink stage must not take a pick slot
+  // from it. Threads 2, 9 and 13 end in one cycle and thread 5 two cycles later, so the picks
+  // run 2, 9, 13, 5 with no gap.
+  task automatic test_unlink_order();
+    int owner_thread;
+    int nodes[$];
+    longint first_end;
+    start_test("unlink_order");
+    owner_thread = 1;
+    nodes = '{2, 5, 9, 13};
+    dispatch(owner_thread, 0);
+    foreach (nodes[i]) begin
+      dispatch(nodes[i], 1);
+    end
+    step(3);
+    send_req(owner_thread, thread_seq[owner_thread], 6, SEM_UNORDERED);
+    step(10);
+    foreach (nodes[i]) begin
+      send_req(nodes[i], thread_seq[nodes[i]], 6, SEM_UNORDERED);
+    end
+    step(20);
+    expect_true(owner[6] == owner_thread && waiters[6].size() == 4, "queue not set up");
+    end_thread(2, END_COMPLETE);
+    end_thread(9, END_EXPIRE);
+    end_thread(13, END_REVOKE);
+    await_first_end(first_end);
+    step(1);
+    end_thread(5, END_EXPIRE);
+    expect_unlinks(nodes, 6, first_end);
+    send_rel(owner_thread, thread_seq[owner_thread], 6, SEM_RELEASE);
+    step(10);
+    finish_test();
+  endtask
+
+  // Sixteen waiters queue behind an owner, and twelve of them end four per cycle (the head, the
+  // tail, a run of neighbours and single nodes in between). The four live waiters keep their
+  // order, and four of the ended threads come back at once and wait for their old nodes to leave.
+  task automatic test_unlink_burst();
+    int owner_thread;
+    int waiter[16];
+    int live[$];
+    int victim[$];
+    int again[$];
+    int order[$];
+    int port_free[2];
+    int ends;
+    int sem;
+    int spare_sem;
+    longint first_end;
+    bit released[int];
+    start_test("unlink_burst");
+    owner_thread = th(1);
+    sem = sm(21);
+    spare_sem = sm(44);
+    for (int i = 0; i < 16; i++) begin
+      waiter[i] = th(8 + 13 * i);
+    end
+    dispatch(owner_thread, 0);
+    foreach (waiter[i]) begin
+      dispatch(waiter[i], 1 + i % 3);
+    end
+    step(3);
+    send_req(owner_thread, thread_seq[owner_thread], sem, SEM_UNORDERED);
+    step(10);
+    expect_true(owner[sem] == owner_thread, "owner not granted");
+    foreach (waiter[i]) begin
+      send_req(waiter[i], thread_seq[waiter[i]], sem, SEM_UNORDERED);
+    end
+    step(30);
+    expect_true(waiters[sem].size() == 16, "waiters not queued");
+
+    // four ends per cycle where the ports allow, a completion per port, an expiry and a revoke
+    victim = '{0, 2, 3, 4, 7, 8, 9, 10, 12, 13, 14, 15};
+    live = '{1, 5, 6, 11};
+    foreach (victim[i]) begin
+      victim[i] = waiter[victim[i]];
+    end
+    foreach (live[i]) begin
+      live[i] = waiter[live[i]];
+    end
+    port_free = '{3, 3};
+    ends = 0;
+    foreach (victim[i]) begin
+      int port;
+      port = port_slot(victim[i]);
+      if (port_free[port] > 0) begin
+        port_free[port]--;
+        end_thread(victim[i], END_COMPLETE);
+      end else begin
+        end_thread(victim[i], (ends % 2 == 0) ? END_EXPIRE : END_REVOKE);
+        ends++;
+      end
+    end
+    await_first_end(first_end);
+
+    // four of them dispatched again at once, asking for another semaphore while their old
+    // nodes are still linked
+    again = '{victim[0], victim[2], victim[5], victim[11]};
+    step(2);
+    foreach (again[i]) begin
+      dispatch(again[i], 0);
+    end
+    step(1);
+    foreach (again[i]) begin
+      send_req(again[i], thread_seq[again[i]], spare_sem, SEM_UNORDERED);
+    end
+    expect_unlinks(victim, sem, first_end);
+
+    // the live waiters keep their order, and the returned threads get the other semaphore
+    step(20);
+    order = '{owner_thread};
+    foreach (live[i]) begin
+      order.push_back(live[i]);
+    end
+    send_rel(owner_thread, thread_seq[owner_thread], sem, SEM_RELEASE);
+    foreach (live[i]) begin
+      gnt_status_e status;
+      wait_grant(live[i], status);
+      expect_true(status == GNT_OK, $sformatf("live waiter %0d status %s", live[i], status.name()));
+      step(2);
+      send_rel(live[i], thread_seq[live[i]], sem, SEM_RELEASE);
+    end
+    released.delete();
+    while (released.size() < again.size() && cycle < first_end + 2000) begin
+      int holder;
+      holder = owner[spare_sem];
+      if (holder >= 0 && !released.exists(holder)) begin
+        released[holder] = 1'b1;
+        send_rel(holder, thread_seq[holder], spare_sem, SEM_RELEASE);
+      end
+      step(1);
+    end
+    foreach (again[i]) begin
+      expect_true(count_status(again[i], GNT_OK) == 1, $sformatf(
+                  "returned thread %0d not granted", again[i]));
+    end
+    step(10);
+    expect_order(sem, order);
+    finish_test();
+  endtask
+
+  // Parity failure of a stored sequence number, on a grant from a queue and on an owed grant.
+  // The queued waiter gets GNT_ERR_PARITY instead of the semaphore, which goes to the next one.
+  task automatic test_seq_parity();
+    gnt_status_e status;
+    int holder;
+    int first;
+    int second;
+    int younger;
+    int older;
+    start_test("seq_parity");
+    holder = th(70);
+    first = th(75);
+    second = th(140);
+    older = th(201);
+    younger = th(231);
+    dispatch(holder, 0);
+    dispatch(first, 1);
+    dispatch(second, 2);
+    dispatch(older, 3);
+    dispatch(younger, 3);
+    step(3);
+    send_req(holder, thread_seq[holder], sm(14), SEM_UNORDERED);
+    wait_grant(holder, status);
+    send_req(first, thread_seq[first], sm(14), SEM_UNORDERED);
+    send_req(second, thread_seq[second], sm(14), SEM_UNORDERED);
+    step(10);
+    flip_seq_parity(first);
+    send_rel(holder, thread_seq[holder], sm(14), SEM_RELEASE);
+    wait_grant(first, status);
+    expect_true(status == GNT_ERR_PARITY, $sformatf("waiter got %s", status.name()));
+    wait_grant(second, status);
+    expect_true(status == GNT_OK, $sformatf("next waiter got %s", status.name()));
+    send_rel(second, thread_seq[second], sm(14), SEM_RELEASE);
+
+    // an ordered request waits behind the older thread's turn, and a skip cancels it
+    send_req(younger, thread_seq[younger], sm(15), SEM_ORDERED);
+    step(6);
+    flip_seq_parity(younger);
+    send_rel(younger, thread_seq[younger], 0, SEM_SKIP);
+    wait_grant(younger, status);
+    expect_true(status == GNT_ERR_PARITY, $sformatf("owed grant got %s", status.name()));
+    step(10);
+    finish_test();
+  endtask
+
+  // The thread of a GNT_OK grant whose sequence number fails parity expires around the grant,
+  // from before the perform stage to after the read. In the cycle of the read its end must hold
+  // that semaphore back, so that it is neither revoked nor counted, and the next waiter gets it.
+  task automatic test_seq_parity_end();
+    int hits;
+    start_test("seq_parity_end");
+    hits = 0;
+    for (int delay = 0; delay < 6; delay++) begin
+      int holder;
+      int waiter;
+      int next;
+      int sem;
+      gnt_status_e status;
+      holder = th(90 + 3 * delay);
+      waiter = th(91 + 3 * delay);
+      next = th(92 + 3 * delay);
+      sem = sm(16 + delay);
+      dispatch(holder, 0);
+      dispatch(waiter, 1);
+      dispatch(next, 2);
+      step(3);
+      send_req(holder, thread_seq[holder], sem, SEM_UNORDERED);
+      wait_grant(holder, status);
+      send_req(waiter, thread_seq[waiter], sem, SEM_UNORDERED);
+      send_req(next, thread_seq[next], sem, SEM_UNORDERED);
+      step(10);
+      flip_seq_parity(waiter);
+      send_rel(holder, thread_seq[holder], sem, SEM_RELEASE);
+      step(delay);
+      end_thread(waiter, END_EXPIRE);
+      for (int n = 0; n < 12; n++) begin
+        step(1);
+        hits += dut.u_log.late_end && dut.seq_fail;
+      end
+      wait_grant(next, status);
+      expect_true(status == GNT_OK, $sformatf("next waiter got %s", status.name()));
+      step(2);
+      send_rel(next, thread_seq[next], sem, SEM_RELEASE);
+      step(6);
+    end
+    expect_true(hits > 0, "no end met the read of a broken sequence number");
     finish_test();
   endtask
 
@@ -1793,19 +2140,19 @@ module tb_sem;
   task automatic test_backpressure();
     start_test("backpressure");
     for (int i = 0; i < 12; i++) begin
-      dispatch(i * 9, i % 2);
+      dispatch(th(i * 9), i % 2);
     end
     step(3);
     hold_grants = 1'b1;
     for (int i = 0; i < 12; i++) begin
-      send_req(i * 9, thread_seq[i*9], 20 + (i % 3), SEM_UNORDERED);
+      send_req(th(i * 9), thread_seq[th(i * 9)], sm(20 + (i % 3)), SEM_UNORDERED);
     end
     step(30);
     for (int i = 0; i < 12; i += 2) begin
-      send_rel(i * 9, thread_seq[i*9], 0, SEM_SKIP);
+      send_rel(th(i * 9), thread_seq[th(i * 9)], 0, SEM_SKIP);
     end
-    send_req(200, 32'h0, 20, SEM_UNORDERED);
-    send_req(201, 32'h0, 20, SEM_UNORDERED);
+    send_req(th(200), 32'h0, sm(20), SEM_UNORDERED);
+    send_req(th(201), 32'h0, sm(20), SEM_UNORDERED);
     end_thread(9, END_COMPLETE);
     end_thread(27, END_EXPIRE);
     step(60);
@@ -1848,8 +2195,8 @@ module tb_sem;
     cfg_backpressure = 300;
     cfg_stale = 20;
     cfg_parity = 3;
-    cfg_sems.push_back(62);
-    cfg_sems.push_back(0);
+    cfg_sems.push_back(sm(62));
+    cfg_sems.push_back(sm(0));
     run_random(25000);
     finish_test();
   endtask
@@ -1857,8 +2204,8 @@ module tb_sem;
   task automatic test_random_contention();
     start_test("random_contention");
     cfg_sems.delete();
-    cfg_sems.push_back(11);
-    cfg_sems.push_back(12);
+    cfg_sems.push_back(sm(11));
+    cfg_sems.push_back(sm(12));
     cfg_domains = 1;
     cfg_max_threads = 200;
     cfg_dispatch = 500;
@@ -1911,7 +2258,11 @@ module tb_sem;
     test_stale();
     test_end_cancel();
     test_parity();
+    test_seq_parity();
+    test_seq_parity_end();
     test_backpressure();
+    test_unlink_order();
+    test_unlink_burst();
     test_random_basic();
     test_random_ends();
     test_random_contention();

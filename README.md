@@ -96,7 +96,8 @@ synthesis constraints `syn/adc.sdc` (2.08 ns, separate minimum and maximum delay
 port), and is timed after extraction at the slow (WC, RVT SS) and fast (BC, RVT FF) corners.
 
 Results of the layout, run as `make pnr-synth-BUILD` and then `make pnr-layout-BUILD` (the two
-steps of `make pnr-BUILD`) and printed by `pnr/figures.py`. Cells and area are counted after
+steps of `make pnr-BUILD`) and printed by `pnr/figures.py`. They were measured before the
+latest dispatcher, semaphore unit and register changes (see `doc/known_issues.rst`). Cells and area are counted after
 layout, without tap and fill cells, and slack is in ps.
 
 | Build | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets |
