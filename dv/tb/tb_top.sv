@@ -142,7 +142,11 @@ module tb_top;
   `include "adc_tb_util.svh"
   `include "adc_tb_tests.svh"
   `include "adc_tb_parts.svh"
+  // The coverage sampler reads ports of the tracker and the error unit, which a netlist
+  // does not keep
+`ifndef ADC_TB_NETLIST
   `include "adc_tb_cov.svh"
+`endif
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
