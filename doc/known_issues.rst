@@ -80,7 +80,10 @@ Verification not yet done
      - They were measured on the RTL before those changes were merged.
        A layout took about 50 minutes per build on the shared machine
        and could not be repeated in time, so ``make pnr`` must run
-       again on the current RTL.
+       again on the current RTL. Its synthesis estimate at the slow
+       corner moved from -37.9 to -120.8 ps (ingress) and from -26.3 to
+       -19.2 ps (egress). The laid-out netlists had 288.6 and 242.0 ps
+       of setup slack at that corner after layout.
    * - Gate-level runs are functional only.
      - They use the typical-corner cell models with ``-nospecify`` and
        no back-annotated delays, so timing rests on the layout's static

@@ -105,8 +105,7 @@ layout, without tap and fill cells, and slack is in ps.
 | ingress | 107,035 | 14,961 um2 | 56.2% | +288.6 | +41.0 | +939.8 | +14.1 | 0 | 0 |
 | egress | 117,527 | 16,753 um2 | 56.2% | +242.0 | +48.0 | +915.4 | +21.6 | 0 | 0 |
 
-The gate-level runs of `make gate` pass for both builds with the reduced top-level testbench
-(see `doc/known_issues.rst` for the state of this branch): the synthesized netlist leaves
+`make gate` passes for both builds on the current RTL. The synthesized reduced netlist leaves
 reset with every control output known when started from X, and it passes the `smoke` test
 against the reference model. The equivalence check of the routed netlists (`make lec-BUILD`,
 part of `make pnr`) has given no answer yet. `make pnr` and `make gate` are not part of CI.
