@@ -64,10 +64,12 @@ Verification not yet done
      - The job in ``tools/`` was run with a one-hour budget on the
        routed ingress netlist and, as a trial, on the synthesized one.
        Both ended with no answer (budget spent, exit code 2), which
-       counts as a failure. The machine was shared with the
-       other members' jobs at a load of about 60 on 8 cores. The egress
-       check was started last. A run on an idle machine, or unit by
-       unit, is the next step.
+       counts as a failure. A second job on the routed ingress netlist,
+       which pairs the registers one to one (no ``mode`` line), also
+       ended with no answer after 48 minutes. The machine was shared
+       with the other members' jobs at a load of 35 to 70 on 8 cores.
+       The egress check had not ended when work stopped. A run on an
+       idle machine, or unit by unit, is the next step.
    * - The layout covers the reduced configuration only.
      - The full design of about 440,000 cells is past the 40,000 cells
        at which the layout runs whole, so ``make pnr`` lays out
