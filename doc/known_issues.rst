@@ -68,8 +68,13 @@ Verification not yet done
        which pairs the registers one to one (no ``mode`` line), also
        ended with no answer after 48 minutes. The machine was shared
        with the other members' jobs at a load of 35 to 70 on 8 cores.
-       The egress check had not ended when work stopped. A run on an
-       idle machine, or unit by unit, is the next step.
+       The egress check (``make lec-egress``, before the RTL changes
+       above) ended with no answer after 45 minutes because the routed
+       reset synchronizer flop ``u_rst_sync.sync_q[1]`` has no partner
+       of its own in the reference, so the checker's rule against
+       unseen pulses on clears could not be judged. Turning that rule
+       off would hide glitches on the reset, so it was left on. A run
+       on an idle machine, or unit by unit, is the next step.
    * - The layout covers the reduced configuration only.
      - The full design of about 440,000 cells is past the 40,000 cells
        at which the layout runs whole, so ``make pnr`` lays out
@@ -77,15 +82,13 @@ Verification not yet done
        no memory macro is placed, while the full design has 12
        (ingress) and 14 (egress). The full-size floorplan with macros
        has not been laid out.
-   * - The layout figures in the README predate the latest dispatcher,
-       semaphore unit and register changes.
-     - They were measured on the RTL before those changes were merged.
-       A layout took about 50 minutes per build on the shared machine
-       and could not be repeated in time, so ``make pnr`` must run
-       again on the current RTL. Its synthesis estimate at the slow
-       corner moved from -37.9 to -120.8 ps (ingress) and from -26.3 to
-       -19.2 ps (egress). The laid-out netlists had 288.6 and 242.0 ps
-       of setup slack at that corner after layout.
+   * - The egress layout figures in the README predate the latest
+       dispatcher, semaphore unit and register changes.
+     - The egress layout was measured on the RTL before those changes
+       were merged and could not be repeated in time (a layout took
+       about 50 minutes per build on the shared machine). Its synthesis
+       estimate at the slow corner moved from -26.3 to -19.2 ps. The
+       ingress layout was run again on the current RTL.
    * - Gate-level runs are functional only.
      - They use the typical-corner cell models with ``-nospecify`` and
        no back-annotated delays, so timing rests on the layout's static

@@ -96,19 +96,19 @@ synthesis constraints `syn/adc.sdc` (2.08 ns, separate minimum and maximum delay
 port), and is timed after extraction at the slow (WC, RVT SS) and fast (BC, RVT FF) corners.
 
 Results of the layout, run as `make pnr-synth-BUILD` and then `make pnr-layout-BUILD` (the two
-steps of `make pnr-BUILD`) and printed by `pnr/figures.py`. They were measured before the
-latest dispatcher, semaphore unit and register changes (see `doc/known_issues.rst`). Cells and area are counted after
+steps of `make pnr-BUILD`) and printed by `pnr/figures.py`. The egress row was measured before
+the latest dispatcher, semaphore unit and register changes (see `doc/known_issues.rst`). Cells and area are counted after
 layout, without tap and fill cells, and slack is in ps.
 
 | Build | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|---|---|
-| ingress | 107,035 | 14,961 um2 | 56.2% | +288.6 | +41.0 | +939.8 | +14.1 | 0 | 0 |
+| ingress | 107,771 | 15,198 um2 | 56.2% | +228.0 | +40.6 | +906.8 | +15.4 | 0 | 0 |
 | egress | 117,527 | 16,753 um2 | 56.2% | +242.0 | +48.0 | +915.4 | +21.6 | 0 | 0 |
 
 `make gate` passes for both builds on the current RTL. The synthesized reduced netlist leaves
 reset with every control output known when started from X, and it passes the `smoke` test
 against the reference model. The equivalence check of the routed netlists (`make lec-BUILD`,
-part of `make pnr`) has given no answer yet. `make pnr` and `make gate` are not part of CI.
+part of `make pnr`) has not passed yet. `make pnr` and `make gate` are not part of CI.
 
 ## Running
 
