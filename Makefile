@@ -6,6 +6,7 @@ SIM ?= verilator
 BUILDS := ingress egress
 
 include tools/flow.mk
+include tools/pnr.mk
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -20,7 +21,7 @@ VL_RUN := {work}/obj/sim +TEST={test} +SEED={seed} +PACKETS={packets} \
 
 KNOWN_FAILS := dv/known_fails.txt
 
-.PHONY: all lint test coverage header-check test-one test-long elab model mutants formal clean
+.PHONY: all lint test coverage header-check test-one test-long elab model mutants formal pnr gate clean
 
 all: lint test elab
 
@@ -102,6 +103,13 @@ FORMAL_TIMEOUT ?= 480
 
 formal:
 	python3 formal/sby/run.py --out $(abspath $(OUT))/formal --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT) $(FORMAL_TASKS)
+
+# Layout of the reduced configuration with its equivalence checks, and the synthesized
+# netlists in the simulator, all outside CI
+pnr: $(addprefix pnr-,$(BUILDS))
+	$(MAKE) $(addprefix lec-,$(BUILDS))
+
+gate: $(addprefix gate-,$(BUILDS))
 
 # Murphi models of the ordering protocol, outside CI
 model:

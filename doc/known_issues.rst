@@ -92,8 +92,42 @@ Verification not yet done
        request before the next one, and sequence numbers stay below 16
        and never go back. Without these the search did not reach depth
        8 in 10 minutes.
-   * - Place and route, equivalence and a gate-level test are not run.
-     - They belong to a release, which this is not.
+   * - The routed netlists are not proved equal to the RTL.
+     - The job in ``tools/`` was run with a one-hour budget on the
+       routed ingress netlist and, as a trial, on the synthesized one.
+       Both ended with no answer (budget spent, exit code 2), which
+       counts as a failure. A second job on the routed ingress netlist,
+       which pairs the registers one to one (no ``mode`` line), also
+       ended with no answer after 48 minutes. The machine was shared
+       with the other members' jobs at a load of 35 to 70 on 8 cores.
+       The egress check (``make lec-egress``, before the RTL changes
+       above) ended with no answer after 45 minutes because the routed
+       reset synchronizer flop ``u_rst_sync.sync_q[1]`` has no partner
+       of its own in the reference, so the checker's rule against
+       unseen pulses on clears could not be judged. Turning that rule
+       off would hide glitches on the reset, so it was left on. A run
+       on an idle machine, or unit by unit, is the next step.
+   * - The layout covers the reduced configuration only.
+     - The full design of about 440,000 cells is past the 40,000 cells
+       at which the layout runs whole, so ``make pnr`` lays out
+       ``rtl/adc_reduced.f``. Its arrays all stay under 4,096 bits, so
+       no memory macro is placed, while the full design has 12
+       (ingress) and 14 (egress). The full-size floorplan with macros
+       has not been laid out.
+   * - The egress layout figures in the README predate the latest
+       dispatcher, semaphore unit and register changes.
+     - The egress layout was measured on the RTL before those changes
+       were merged and could not be repeated in time (a layout took
+       about 50 minutes per build on the shared machine). Its synthesis
+       estimate at the slow corner moved from -26.3 to -19.2 ps. The
+       ingress layout was run again on the current RTL.
+   * - Gate-level runs are functional only.
+     - They use the typical-corner cell models with ``-nospecify`` and
+       no back-annotated delays, so timing rests on the layout's static
+       timing alone. The smoke test starts the netlist's flops from
+       random values (``-initreg``), as the RTL runs do. Only the reset
+       check starts from X. It holds the data inputs at 0, every valid
+       low and every downstream ready high.
    * - Error log entries that find the log full are checked only
        through the counters.
      - The testbench reads one entry per four cycles over APB. Tests
@@ -174,3 +208,9 @@ Design weaknesses
      - Such packets take the mask path, about two cycles more. Order is
        kept. The latency target is met with re-tags in the measured
        mix.
+   * - At the fast corner the layout's timer ignores one arc of the
+       XOR2 and XNOR2 cells, with a warning for each in the log.
+     - The FF library gives these cells an unconditioned A-to-Y arc
+       that the SS library lacks. The conditioned A-to-Y arcs are still
+       timed at both corners, so a path through such a cell is not
+       lost, but its fast-corner delay comes from those arcs only.

@@ -4,6 +4,25 @@
 // flipping that bit makes the next read of the entry a parity error. The semaphore table
 // is a flop array checked in every cycle, so one flipped bit fails in that same cycle.
 // These paths are the only internal names the testbench uses.
+`ifdef ADC_TB_NETLIST
+// A netlist keeps no RAM arrays by these names, so injection is refused there and the parity
+// tests fail rather than pass without a fault.
+function automatic bit flip_domain_entry(int unsigned domain);
+  return 0;
+endfunction
+
+function automatic bit flip_record_entry(thread_t thread);
+  return 0;
+endfunction
+
+function automatic bit flip_context_entry(thread_t thread);
+  return 0;
+endfunction
+
+function automatic bit flip_sem_entry(int unsigned sem);
+  return 0;
+endfunction
+`else
 `define ADC_TB_DOMAIN_BANK_MEM(bank) tb_top.u_dut.u_trk.u_dom.u_``bank``_ram.mem
 `define ADC_TB_RECORD_MEM(port) tb_top.u_dut.u_trk.u_rec``port``_ram.mem
 `define ADC_TB_CONTEXT_MEM tb_top.u_dut.u_trk.u_ctx_ram.mem
@@ -50,3 +69,4 @@ function automatic bit flip_sem_entry(int unsigned sem);
   `ADC_TB_SEM_TABLE[sem][0] = !`ADC_TB_SEM_TABLE[sem][0];
   return 1;
 endfunction
+`endif
