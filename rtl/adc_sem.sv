@@ -130,22 +130,22 @@ module adc_sem
   end
 
   // Per-thread state and the semaphore table
-  pend_e                       pend_q           [NUM_THREADS];
-  pend_e                       pend_d           [NUM_THREADS];
-  sem_t                        pend_sem_q       [NUM_THREADS];
-  sem_t                        pend_sem_d       [NUM_THREADS];
+  pend_e                       pend_q            [NUM_THREADS];
+  pend_e                       pend_d            [NUM_THREADS];
+  sem_t                        pend_sem_q        [NUM_THREADS];
+  sem_t                        pend_sem_d        [NUM_THREADS];
   thread_mask_t                pend_parity_q;
   thread_mask_t                pend_parity_d;
   thread_mask_t                skipped_q;
   thread_mask_t                skipped_d;
 
   logic         [NUM_SEMS-1:0] owned;
-  thread_t                     owner            [   NUM_SEMS];
+  thread_t                     owner             [   NUM_SEMS];
   logic         [NUM_SEMS-1:0] waiting;
-  thread_t                     head             [   NUM_SEMS];
+  thread_t                     head              [   NUM_SEMS];
   logic         [NUM_SEMS-1:0] parity_fail;
   thread_mask_t                linked;
-  sem_t                        link_sem         [NUM_THREADS];
+  sem_t                        link_sem          [NUM_THREADS];
 
   logic                        pop_try;
   logic                        pop_valid;
@@ -154,10 +154,14 @@ module adc_sem
   logic                        pop_own;
   logic                        unlink_go;
   thread_t                     unlink_thread;
+  thread_mask_t                unlink_thread_hot;
   sem_t                        unlink_sem;
+  logic         [NUM_SEMS-1:0] unlink_sem_hot;
   logic                        append_valid_q;
   thread_t                     append_thread_q;
   sem_t                        append_sem_q;
+  logic         [NUM_SEMS-1:0] append_sem_hot_q;
+  logic                        append_fail;
   logic                        append_go;
   logic                        append_to_parity;
   logic         [NUM_SEMS-1:0] free_mask;
@@ -165,29 +169,32 @@ module adc_sem
   sem_t                        clear_sem;
 
   adc_sem_table u_table (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .owned_o        (owned),
-      .owner_o        (owner),
-      .waiting_o      (waiting),
-      .head_o         (head),
-      .parity_fail_o  (parity_fail),
-      .linked_o       (linked),
-      .link_sem_o     (link_sem),
-      .pop_try_i      (pop_try),
-      .pop_valid_i    (pop_valid),
-      .pop_sem_i      (pop_sem),
-      .pop_head_i     (pop_head),
-      .pop_own_i      (pop_own),
-      .unlink_valid_i (unlink_go),
-      .unlink_thread_i(unlink_thread),
-      .unlink_sem_i   (unlink_sem),
-      .append_valid_i (append_go),
-      .append_thread_i(append_thread_q),
-      .append_sem_i   (append_sem_q),
-      .free_i         (free_mask),
-      .clear_valid_i  (clear_valid),
-      .clear_sem_i    (clear_sem)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .owned_o            (owned),
+      .owner_o            (owner),
+      .waiting_o          (waiting),
+      .head_o             (head),
+      .parity_fail_o      (parity_fail),
+      .linked_o           (linked),
+      .link_sem_o         (link_sem),
+      .pop_try_i          (pop_try),
+      .pop_valid_i        (pop_valid),
+      .pop_sem_i          (pop_sem),
+      .pop_head_i         (pop_head),
+      .pop_own_i          (pop_own),
+      .unlink_valid_i     (unlink_go),
+      .unlink_thread_i    (unlink_thread),
+      .unlink_thread_hot_i(unlink_thread_hot),
+      .unlink_sem_i       (unlink_sem),
+      .unlink_sem_hot_i   (unlink_sem_hot),
+      .append_valid_i     (append_go),
+      .append_thread_i    (append_thread_q),
+      .append_sem_i       (append_sem_q),
+      .append_sem_hot_i   (append_sem_hot_q),
+      .free_i             (free_mask),
+      .clear_valid_i      (clear_valid),
+      .clear_sem_i        (clear_sem)
   );
 
   thread_mask_t queued;
@@ -343,32 +350,35 @@ module adc_sem
       append_valid_q  <= 1'b0;
       append_thread_q <= '0;
       append_sem_q    <= '0;
+      append_sem_hot_q <= NUM_SEMS'(1);
     end else begin
       append_valid_q  <= req_append || join_append;
       append_thread_q <= req_append ? req_thread : join_thread_q;
       append_sem_q    <= req_append ? req_sem : join_sem_q;
+      append_sem_hot_q <= NUM_SEMS'(1) << (req_append ? req_sem : join_sem_q);
     end
   end
 
-  assign append_go = append_valid_q && !ends_now(
-      append_thread_q, end_q
-  ) && !parity_fail[append_sem_q];
-  assign append_to_parity = append_valid_q && !ends_now(
-      append_thread_q, end_q
-  ) && parity_fail[append_sem_q];
+  // The semaphore of the append is also kept one-hot, because it selects the tail in the table
+  // and the full build has no time for a binary decode ahead of the pointer writes.
+  assign append_fail = (parity_fail & append_sem_hot_q) != '0;
+  assign append_go = append_valid_q && !ends_now(append_thread_q, end_q) && !append_fail;
+  assign append_to_parity = append_valid_q && !ends_now(append_thread_q, end_q) && append_fail;
 
   // Unlink of cancelled nodes
   adc_sem_unlink u_unlink (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .linked_i       (linked),
-      .link_sem_i     (link_sem),
-      .queued_i       (queued),
-      .append_valid_i (append_valid_q),
-      .append_sem_i   (append_sem_q),
-      .unlink_valid_o (unlink_go),
-      .unlink_thread_o(unlink_thread),
-      .unlink_sem_o   (unlink_sem)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .linked_i           (linked),
+      .link_sem_i         (link_sem),
+      .queued_i           (queued),
+      .append_valid_i     (append_valid_q),
+      .append_sem_i       (append_sem_q),
+      .unlink_valid_o     (unlink_go),
+      .unlink_thread_o    (unlink_thread),
+      .unlink_thread_hot_o(unlink_thread_hot),
+      .unlink_sem_o       (unlink_sem),
+      .unlink_sem_hot_o   (unlink_sem_hot)
   );
 
   // Waiters of an entry that is reset after a parity failure

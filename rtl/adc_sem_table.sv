@@ -36,12 +36,15 @@ module adc_sem_table
     // Unlink of a cancelled node
     input logic    unlink_valid_i,
     input thread_t unlink_thread_i,
+    input thread_mask_t unlink_thread_hot_i,
     input sem_t    unlink_sem_i,
+    input logic [NUM_SEMS-1:0] unlink_sem_hot_i,
 
     // Append at a queue tail
     input logic    append_valid_i,
     input thread_t append_thread_i,
     input sem_t    append_sem_i,
+    input logic [NUM_SEMS-1:0] append_sem_hot_i,
 
     // Semaphores freed by releases and thread ends
     input logic [NUM_SEMS-1:0] free_i,
@@ -98,27 +101,55 @@ module adc_sem_table
   thread_t unlink_next;
   thread_t unlink_prev;
 
+  logic    unlink_linked;
+  sem_t    unlink_link_sem;
+  logic    unlink_node_ok;
+
+  // The node is read through the one-hot copy of the thread, to keep a thread decode off the
+  // entry writes.
+  always_comb begin
+    unlink_linked   = 1'b0;
+    unlink_link_sem = '0;
+    unlink_next     = '0;
+    unlink_prev     = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (unlink_thread_hot_i[t]) begin
+        unlink_linked |= linked_q[t];
+        unlink_link_sem |= link_sem_q[t];
+        unlink_next |= next_q[t];
+        unlink_prev |= prev_q[t];
+      end
+    end
+  end
+
   // An unlink on the queue that pops in the same cycle waits, and its node is picked again.
-  assign unlink_go = unlink_valid_i && linked_q[unlink_thread_i]
-      && (link_sem_q[unlink_thread_i] == unlink_sem_i) && !parity_fail[unlink_sem_i]
+  assign unlink_node_ok = unlink_valid_i && unlink_linked && (unlink_link_sem == unlink_sem_i);
+  assign unlink_go = unlink_node_ok && !parity_fail[unlink_sem_i]
       && !(pop_valid_i && (pop_sem_i == unlink_sem_i));
   assign unlink_is_head = entry_q[unlink_sem_i].head == unlink_thread_i;
   assign unlink_is_tail = entry_q[unlink_sem_i].tail == unlink_thread_i;
-  assign unlink_next = next_q[unlink_thread_i];
-  assign unlink_prev = prev_q[unlink_thread_i];
 
   // Append, on the queue as it is after this cycle's pop. The pop is taken from the grant stage's
   // attempt and the head compare alone, because an append is only done on a waiting entry that
   // passes parity, where the pop's other conditions hold. This keeps the parity check of the popped
-  // entry off the pointer writes.
+  // entry off the pointer writes. The entry is selected by the one-hot copy of the semaphore, and
+  // the single-node compare is made on every entry ahead of the select.
   logic    append_waiting;
   thread_t append_tail;
+  logic    append_single;
 
   always_comb begin
-    append_waiting = entry_q[append_sem_i].waiting;
-    append_tail    = entry_q[append_sem_i].tail;
-    if (pop_try_i && (pop_sem_i == append_sem_i) && (entry_q[append_sem_i].head == pop_head)
-        && (append_tail == pop_head)) begin
+    append_waiting = 1'b0;
+    append_tail    = '0;
+    append_single  = 1'b0;
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      if (append_sem_hot_i[s]) begin
+        append_waiting |= entry_q[s].waiting;
+        append_tail |= entry_q[s].tail;
+        append_single |= (entry_q[s].head == pop_head) && (entry_q[s].tail == pop_head);
+      end
+    end
+    if (pop_try_i && (pop_sem_i == append_sem_i) && append_single) begin
       append_waiting = 1'b0;
     end
   end
@@ -132,6 +163,7 @@ module adc_sem_table
       logic   owner_parity;
       logic   head_parity;
       logic   tail_parity;
+      logic   unlink_here;
       entry        = entry_q[s];
       touched      = 1'b0;
       owner_parity = ^entry_q[s].owner;
@@ -157,24 +189,28 @@ module adc_sem_table
         end
       end
 
-      if (unlink_go && (unlink_sem_i == sem_t'(s))) begin
+      // Same condition as unlink_go, with the semaphore terms taken from this entry so that no
+      // semaphore select lies ahead of the entry writes.
+      unlink_here = unlink_sem_hot_i[s] && unlink_node_ok && !parity_fail[s]
+          && !(pop_valid_i && (pop_sem_i == sem_t'(s)));
+      if (unlink_here) begin
         touched = 1'b1;
-        if (unlink_is_head && unlink_is_tail) begin
+        if ((entry_q[s].head == unlink_thread_i) && (entry_q[s].tail == unlink_thread_i)) begin
           entry.waiting = 1'b0;
           entry.head    = '0;
           entry.tail    = '0;
           head_parity   = 1'b0;
           tail_parity   = 1'b0;
-        end else if (unlink_is_head) begin
+        end else if (entry_q[s].head == unlink_thread_i) begin
           entry.head  = unlink_next;
           head_parity = ^unlink_next;
-        end else if (unlink_is_tail) begin
+        end else if (entry_q[s].tail == unlink_thread_i) begin
           entry.tail  = unlink_prev;
           tail_parity = ^unlink_prev;
         end
       end
 
-      if (append_valid_i && (append_sem_i == sem_t'(s))) begin
+      if (append_valid_i && append_sem_hot_i[s]) begin
         touched = 1'b1;
         if (!append_waiting) begin
           entry.waiting = 1'b1;
@@ -282,6 +318,10 @@ module adc_sem_table
   `ADC_NEVER(FreeBadEntry, (free_i & parity_fail) != '0)
   `ADC_NEVER(UnlinkAppendOneQueue, unlink_go && append_valid_i && (unlink_sem_i == append_sem_i))
   `ADC_NEVER(PopAppendOneThread, pop_valid_i && append_valid_i && (pop_head == append_thread_i))
+  `ADC_ASSERT(UnlinkThreadHot,
+              unlink_valid_i |-> (unlink_thread_hot_i == (NUM_THREADS'(1) << unlink_thread_i)))
+  `ADC_ASSERT(UnlinkSemHot, unlink_valid_i |-> (unlink_sem_hot_i == (NUM_SEMS'(1) << unlink_sem_i)))
+  `ADC_ASSERT(AppendSemHot, append_valid_i |-> (append_sem_hot_i == (NUM_SEMS'(1) << append_sem_i)))
   `ADC_ASSERT(OpsKnown, !$isunknown({pop_valid_i, unlink_valid_i, append_valid_i, free_i,
                                      clear_valid_i}))
 

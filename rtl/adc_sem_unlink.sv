@@ -21,22 +21,26 @@ module adc_sem_unlink
     input sem_t append_sem_i,
 
     // Unlink to the table
-    output logic    unlink_valid_o,
-    output thread_t unlink_thread_o,
-    output sem_t    unlink_sem_o
+    output logic                        unlink_valid_o,
+    output thread_t                     unlink_thread_o,
+    output thread_mask_t                unlink_thread_hot_o,
+    output sem_t                        unlink_sem_o,
+    output logic         [NUM_SEMS-1:0] unlink_sem_hot_o
 );
 
   `include "adc_assert.svh"
 
-  thread_mask_t unlink_cand_d;
-  thread_mask_t unlink_cand_q;
-  logic         unlink_pick_valid;
-  thread_t      unlink_pick;
-  logic         unlink_pick_valid_q;
-  thread_t      unlink_pick_q;
-  logic         unlink_valid_q;
-  thread_t      unlink_thread_q;
-  sem_t         unlink_sem_q;
+  thread_mask_t                unlink_cand_d;
+  thread_mask_t                unlink_cand_q;
+  logic                        unlink_pick_valid;
+  thread_t                     unlink_pick;
+  logic                        unlink_pick_valid_q;
+  thread_t                     unlink_pick_q;
+  logic                        unlink_valid_q;
+  thread_t                     unlink_thread_q;
+  thread_mask_t                unlink_thread_hot_q;
+  sem_t                        unlink_sem_q;
+  logic         [NUM_SEMS-1:0] unlink_sem_hot_q;
 
   // Nodes in flight are kept out of the candidates
   always_comb begin
@@ -70,14 +74,18 @@ module adc_sem_unlink
       unlink_pick_q       <= '0;
       unlink_valid_q      <= 1'b0;
       unlink_thread_q     <= '0;
+      unlink_thread_hot_q <= NUM_THREADS'(1);
       unlink_sem_q        <= '0;
+      unlink_sem_hot_q    <= NUM_SEMS'(1);
     end else begin
       unlink_cand_q       <= unlink_cand_d;
       unlink_pick_valid_q <= unlink_pick_valid;
       unlink_pick_q       <= unlink_pick;
       unlink_valid_q      <= unlink_pick_valid_q;
       unlink_thread_q     <= unlink_pick_q;
+      unlink_thread_hot_q <= NUM_THREADS'(1) << unlink_pick_q;
       unlink_sem_q        <= link_sem_i[unlink_pick_q];
+      unlink_sem_hot_q    <= NUM_SEMS'(1) << link_sem_i[unlink_pick_q];
     end
   end
 
@@ -87,7 +95,9 @@ module adc_sem_unlink
   assign unlink_valid_o = unlink_valid_q && !queued_i[unlink_thread_q]
       && !(append_valid_i && (append_sem_i == unlink_sem_q));
   assign unlink_thread_o = unlink_thread_q;
+  assign unlink_thread_hot_o = unlink_thread_hot_q;
   assign unlink_sem_o = unlink_sem_q;
+  assign unlink_sem_hot_o = unlink_sem_hot_q;
 
   `ADC_NEVER(PickInFlight,
              unlink_pick_valid && unlink_pick_valid_q && (unlink_pick == unlink_pick_q))
