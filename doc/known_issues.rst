@@ -56,6 +56,12 @@ Verification not yet done
 
    * - Issue
      - Reason
+   * - The top-level test ``random`` fails in the egress build with
+       seed 12.
+     - The tracker's ``HeadProgress`` property fires for head 24, which
+       waited 264 cycles. The failure is the same on the merged main
+       branch without the semaphore changes, and the test sends no
+       semaphore requests. The cause has not been looked into yet.
    * - ``make coverage`` is not yet in CI, and its time at ``JOBS=8``
        was not measured.
      - The stage was run once at ``JOBS=2`` on a heavily loaded
