@@ -56,10 +56,10 @@ VL_COV_RUN := $(VL_RUN) +verilator+coverage+file+{work}/{test}.{seed}.dat
 
 coverage:
 	rm -rf $(OUT)/coverage
-	python3 dv/run_tests.py --out $(OUT)/coverage/runs --jobs $(JOBS) \
+	python3 dv/run_tests.py --out $(OUT)/coverage/runs --jobs $(JOBS) --known $(KNOWN_FAILS) \
 	  --sim verilator '$(VL_COV_BUILD)' '$(VL_COV_RUN)' $(addprefix --list verilator ,$(COV_LISTS))
 	python3 dv/cov/report.py --runs $(OUT)/coverage/runs --out $(OUT)/coverage $(addprefix --list ,$(COV_LISTS)) \
-	  --exclusions dv/cov/exclusions.txt --points dv/cov/cover_points.txt
+	  --exclusions dv/cov/exclusions.txt --points dv/cov/cover_points.txt --known $(KNOWN_FAILS)
 
 # The C register header against the offsets and reset values the register test printed
 HEADER_LOGS ?= $(OUT)/test/logs

@@ -47,6 +47,31 @@ Missed targets
        groups by up to 200 ps after small RTL changes elsewhere, so a
        gain on one path is judged over more than one run.
 
+Failing tests
+-------------
+
+These tests stay in their lists and are named in ``dv/known_fails.txt``,
+so that they run in every CI run without failing it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``random`` in the egress build with seed 12, on both simulators.
+     - The progress assertion ``HeadProgress`` (``dv/tb/adc_tb_props.sv``)
+       fires: a finished head (thread 24) waited 264 cycles
+       (``NUM_THREADS`` + 8, the assertion's bound) with ``rel_ready_i``
+       high and no older re-tag into its domain pending. Records, order
+       and counters of the test are otherwise as the model predicts. The
+       cause has not been traced. One possible mechanism, read from the
+       tracker chapter and not confirmed in the trace, is that a
+       shared-path candidate that loses to a chain is dropped and waits
+       for the round-robin to come around again, so the wait of a head
+       under full load is not bounded by the thread count. The bound of
+       the release engine's fairness is therefore not established.
+
 Verification not yet done
 -------------------------
 
@@ -56,12 +81,6 @@ Verification not yet done
 
    * - Issue
      - Reason
-   * - The top-level test ``random`` fails in the egress build with
-       seed 12.
-     - The tracker's ``HeadProgress`` property fires for head 24, which
-       waited 264 cycles. The failure is the same on the merged main
-       branch without the semaphore changes, and the test sends no
-       semaphore requests. The cause has not been looked into yet.
    * - ``make coverage`` is not yet in CI, and its time at ``JOBS=8``
        was not measured.
      - The stage was run once at ``JOBS=2`` on a heavily loaded

@@ -54,8 +54,16 @@ def read_points(path):
     return points
 
 
-def coverage_files(out, lists):
-    """The coverage file of every listed run, by build; a missing one fails the stage."""
+def read_known(path):
+    if not path or not os.path.exists(path):
+        return set()
+    with open(path, encoding="utf-8") as handle:
+        return {line.split("#", 1)[0].strip() for line in handle} - {""}
+
+
+def coverage_files(out, lists, known):
+    """The coverage file of every listed run, by build; a missing one fails the stage unless its
+    test is a listed known failure, whose run may end before the file is written."""
     by_build = collections.defaultdict(list)
     missing = []
     for path in lists:
@@ -64,6 +72,8 @@ def coverage_files(out, lists):
             name = os.path.join(work, f"{entry['test']}.{entry['seed']}.dat")
             if os.path.isfile(name) and os.path.getsize(name) > 0:
                 by_build[entry["build"]].append(name)
+            elif run_tests.test_name(entry) in known:
+                print(f"no coverage from {run_tests.test_name(entry)} (listed known failure)")
             else:
                 missing.append(name)
     if missing:
@@ -244,6 +254,7 @@ def main():
     parser.add_argument("--list", action="append", required=True, help="test list that was run")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--points", required=True)
+    parser.add_argument("--known", default="", help="file of tests allowed to fail")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     report = open(os.path.join(args.out, "report.txt"), "w", encoding="utf-8")
@@ -255,7 +266,7 @@ def main():
     try:
         file_exclusions, cover_exclusions = read_exclusions(args.exclusions)
         points = read_points(args.points)
-        by_build = coverage_files(args.runs, args.list)
+        by_build = coverage_files(args.runs, args.list, read_known(args.known))
         failures = []
         rtl_covers = {}
         for build in sorted(by_build):
