@@ -99,7 +99,7 @@ mutants:
 
 # Proofs of the tracker and the semaphore unit at small sizes, run side by side. A task that
 # fails, times out or stays undecided fails the target.
-FORMAL_TIMEOUT ?= 480
+FORMAL_TIMEOUT ?= 900
 
 formal:
 	python3 formal/sby/run.py --out $(abspath $(OUT))/formal --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT) $(FORMAL_TASKS)

@@ -109,9 +109,15 @@ Verification not yet done
        either unit in runs of 5 to 10 minutes. The expiry task can only
        fail after about 26 steps, because an expiry arms only once a
        head and a done successor are linked (around step 10) and the
-       bound adds 16. Step 25 alone did not finish in 12 minutes, so
-       ``make formal`` fails on this task. The successor bound after an expiry is checked only by the
-       simulation assertion, with no finished head in another domain.
+       bound adds 16. In the last run it passed all 28 steps with the
+       ``abc bmc3`` engine, but its reachability is not shown: the cover
+       of an armed expiry that reaches its bound was moved out of the
+       ``cover`` task into ``expiry_cover`` (depth 28), which is not in
+       the default task list because it had not passed step 13 after
+       ten minutes. The expiry proof may therefore hold vacuously, and
+       the successor bound after an expiry rests on simulation (the
+       ``expiry_latency`` test, and the ``ExpiryProgress`` assertion
+       while no other domain has a finished head).
    * - The formal harness of the semaphore unit restricts its inputs.
      - Thread ends come in one slot, a core waits for the answer to a
        request before the next one, and sequence numbers stay below 16

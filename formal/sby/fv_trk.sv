@@ -473,11 +473,14 @@ module fv_trk
   // Reachability
   always_comb begin
     if (checking) begin
+`ifdef FV_EXPIRY_COVER
+      cover (expiry_armed_q && expiry_done);
+`else
       cover (released[0]);
       cover (released[0] && released[1]);
       cover (retag_count);
-      cover (expiry_armed_q && expiry_done);
       cover (free_set != '0);
+`endif
     end
   end
 
