@@ -18,6 +18,12 @@ module adc_trk_commit
     input slow_t   slow_i,
     input chain_t  chain_i,
 
+    // One-hot copies of their threads
+    input thread_mask_t direct_onehot_i[2],
+    input thread_mask_t slow_onehot_i,
+    input thread_mask_t pair_onehot_i,
+    input thread_mask_t chain_onehot_i,
+
     // Holds and the inserter
     input  hold_t   hold_insert_i,
     input  hold_t   hold_flush_i,
@@ -241,17 +247,34 @@ module adc_trk_commit
   thread_ref_t next_of_direct[2];
   thread_ref_t next_after;
 
+  // Only some fields of this entry are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t slow_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
-    thread_t slow_last;
-    slow_last = pair_ok ? slow_i.pair_thread : slow_i.cand.thread;
-    next_of_slow.valid = table_i[slow_last].next_valid;
-    next_of_slow.thread = table_i[slow_last].next;
-    next_of_chain.valid = table_i[chain_i.cand.thread].next_valid;
-    next_of_chain.thread = table_i[chain_i.cand.thread].next;
-    for (int port = 0; port < 2; port++) begin
-      next_of_direct[port].valid  = table_i[direct_i[port].cand.thread].next_valid;
-      next_of_direct[port].thread = table_i[direct_i[port].cand.thread].next;
+    thread_ref_t next_of_cand;
+    thread_ref_t next_of_pair;
+    slow_entry     = '0;
+    next_of_cand   = '0;
+    next_of_pair   = '0;
+    next_of_chain  = '0;
+    next_of_direct = '{default: '0};
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      thread_ref_t next;
+      next.valid  = table_i[t].next_valid;
+      next.thread = table_i[t].next;
+      if (slow_onehot_i[t]) begin
+        slow_entry   = slow_entry | table_i[t];
+        next_of_cand = next_of_cand | next;
+      end
+      if (pair_onehot_i[t]) next_of_pair = next_of_pair | next;
+      if (chain_onehot_i[t]) next_of_chain = next_of_chain | next;
+      for (int port = 0; port < 2; port++) begin
+        if (direct_onehot_i[port][t]) next_of_direct[port] = next_of_direct[port] | next;
+      end
     end
+    next_of_slow = pair_ok ? next_of_pair : next_of_cand;
     unique case (source)
       SRC_SLOW: next_after = next_of_slow;
       SRC_CHAIN: next_after = next_of_chain;
@@ -280,7 +303,7 @@ module adc_trk_commit
     unlink_o[1].keep_retag = 1'b0;
     head_o.valid           = fire && next_after.valid;
     head_o.thread          = next_after.thread;
-    revoke_o.valid         = flush_fire && (table_i[slow_i.cand.thread].state == THR_RUNNING);
+    revoke_o.valid         = flush_fire && (slow_entry.state == THR_RUNNING);
     revoke_o.thread        = slow_i.cand.thread;
   end
 
@@ -295,7 +318,7 @@ module adc_trk_commit
 
   assign retag_count_o = fire && win.retag && !win.flush;
   assign unpark_o = (fire && win.retag && !to_ins && !win.flush) || (flush_fire && entry_pending(
-      table_i[slow_i.cand.thread]
+      slow_entry
   )) || insert_done_i;
 
   // Held-back heads are parked unless a pending re-tag went away since their query

@@ -87,8 +87,8 @@ module adc_trk_rel
   endfunction
 
   // Registers
-  direct_t      direct_q     [2];
-  direct_t      direct_d     [2];
+  direct_t      direct_q       [2];
+  direct_t      direct_d       [2];
   cand_t        a_q;
   cand_t        a_d;
   slow_t        c_q;
@@ -96,9 +96,19 @@ module adc_trk_rel
   chain_t       chain_q;
   chain_t       chain_d;
 
+  // One-hot copies of the candidate threads
+  thread_mask_t direct_onehot_q[2];
+  thread_mask_t direct_onehot_d[2];
+  thread_mask_t chain_onehot_q;
+  thread_mask_t chain_onehot_d;
+  thread_mask_t slow_onehot_q;
+  thread_mask_t slow_onehot_d;
+  thread_mask_t pair_onehot_q;
+  thread_mask_t pair_onehot_d;
+
   // Successor of each candidate, read from the table one cycle ahead
-  thread_ref_t  direct_next_q[2];
-  thread_ref_t  direct_next_d[2];
+  thread_ref_t  direct_next_q  [2];
+  thread_ref_t  direct_next_d  [2];
   thread_ref_t  slow_next_q;
   thread_ref_t  slow_next_d;
   thread_ref_t  chain_next_q;
@@ -155,6 +165,10 @@ module adc_trk_rel
       .direct_i       (direct_q),
       .slow_i         (c_q),
       .chain_i        (chain_q),
+      .direct_onehot_i(direct_onehot_q),
+      .slow_onehot_i  (slow_onehot_q),
+      .pair_onehot_i  (pair_onehot_q),
+      .chain_onehot_i (chain_onehot_q),
       .hold_insert_i  (hold_insert_i),
       .hold_flush_i   (hold_flush_i),
       .insert_ready_i (insert_ready_i),
@@ -208,6 +222,23 @@ module adc_trk_rel
     return head.valid && (head.thread == thread);
   endfunction
 
+  function automatic thread_mask_t decode(thread_t thread);
+    return thread_mask_t'(1) << thread;
+  endfunction
+
+  // Successor of each direct candidate, selected by its one-hot copy
+  thread_ref_t direct_follow[2];
+
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      direct_follow[port] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (direct_onehot_q[port][t])
+          direct_follow[port] = direct_follow[port] | next_of(table_i[t]);
+      end
+    end
+  end
+
   // Only the thread and domain of the candidate are compared.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic leaves(unlink_t unlink[2], hold_t written, cand_t cand);
@@ -223,7 +254,8 @@ module adc_trk_rel
       logic    leave;
       thread_t thread;
       direct_d[port] = direct_q[port];
-      direct_next_d[port] = next_of(table_i[direct_q[port].cand.thread]);
+      direct_onehot_d[port] = direct_onehot_q[port];
+      direct_next_d[port] = direct_follow[port];
       leave = (source == ((port == 0) ? SRC_DIRECT0 : SRC_DIRECT1)) ||
               direct_q[port].blocked || leaves(unlink_o, insert_written_i, direct_q[port].cand);
       if (leave) begin
@@ -247,6 +279,7 @@ module adc_trk_rel
         direct_d[port].older             = direct_older[port];
         direct_d[port].outcome           = cmp_outcome_i[port];
         direct_next_d[port]              = next_of(table_i[thread]);
+        direct_onehot_d[port]            = decode(thread);
       end
     end
   end
@@ -270,12 +303,12 @@ module adc_trk_rel
   always_comb begin
     busy_mask = '0;
     for (int port = 0; port < 2; port++) begin
-      if (direct_q[port].cand.valid) busy_mask[direct_q[port].cand.thread] = 1'b1;
+      if (direct_q[port].cand.valid) busy_mask = busy_mask | direct_onehot_q[port];
     end
-    if (chain_q.cand.valid) busy_mask[chain_q.cand.thread] = 1'b1;
+    if (chain_q.cand.valid) busy_mask = busy_mask | chain_onehot_q;
     if (a_q.valid) busy_mask = busy_mask | a_onehot_q;
-    if (c_q.cand.valid) busy_mask[c_q.cand.thread] = 1'b1;
-    if (c_q.cand.valid && c_q.pair) busy_mask[c_q.pair_thread] = 1'b1;
+    if (c_q.cand.valid) busy_mask = busy_mask | slow_onehot_q;
+    if (c_q.cand.valid && c_q.pair) busy_mask = busy_mask | pair_onehot_q;
   end
 
   assign pick_request = releasable & ~busy_mask;
@@ -356,8 +389,8 @@ module adc_trk_rel
     end
   end
 
-  // The shared-path thread is also kept one-hot for the busy mask, because the decoder of
-  // a_q.thread is shared with the table lookups of that thread and carries their load.
+  // The shared-path thread is also kept one-hot for the busy mask and its table lookup, so
+  // that neither waits for a decoder of a_q.thread.
   always_comb begin
     a_onehot_d = a_onehot_q;
     if (expiry_take) begin
@@ -384,7 +417,13 @@ module adc_trk_rel
   logic   pair_short;
   logic   chain_short;
 
-  assign a_entry    = table_i[a_q.thread];
+  always_comb begin
+    a_entry = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (a_onehot_q[t]) a_entry = a_entry | table_i[t];
+    end
+  end
+
   assign pair_entry = table_i[a_entry.next];
 
   // Short queries: any pending re-tag into the domain, no stamp compare
@@ -469,6 +508,18 @@ module adc_trk_rel
   end
 
   assign chain_entry = table_i[chain_next];
+
+  // The one-hot copy of the chain thread is decoded from each successor register before the
+  // source is known.
+  always_comb begin
+    unique case (predicted_source)
+      SRC_SLOW: chain_onehot_d = decode(slow_next_q.thread);
+      SRC_CHAIN: chain_onehot_d = decode(chain_next_q.thread);
+      SRC_DIRECT0: chain_onehot_d = decode(direct_next_q[0].thread);
+      SRC_DIRECT1: chain_onehot_d = decode(direct_next_q[1].thread);
+      default: chain_onehot_d = decode('0);
+    endcase
+  end
 
   // Successor checks for every possible source in parallel, so that the RAM ports do not
   // wait for the source choice before the second table lookup
@@ -580,8 +631,12 @@ module adc_trk_rel
   // Next shared-path commit register
   always_comb begin
     c_d = '0;
+    slow_onehot_d = '0;
+    pair_onehot_d = '0;
     slow_next_d = pair_found ? next_of(pair_entry) : next_of(a_entry);
     if (a_grant) begin
+      slow_onehot_d   = a_onehot_q;
+      pair_onehot_d   = decode(a_entry.next);
       c_d.cand        = a_q;
       c_d.blocked     = !a_q.flush && slow_pending;
       c_d.older       = !a_q.flush && slow_older;
@@ -616,6 +671,10 @@ module adc_trk_rel
       a_onehot_q       <= '0;
       c_q              <= '0;
       chain_q          <= '0;
+      direct_onehot_q  <= '{default: '0};
+      chain_onehot_q   <= '0;
+      slow_onehot_q    <= '0;
+      pair_onehot_q    <= '0;
       direct_next_q[0] <= '0;
       direct_next_q[1] <= '0;
       slow_next_q      <= '0;
@@ -627,6 +686,10 @@ module adc_trk_rel
       a_onehot_q       <= a_onehot_d;
       c_q              <= c_d;
       chain_q          <= chain_d;
+      direct_onehot_q  <= direct_onehot_d;
+      chain_onehot_q   <= chain_onehot_d;
+      slow_onehot_q    <= slow_onehot_d;
+      pair_onehot_q    <= pair_onehot_d;
       direct_next_q[0] <= direct_next_d[0];
       direct_next_q[1] <= direct_next_d[1];
       slow_next_q      <= slow_next_d;
@@ -662,7 +725,15 @@ module adc_trk_rel
                                 table_i[table_i[chain_q.cand.thread].next]))
   `ADC_ASSERT(SlowNextCurrent, c_q.cand.valid |-> next_current(slow_next_q, table_i[slow_last],
                                                                table_i[table_i[slow_last].next]))
-  `ADC_ASSERT(OneHotThread, a_q.valid |-> (a_onehot_q == (thread_mask_t'(1) << a_q.thread)))
+  `ADC_ASSERT(OneHotThread, a_q.valid |-> (a_onehot_q == decode(a_q.thread)))
+  `ADC_ASSERT(OneHotDirect0, direct_q[0].cand.valid |-> (direct_onehot_q[0] == decode(
+                             direct_q[0].cand.thread)))
+  `ADC_ASSERT(OneHotDirect1, direct_q[1].cand.valid |-> (direct_onehot_q[1] == decode(
+                             direct_q[1].cand.thread)))
+  `ADC_ASSERT(OneHotChain, chain_q.cand.valid |-> (chain_onehot_q == decode(chain_q.cand.thread)))
+  `ADC_ASSERT(OneHotSlow, c_q.cand.valid |-> (slow_onehot_q == decode(c_q.cand.thread)))
+  `ADC_ASSERT(OneHotPair, (c_q.cand.valid && c_q.pair) |-> (pair_onehot_q == decode(c_q.pair_thread
+                          )))
   `ADC_COVER(CoverChainFromDirect, chain_found && (predicted_source == SRC_DIRECT0))
   `ADC_COVER(CoverChainFromSlow, chain_found && (predicted_source == SRC_SLOW))
 
