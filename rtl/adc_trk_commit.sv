@@ -46,6 +46,10 @@ module adc_trk_commit
     output logic    slow_first_o,
     output logic    skid_busy_o,
 
+    // Successor of every possible last thread, and which one becomes head
+    output thread_ref_t       slot_next_o    [5],
+    output logic        [4:0] slot_next_sel_o,
+
     // Thread table updates
     output unlink_t      unlink_o[2],
     output thread_ref_t  head_o,
@@ -274,7 +278,12 @@ module adc_trk_commit
         if (direct_onehot_i[port][t]) next_of_direct[port] = next_of_direct[port] | next;
       end
     end
-    next_of_slow = pair_ok ? next_of_pair : next_of_cand;
+    next_of_slow   = pair_ok ? next_of_pair : next_of_cand;
+    slot_next_o[0] = next_of_cand;
+    slot_next_o[1] = next_of_pair;
+    slot_next_o[2] = next_of_chain;
+    slot_next_o[3] = next_of_direct[0];
+    slot_next_o[4] = next_of_direct[1];
     unique case (source)
       SRC_SLOW: next_after = next_of_slow;
       SRC_CHAIN: next_after = next_of_chain;
@@ -283,6 +292,12 @@ module adc_trk_commit
       default: next_after = '0;
     endcase
   end
+
+  assign slot_next_sel_o[0] = (source == SRC_SLOW) && !pair_ok;
+  assign slot_next_sel_o[1] = (source == SRC_SLOW) && pair_ok;
+  assign slot_next_sel_o[2] = source == SRC_CHAIN;
+  assign slot_next_sel_o[3] = source == SRC_DIRECT0;
+  assign slot_next_sel_o[4] = source == SRC_DIRECT1;
 
   // Flush candidates come only through the shared path, so the flush outcomes of the commit
   // are looked up from the shared-path register rather than from the winner, whose thread is

@@ -150,11 +150,14 @@ module adc_trk_rel
   );
 
   // Commit
-  source_e source;
-  logic    fire;
-  logic    pair_ok;
-  logic    slow_first;
-  logic    skid_busy;
+  source_e           source;
+  logic              fire;
+  logic              pair_ok;
+  logic              slow_first;
+  logic              skid_busy;
+
+  thread_ref_t       slot_next     [5];
+  logic        [4:0] slot_next_sel;
 
   adc_trk_commit #(
       .BUILD(BUILD)
@@ -185,6 +188,8 @@ module adc_trk_rel
       .pair_ok_o      (pair_ok),
       .slow_first_o   (slow_first),
       .skid_busy_o    (skid_busy),
+      .slot_next_o    (slot_next),
+      .slot_next_sel_o(slot_next_sel),
       .unlink_o       (unlink_o),
       .head_o         (head_o),
       .revoke_o       (revoke_o),
@@ -222,6 +227,32 @@ module adc_trk_rel
     return head.valid && (head.thread == thread);
   endfunction
 
+  // The commit's source waits for the parity of the RAM data. We compare a thread with the
+  // successor and the unlinked thread of every possible source first, and let the source pick
+  // a single bit afterwards.
+  function automatic logic heads_next(thread_ref_t next[5], logic [4:0] select, thread_t thread);
+    logic hit;
+    hit = 1'b0;
+    for (int k = 0; k < 5; k++) begin
+      hit = hit || (select[k] && next[k].valid && (next[k].thread == thread));
+    end
+    return hit;
+  endfunction
+
+  thread_t source_thread[4];
+
+  assign source_thread[0] = c_q.cand.thread;
+  assign source_thread[1] = chain_q.cand.thread;
+  assign source_thread[2] = direct_q[0].cand.thread;
+  assign source_thread[3] = direct_q[1].cand.thread;
+
+  function automatic logic unlinked(source_e slot, thread_t by_source[4], thread_t thread);
+    return ((slot == SRC_SLOW) && (by_source[0] == thread)) ||
+           ((slot == SRC_CHAIN) && (by_source[1] == thread)) ||
+           ((slot == SRC_DIRECT0) && (by_source[2] == thread)) ||
+           ((slot == SRC_DIRECT1) && (by_source[3] == thread));
+  endfunction
+
   function automatic thread_mask_t decode(thread_t thread);
     return thread_mask_t'(1) << thread;
   endfunction
@@ -241,9 +272,10 @@ module adc_trk_rel
 
   // Only the thread and domain of the candidate are compared.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic leaves(unlink_t unlink[2], hold_t written, cand_t cand);
-    return cand.valid && ((unlink[0].valid && (unlink[0].thread == cand.thread)) ||
-                          (unlink[1].valid && (unlink[1].thread == cand.thread)) ||
+  function automatic logic leaves(source_e slot, thread_t by_source[4], unlink_t pair_unlink,
+                                  hold_t written, cand_t cand);
+    return cand.valid && (unlinked(slot, by_source, cand.thread) ||
+                          (pair_unlink.valid && (pair_unlink.thread == cand.thread)) ||
                           (written.valid && (written.domain == cand.domain)));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -257,13 +289,14 @@ module adc_trk_rel
       direct_onehot_d[port] = direct_onehot_q[port];
       direct_next_d[port] = direct_follow[port];
       leave = (source == ((port == 0) ? SRC_DIRECT0 : SRC_DIRECT1)) ||
-              direct_q[port].blocked || leaves(unlink_o, insert_written_i, direct_q[port].cand);
+              direct_q[port].blocked || leaves(source, source_thread, unlink_o[1], insert_written_i,
+                                               direct_q[port].cand);
       if (leave) begin
         direct_d[port].cand.valid = 1'b0;
       end
       thread = cmp_i[port].thread;
-      if (!direct_d[port].cand.valid && cmp_i[port].accept && (table_i[thread].head || becomes_head(
-              head_o, thread
+      if (!direct_d[port].cand.valid && cmp_i[port].accept && (table_i[thread].head || heads_next(
+              slot_next, slot_next_sel, thread
           )) && !(insert_written_i.valid && (insert_written_i.domain == cmp_domain_i[port]))) begin
         direct_d[port].cand.valid        = 1'b1;
         direct_d[port].cand.thread       = thread;
@@ -349,10 +382,10 @@ module adc_trk_rel
     return written.valid && (written.domain == domain);
   endfunction
 
-  assign expiry_take = expire_i.valid && (table_i[expire_i.thread].head || becomes_head(
-      head_o, expire_i.thread
+  assign expiry_take = expire_i.valid && (table_i[expire_i.thread].head || heads_next(
+      slot_next, slot_next_sel, expire_i.thread
   ));
-  assign a_leave = leaves(unlink_o, insert_written_i, a_q);
+  assign a_leave = leaves(source, source_thread, unlink_o[1], insert_written_i, a_q);
   // The shared path moves on from flops and the predicted chain alone. A candidate that
   // another commit takes away in this cycle is dropped on its way into the next register.
   assign a_free = !a_q.valid || a_grant;
@@ -725,6 +758,18 @@ module adc_trk_rel
                                 table_i[table_i[chain_q.cand.thread].next]))
   `ADC_ASSERT(SlowNextCurrent, c_q.cand.valid |-> next_current(slow_next_q, table_i[slow_last],
                                                                table_i[table_i[slow_last].next]))
+  `ADC_ASSERT(HeadsNextDirect0, heads_next(slot_next, slot_next_sel, cmp_i[0].thread
+              ) == becomes_head(head_o, cmp_i[0].thread))
+  `ADC_ASSERT(HeadsNextDirect1, heads_next(slot_next, slot_next_sel, cmp_i[1].thread
+              ) == becomes_head(head_o, cmp_i[1].thread))
+  `ADC_ASSERT(HeadsNextExpiry, heads_next(slot_next, slot_next_sel, expire_i.thread
+              ) == becomes_head(head_o, expire_i.thread))
+  `ADC_ASSERT(UnlinkedShared, unlinked(source, source_thread, a_q.thread
+              ) == (unlink_o[0].valid && (unlink_o[0].thread == a_q.thread)))
+  `ADC_ASSERT(UnlinkedDirect0, unlinked(source, source_thread, direct_q[0].cand.thread
+              ) == (unlink_o[0].valid && (unlink_o[0].thread == direct_q[0].cand.thread)))
+  `ADC_ASSERT(UnlinkedDirect1, unlinked(source, source_thread, direct_q[1].cand.thread
+              ) == (unlink_o[0].valid && (unlink_o[0].thread == direct_q[1].cand.thread)))
   `ADC_ASSERT(OneHotThread, a_q.valid |-> (a_onehot_q == decode(a_q.thread)))
   `ADC_ASSERT(OneHotDirect0, direct_q[0].cand.valid |-> (direct_onehot_q[0] == decode(
                              direct_q[0].cand.thread)))
