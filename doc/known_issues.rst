@@ -33,19 +33,44 @@ Missed targets
        slack of that run is -268 ps, from the release engine's direct
        candidates into its mask pick and shared-path registers. No path was fixed by
        relaxing the clock.
-   * - The release engine's round-robin pick misses the clock in a
-       synthesis of the tracker alone.
-     - After the release and re-tag changes the tracker alone misses by
-       135.6 ps at the slow corner, from the thread of the chain
-       register through the busy mask, the pick and the selected entry
-       into the shared-path register. The decoder of each candidate's
-       thread feeds both the busy mask and the table lookups of that
-       thread. The shared-path register already keeps a one-hot copy for
-       the busy mask, and the chain, direct and commit registers need
-       the same. The full design has not been synthesized again since.
-       Successive syntheses of the tracker alone moved single path
-       groups by up to 200 ps after small RTL changes elsewhere, so a
-       gain on one path is judged over more than one run.
+   * - The order tracker alone does not keep its slack over 50 ps in
+       every synthesis at the slow corner.
+     - Every candidate register of the release engine now keeps a
+       one-hot copy of its thread for the busy mask and the table
+       selects, and the head and unlink checks of the commit are
+       compared against every source before the source is known. The
+       tracker alone was synthesized with and without the second change,
+       in the ingress build and, from the same file list, with the
+       tracker's build parameter set to egress (results below, in ps). The worst path of the low runs
+       goes from the thread of a completion register through its
+       thread-table lookup, the completion accept and the expiry's race
+       check into the shared-path register and its one-hot copy. The
+       completion register has no one-hot copy of its thread yet. That
+       path moved by about 270 ps between runs in which its logic did
+       not change, so a single run does not rank the two versions.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Build
+            - One-hot copies
+            - Also source compares
+          * - Ingress
+            - +2.0
+            - -139.0
+          * - Egress parameter
+            - -241.5
+            - +53.9
+
+       The second change shortens the worst tracker path of the last
+       full egress synthesis (-316.5), from the parity check of the
+       record RAM through the commit's source into the direct
+       registers, which a run of the tracker alone does not show. In
+       the +2.0 run the worst path is the domain table's write address,
+       and in the +53.9 run a thread-table entry. The release engine's
+       own worst path in those runs is the shared-path register at
+       +90.2 and +71.3. The full design has not been synthesized with
+       these changes.
 
 Verification not yet done
 -------------------------

@@ -504,6 +504,30 @@ copy marked valid matches the table and that a missed successor is
 running, so the chain decisions are the same as with a direct read of
 the table.
 
+Each candidate register also keeps its thread as a one-hot vector next
+to the binary thread. This holds for the two direct registers, the chain
+register, the shared-path register, and the shared-path commit register
+with the thread of its pair. The vectors build the busy mask that keeps
+candidates out of the releasable mask, and they select each candidate's
+entry from the thread table as an AND-OR over all entries. We do this
+because a decoder of the binary thread would otherwise sit in front of
+both and carry the load of every table lookup of that thread. The binary
+thread is still used for compares and RAM addresses. An assertion checks
+for every valid candidate that its vector equals the decode of its
+thread.
+
+The source of the slot is known late in the cycle, because it waits
+for the parity check of the RAM data. Two decisions of the engine
+depend on it. A completing or expiring thread may be taken as a
+candidate when it becomes head through this slot, and a waiting
+candidate leaves its register when this slot unlinks its thread. The
+commit therefore offers the successor of every possible last thread
+(shared-path candidate, its pair, chain and both direct candidates)
+together with a select vector. Each thread is compared with these
+successors and with the thread of every candidate register before the
+source is known, and the source then only picks one compare result. Assertions check that both forms agree with
+``head_o`` and ``unlink_o``.
+
 The chain limit is applied at commit, not when the chain is formed.
 After 8 consecutive chained commits (``CHAIN_LIMIT``), each further
 chain candidate commits only if no direct candidate and no shared-path
