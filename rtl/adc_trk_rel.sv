@@ -87,8 +87,8 @@ module adc_trk_rel
   endfunction
 
   // Registers
-  direct_t      direct_q     [2];
-  direct_t      direct_d     [2];
+  direct_t      direct_q       [2];
+  direct_t      direct_d       [2];
   cand_t        a_q;
   cand_t        a_d;
   slow_t        c_q;
@@ -96,9 +96,19 @@ module adc_trk_rel
   chain_t       chain_q;
   chain_t       chain_d;
 
+  // One-hot copies of the candidate threads
+  thread_mask_t direct_onehot_q[2];
+  thread_mask_t direct_onehot_d[2];
+  thread_mask_t chain_onehot_q;
+  thread_mask_t chain_onehot_d;
+  thread_mask_t slow_onehot_q;
+  thread_mask_t slow_onehot_d;
+  thread_mask_t pair_onehot_q;
+  thread_mask_t pair_onehot_d;
+
   // Successor of each candidate, read from the table one cycle ahead
-  thread_ref_t  direct_next_q[2];
-  thread_ref_t  direct_next_d[2];
+  thread_ref_t  direct_next_q  [2];
+  thread_ref_t  direct_next_d  [2];
   thread_ref_t  slow_next_q;
   thread_ref_t  slow_next_d;
   thread_ref_t  chain_next_q;
@@ -140,11 +150,14 @@ module adc_trk_rel
   );
 
   // Commit
-  source_e source;
-  logic    fire;
-  logic    pair_ok;
-  logic    slow_first;
-  logic    skid_busy;
+  source_e           source;
+  logic              fire;
+  logic              pair_ok;
+  logic              slow_first;
+  logic              skid_busy;
+
+  thread_ref_t       slot_next     [5];
+  logic        [4:0] slot_next_sel;
 
   adc_trk_commit #(
       .BUILD(BUILD)
@@ -155,6 +168,10 @@ module adc_trk_rel
       .direct_i       (direct_q),
       .slow_i         (c_q),
       .chain_i        (chain_q),
+      .direct_onehot_i(direct_onehot_q),
+      .slow_onehot_i  (slow_onehot_q),
+      .pair_onehot_i  (pair_onehot_q),
+      .chain_onehot_i (chain_onehot_q),
       .hold_insert_i  (hold_insert_i),
       .hold_flush_i   (hold_flush_i),
       .insert_ready_i (insert_ready_i),
@@ -171,6 +188,8 @@ module adc_trk_rel
       .pair_ok_o      (pair_ok),
       .slow_first_o   (slow_first),
       .skid_busy_o    (skid_busy),
+      .slot_next_o    (slot_next),
+      .slot_next_sel_o(slot_next_sel),
       .unlink_o       (unlink_o),
       .head_o         (head_o),
       .revoke_o       (revoke_o),
@@ -208,11 +227,55 @@ module adc_trk_rel
     return head.valid && (head.thread == thread);
   endfunction
 
+  // The commit's source waits for the parity of the RAM data. We compare a thread with the
+  // successor and the unlinked thread of every possible source first, and let the source pick
+  // a single bit afterwards.
+  function automatic logic heads_next(thread_ref_t next[5], logic [4:0] select, thread_t thread);
+    logic hit;
+    hit = 1'b0;
+    for (int k = 0; k < 5; k++) begin
+      hit = hit || (select[k] && next[k].valid && (next[k].thread == thread));
+    end
+    return hit;
+  endfunction
+
+  thread_t source_thread[4];
+
+  assign source_thread[0] = c_q.cand.thread;
+  assign source_thread[1] = chain_q.cand.thread;
+  assign source_thread[2] = direct_q[0].cand.thread;
+  assign source_thread[3] = direct_q[1].cand.thread;
+
+  function automatic logic unlinked(source_e slot, thread_t by_source[4], thread_t thread);
+    return ((slot == SRC_SLOW) && (by_source[0] == thread)) ||
+           ((slot == SRC_CHAIN) && (by_source[1] == thread)) ||
+           ((slot == SRC_DIRECT0) && (by_source[2] == thread)) ||
+           ((slot == SRC_DIRECT1) && (by_source[3] == thread));
+  endfunction
+
+  function automatic thread_mask_t decode(thread_t thread);
+    return thread_mask_t'(1) << thread;
+  endfunction
+
+  // Successor of each direct candidate, selected by its one-hot copy
+  thread_ref_t direct_follow[2];
+
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      direct_follow[port] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (direct_onehot_q[port][t])
+          direct_follow[port] = direct_follow[port] | next_of(table_i[t]);
+      end
+    end
+  end
+
   // Only the thread and domain of the candidate are compared.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic leaves(unlink_t unlink[2], hold_t written, cand_t cand);
-    return cand.valid && ((unlink[0].valid && (unlink[0].thread == cand.thread)) ||
-                          (unlink[1].valid && (unlink[1].thread == cand.thread)) ||
+  function automatic logic leaves(source_e slot, thread_t by_source[4], unlink_t pair_unlink,
+                                  hold_t written, cand_t cand);
+    return cand.valid && (unlinked(slot, by_source, cand.thread) ||
+                          (pair_unlink.valid && (pair_unlink.thread == cand.thread)) ||
                           (written.valid && (written.domain == cand.domain)));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -223,15 +286,17 @@ module adc_trk_rel
       logic    leave;
       thread_t thread;
       direct_d[port] = direct_q[port];
-      direct_next_d[port] = next_of(table_i[direct_q[port].cand.thread]);
+      direct_onehot_d[port] = direct_onehot_q[port];
+      direct_next_d[port] = direct_follow[port];
       leave = (source == ((port == 0) ? SRC_DIRECT0 : SRC_DIRECT1)) ||
-              direct_q[port].blocked || leaves(unlink_o, insert_written_i, direct_q[port].cand);
+              direct_q[port].blocked || leaves(source, source_thread, unlink_o[1], insert_written_i,
+                                               direct_q[port].cand);
       if (leave) begin
         direct_d[port].cand.valid = 1'b0;
       end
       thread = cmp_i[port].thread;
-      if (!direct_d[port].cand.valid && cmp_i[port].accept && (table_i[thread].head || becomes_head(
-              head_o, thread
+      if (!direct_d[port].cand.valid && cmp_i[port].accept && (table_i[thread].head || heads_next(
+              slot_next, slot_next_sel, thread
           )) && !(insert_written_i.valid && (insert_written_i.domain == cmp_domain_i[port]))) begin
         direct_d[port].cand.valid        = 1'b1;
         direct_d[port].cand.thread       = thread;
@@ -247,6 +312,7 @@ module adc_trk_rel
         direct_d[port].older             = direct_older[port];
         direct_d[port].outcome           = cmp_outcome_i[port];
         direct_next_d[port]              = next_of(table_i[thread]);
+        direct_onehot_d[port]            = decode(thread);
       end
     end
   end
@@ -270,12 +336,12 @@ module adc_trk_rel
   always_comb begin
     busy_mask = '0;
     for (int port = 0; port < 2; port++) begin
-      if (direct_q[port].cand.valid) busy_mask[direct_q[port].cand.thread] = 1'b1;
+      if (direct_q[port].cand.valid) busy_mask = busy_mask | direct_onehot_q[port];
     end
-    if (chain_q.cand.valid) busy_mask[chain_q.cand.thread] = 1'b1;
+    if (chain_q.cand.valid) busy_mask = busy_mask | chain_onehot_q;
     if (a_q.valid) busy_mask = busy_mask | a_onehot_q;
-    if (c_q.cand.valid) busy_mask[c_q.cand.thread] = 1'b1;
-    if (c_q.cand.valid && c_q.pair) busy_mask[c_q.pair_thread] = 1'b1;
+    if (c_q.cand.valid) busy_mask = busy_mask | slow_onehot_q;
+    if (c_q.cand.valid && c_q.pair) busy_mask = busy_mask | pair_onehot_q;
   end
 
   assign pick_request = releasable & ~busy_mask;
@@ -316,10 +382,10 @@ module adc_trk_rel
     return written.valid && (written.domain == domain);
   endfunction
 
-  assign expiry_take = expire_i.valid && (table_i[expire_i.thread].head || becomes_head(
-      head_o, expire_i.thread
+  assign expiry_take = expire_i.valid && (table_i[expire_i.thread].head || heads_next(
+      slot_next, slot_next_sel, expire_i.thread
   ));
-  assign a_leave = leaves(unlink_o, insert_written_i, a_q);
+  assign a_leave = leaves(source, source_thread, unlink_o[1], insert_written_i, a_q);
   // The shared path moves on from flops and the predicted chain alone. A candidate that
   // another commit takes away in this cycle is dropped on its way into the next register.
   assign a_free = !a_q.valid || a_grant;
@@ -356,8 +422,8 @@ module adc_trk_rel
     end
   end
 
-  // The shared-path thread is also kept one-hot for the busy mask, because the decoder of
-  // a_q.thread is shared with the table lookups of that thread and carries their load.
+  // The shared-path thread is also kept one-hot for the busy mask and its table lookup, so
+  // that neither waits for a decoder of a_q.thread.
   always_comb begin
     a_onehot_d = a_onehot_q;
     if (expiry_take) begin
@@ -384,7 +450,13 @@ module adc_trk_rel
   logic   pair_short;
   logic   chain_short;
 
-  assign a_entry    = table_i[a_q.thread];
+  always_comb begin
+    a_entry = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (a_onehot_q[t]) a_entry = a_entry | table_i[t];
+    end
+  end
+
   assign pair_entry = table_i[a_entry.next];
 
   // Short queries: any pending re-tag into the domain, no stamp compare
@@ -469,6 +541,18 @@ module adc_trk_rel
   end
 
   assign chain_entry = table_i[chain_next];
+
+  // The one-hot copy of the chain thread is decoded from each successor register before the
+  // source is known.
+  always_comb begin
+    unique case (predicted_source)
+      SRC_SLOW: chain_onehot_d = decode(slow_next_q.thread);
+      SRC_CHAIN: chain_onehot_d = decode(chain_next_q.thread);
+      SRC_DIRECT0: chain_onehot_d = decode(direct_next_q[0].thread);
+      SRC_DIRECT1: chain_onehot_d = decode(direct_next_q[1].thread);
+      default: chain_onehot_d = decode('0);
+    endcase
+  end
 
   // Successor checks for every possible source in parallel, so that the RAM ports do not
   // wait for the source choice before the second table lookup
@@ -580,8 +664,12 @@ module adc_trk_rel
   // Next shared-path commit register
   always_comb begin
     c_d = '0;
+    slow_onehot_d = '0;
+    pair_onehot_d = '0;
     slow_next_d = pair_found ? next_of(pair_entry) : next_of(a_entry);
     if (a_grant) begin
+      slow_onehot_d   = a_onehot_q;
+      pair_onehot_d   = decode(a_entry.next);
       c_d.cand        = a_q;
       c_d.blocked     = !a_q.flush && slow_pending;
       c_d.older       = !a_q.flush && slow_older;
@@ -616,6 +704,10 @@ module adc_trk_rel
       a_onehot_q       <= '0;
       c_q              <= '0;
       chain_q          <= '0;
+      direct_onehot_q  <= '{default: '0};
+      chain_onehot_q   <= '0;
+      slow_onehot_q    <= '0;
+      pair_onehot_q    <= '0;
       direct_next_q[0] <= '0;
       direct_next_q[1] <= '0;
       slow_next_q      <= '0;
@@ -627,6 +719,10 @@ module adc_trk_rel
       a_onehot_q       <= a_onehot_d;
       c_q              <= c_d;
       chain_q          <= chain_d;
+      direct_onehot_q  <= direct_onehot_d;
+      chain_onehot_q   <= chain_onehot_d;
+      slow_onehot_q    <= slow_onehot_d;
+      pair_onehot_q    <= pair_onehot_d;
       direct_next_q[0] <= direct_next_d[0];
       direct_next_q[1] <= direct_next_d[1];
       slow_next_q      <= slow_next_d;
@@ -662,7 +758,27 @@ module adc_trk_rel
                                 table_i[table_i[chain_q.cand.thread].next]))
   `ADC_ASSERT(SlowNextCurrent, c_q.cand.valid |-> next_current(slow_next_q, table_i[slow_last],
                                                                table_i[table_i[slow_last].next]))
-  `ADC_ASSERT(OneHotThread, a_q.valid |-> (a_onehot_q == (thread_mask_t'(1) << a_q.thread)))
+  `ADC_ASSERT(HeadsNextDirect0, heads_next(slot_next, slot_next_sel, cmp_i[0].thread
+              ) == becomes_head(head_o, cmp_i[0].thread))
+  `ADC_ASSERT(HeadsNextDirect1, heads_next(slot_next, slot_next_sel, cmp_i[1].thread
+              ) == becomes_head(head_o, cmp_i[1].thread))
+  `ADC_ASSERT(HeadsNextExpiry, heads_next(slot_next, slot_next_sel, expire_i.thread
+              ) == becomes_head(head_o, expire_i.thread))
+  `ADC_ASSERT(UnlinkedShared, unlinked(source, source_thread, a_q.thread
+              ) == (unlink_o[0].valid && (unlink_o[0].thread == a_q.thread)))
+  `ADC_ASSERT(UnlinkedDirect0, unlinked(source, source_thread, direct_q[0].cand.thread
+              ) == (unlink_o[0].valid && (unlink_o[0].thread == direct_q[0].cand.thread)))
+  `ADC_ASSERT(UnlinkedDirect1, unlinked(source, source_thread, direct_q[1].cand.thread
+              ) == (unlink_o[0].valid && (unlink_o[0].thread == direct_q[1].cand.thread)))
+  `ADC_ASSERT(OneHotThread, a_q.valid |-> (a_onehot_q == decode(a_q.thread)))
+  `ADC_ASSERT(OneHotDirect0, direct_q[0].cand.valid |-> (direct_onehot_q[0] == decode(
+                             direct_q[0].cand.thread)))
+  `ADC_ASSERT(OneHotDirect1, direct_q[1].cand.valid |-> (direct_onehot_q[1] == decode(
+                             direct_q[1].cand.thread)))
+  `ADC_ASSERT(OneHotChain, chain_q.cand.valid |-> (chain_onehot_q == decode(chain_q.cand.thread)))
+  `ADC_ASSERT(OneHotSlow, c_q.cand.valid |-> (slow_onehot_q == decode(c_q.cand.thread)))
+  `ADC_ASSERT(OneHotPair, (c_q.cand.valid && c_q.pair) |-> (pair_onehot_q == decode(c_q.pair_thread
+                          )))
   `ADC_COVER(CoverChainFromDirect, chain_found && (predicted_source == SRC_DIRECT0))
   `ADC_COVER(CoverChainFromSlow, chain_found && (predicted_source == SRC_SLOW))
 
