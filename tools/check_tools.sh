@@ -2,7 +2,7 @@
 # Fails unless every tool the flow calls is on PATH, and prints their versions
 set -euo pipefail
 status=0
-for tool in verilator slang verible-verilog-format gatesyn poppy; do
+for tool in verilator verilator_coverage slang verible-verilog-format gatesyn poppy sby yosys yosys-abc yices-smt2; do
   if ! command -v "$tool" >/dev/null; then
     echo "missing tool: $tool" >&2
     status=1
@@ -13,3 +13,5 @@ verilator --version
 slang --version | head -1
 gatesyn --version | head -1
 poppy --version | head -1
+sby --version | head -1
+yosys -V | head -1
