@@ -15,24 +15,27 @@ Missed targets
    * - Issue
      - Reason
    * - The clock of 2.08 ns is not met at the slow corner.
-     - ``make synth`` times the full design of both builds. Setup at the
-       fast corner and hold at the fast corner pass, setup at the slow
-       corner fails by 257.5 ps (ingress) and 128.1 ps (egress). The
-       worst paths are in the order tracker (the release engine's direct
-       candidate into its shared-path register, and the re-tag
-       inserter's domain into the free-thread set). The dispatcher's
-       pick-and-clear loop (-142 ps) and the semaphore unit's unlink
-       pick and grant selection (-118 ps) also fail in the ingress
-       build. In a synthesis of the tracker alone the link stage, from
-       the domain-table read through the tail check into all 256
-       thread-table entries, missed by 174 ps, and the semaphore unit
-       alone misses by 36 ps. The link now writes the thread table one
-       cycle after its check. In the tracker-alone run its paths now
-       have at least +241 ps, and the commit's paths into the head and
-       turn flags, which its write also depends on, +229 ps. The worst
-       slack of that run is -268 ps, from the release engine's direct
-       candidates into its mask pick and shared-path registers. No path was fixed by
-       relaxing the clock.
+     - ``make synth`` times the full design of both builds. Setup and
+       hold at the fast corner pass. Setup at the slow corner fails by
+       151.3 ps (ingress) and 193.8 ps (egress), against 257.5 ps and
+       128.1 ps before this round of timing work. The worst ingress
+       paths run from the completion intake's register
+       (``g_port[*].u_cmp.data_q``) into the thread table and into the
+       shared-path register of the release engine. The worst egress
+       paths run from the semaphore unit's request register
+       (``req_q``) into its pending flags (``pend_q``), a net that fans
+       out to every thread. Neither path has had a round of changes
+       yet. The paths that had their rounds now pass in the full
+       design or in the unit alone: the link stage (+229 ps, tracker
+       alone), the dispatcher's pick (+131 ps, full design), the
+       semaphore unit's unlink and append paths (clear of the 500
+       worst endpoints, unit alone), the re-tag inserter's domain into
+       the free-thread set (gone from the worst endpoints). Syntheses
+       moved single path groups by up to 270 ps after small RTL changes
+       elsewhere, so unit-alone figures only rank changes roughly. The
+       next step is a one-hot copy of the completion register's thread
+       in ``adc_trk_cmp`` and a registered, decoded request thread in
+       the semaphore unit. No path was fixed by relaxing the clock.
    * - The order tracker alone does not keep its slack over 50 ps in
        every synthesis at the slow corner.
      - Every candidate register of the release engine now keeps a
@@ -69,8 +72,8 @@ Missed targets
        the +2.0 run the worst path is the domain table's write address,
        and in the +53.9 run a thread-table entry. The release engine's
        own worst path in those runs is the shared-path register at
-       +90.2 and +71.3. The full design has not been synthesized with
-       these changes.
+       +90.2 and +71.3. The full design synthesized with these changes
+       gives the figures of the entry above.
 
 Failing tests
 -------------
@@ -84,18 +87,25 @@ so that they run in every CI run without failing it.
 
    * - Test
      - Reason
-   * - ``random`` in the egress build with seed 12, on both simulators.
+   * - ``random`` (egress, seed 12), ``malformed`` (ingress, 61),
+       ``throughput`` (ingress, 81), ``throughput_retag`` (egress, 82),
+       ``wdog_limit_lower`` (egress, 191) and ``expiry_storm`` (egress,
+       263), on the team simulator, and the same runs under Verilator
+       in ``make coverage``.
      - The progress assertion ``HeadProgress`` (``dv/tb/adc_tb_props.sv``)
-       fires: a finished head (thread 24) waited 264 cycles
-       (``NUM_THREADS`` + 8, the assertion's bound) with ``rel_ready_i``
-       high and no older re-tag into its domain pending. Records, order
-       and counters of the test are otherwise as the model predicts. The
-       cause has not been traced. One possible mechanism, read from the
-       tracker chapter and not confirmed in the trace, is that a
-       shared-path candidate that loses to a chain is dropped and waits
-       for the round-robin to come around again, so the wait of a head
-       under full load is not bounded by the thread count. The bound of
-       the release engine's fairness is therefore not established.
+       fires: a finished head waited 264 cycles (``NUM_THREADS`` + 8,
+       the assertion's own bound) with ``rel_ready_i`` high and no
+       older re-tag into its domain pending. Records, order, counters
+       and the error log of these tests are otherwise as the model
+       predicts, and their MEASURE figures are reported. Under full load
+       up to 256 finished heads share one release per cycle through the
+       round-robin pick, and each pick can be followed by a chain of up
+       to eight releases, so the bound is below what the release engine
+       guarantees. Also, a shared-path candidate that loses to a chain
+       is dropped and waits for the round-robin to come around again
+       (tracker chapter, Commit), so no bound has been derived yet. The
+       specification states none either. Until one is derived and
+       stated, these runs stay listed.
 
 Verification not yet done
 -------------------------
@@ -208,11 +218,6 @@ Verification not yet done
        when its predecessor skips in either link stage, and the
        semaphore unit reads only that flag, but the request itself was
        not driven.
-   * - Throughput of the delayed link is measured with the dispatcher as
-       it was before it.
-     - The delayed link adds a cycle between the dispatcher's pick and
-       the dispatch. A change of the dispatcher that adds another one
-       needs ``tb_top throughput`` run again with both.
    * - Planted fault m02 is waived.
      - It changes the reset value of the watchdog's enable flag, which
        only gates threads that are armed, and arming is reset with it.
@@ -228,6 +233,11 @@ Design weaknesses
 
    * - Issue
      - Reason
+   * - ``adc_trk_rel.sv`` holds about 640 lines of logic.
+     - The one-hot candidate copies and the parallel source compares of
+       the timing work took it past the team's guide of about 600
+       lines. The candidate registers with their copies are the part to
+       move into a module of their own.
    * - A flush can release drops of a domain ahead of an older packet
        re-tagged into it.
      - A flush cannot wait for a pending re-tag into its domain,

@@ -40,17 +40,19 @@ selected by the top-level parameter `BUILD`: ingress (64 fabric queues, one copy
 
 ## Features
 
-- One dispatch per cycle to the enabled core with the most free threads, 32-bit dispatch
-  sequence numbers and a stamp-span guard.
-- Per-domain in-flight lists with a two-bank domain table, tail forwarding and a link check, so
-  back-to-back dispatches into one domain link at one per cycle.
+- One dispatch per cycle to the enabled core with the most free threads, picked one cycle ahead,
+  32-bit dispatch sequence numbers and a stamp-span guard.
+- Per-domain in-flight lists with a two-bank domain table, tail forwarding and a link check, and
+  a thread-table write one stage after the check, so back-to-back dispatches into one domain
+  link at one per cycle.
 - Two completion ports (threads 0 to 127 and 128 to 255), classification of duplicate, late,
   unknown, wrong-port and malformed completions.
 - Release engine at one packet per cycle with chaining, a chain limit, a direct path from the
   completion pipeline and expiry preemption; re-tag into another domain ordered by dispatch
   stamp; copies (egress build) in copy order.
 - 64 ordered or unordered semaphores with one pending request per thread, sequence-number checks
-  on every message, automatic release on completion and revoke on expiry.
+  on every message (the numbers are kept in a RAM with parity), automatic release on completion
+  and revoke on expiry.
 - Per-thread watchdog timed from each thread's own dispatch, synthesized drops, quarantine with a
   two-condition rejoin, parity on every RAM and the semaphore table, in-order flush of a domain.
 - APB4 registers, 32-bit counters, an error log and a level interrupt. The C register header is
@@ -58,6 +60,19 @@ selected by the top-level parameter `BUILD`: ingress (64 fabric queues, one copy
 
 The specification, interface, tracker and semaphore chapters, verification plan, design review
 and known issues are in `doc/` (reStructuredText, start at `doc/index.rst`).
+
+## Sizes
+
+The sizes are build parameters of the one RTL: cores, threads per core, domains and semaphores
+come from the defines `ADC_NUM_CORES`, `ADC_THREADS_PER_CORE`, `ADC_NUM_DOMAINS` and
+`ADC_NUM_SEMS`, whose defaults in `rtl/adc_pkg.sv` are the full size that ships (64, 4, 4,096,
+64). Every width derived from them follows. `rtl/adc_reduced.f` holds the reduced configuration
+(8 cores of 4 threads, 256 domains, 8 semaphores), which keeps every feature, both completion
+ports and the expiry pair. It is linted in `make lint`, runs its own top-level and unit tests in
+`make test` (builds `ingress_reduced` and `egress_reduced` in the test lists), and is the
+configuration that `make pnr` lays out. The formal proofs run at still smaller sizes through the
+same defines (`formal/sby/README.rst`). The register map keeps its offsets and field positions
+in every configuration (`sw/adc_regs.h`, interface document, section Registers).
 
 ## Measured results
 
@@ -74,15 +89,21 @@ the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`.
 
 `make test` runs the same long test with 20,000 packets. `make test-long` is not part of CI.
 
-Synthesis and timing, from `make synth` (slow corner RVT SS, fast corner FF, 2.08 ns):
+Synthesis and timing of the full-size design, from `make synth` (slow corner RVT SS, fast corner
+FF, 2.08 ns), after the timing work on the tracker's link stage, release engine and re-tag
+inserter, the dispatcher and the semaphore unit:
 
 | Build | Setup, slow corner | Setup, fast corner | Hold, fast corner | Cells | Flops | Macros | Area |
 |---|---|---|---|---|---|---|---|
-| ingress | -257.5 ps | +786.9 ps | +7.0 ps | 436,632 | 62,293 | 12 | 65,977 um2 |
-| egress | -128.1 ps | +844.8 ps | +7.0 ps | 458,061 | 63,148 | 14 | 68,378 um2 |
+| ingress | -151.3 ps | +793.8 ps | +7.0 ps | 416,508 | 56,926 | 14 | 63,899 um2 |
+| egress | -193.8 ps | +799.4 ps | +5.9 ps | 418,132 | 57,814 | 16 | 65,064 um2 |
 
-The slow corner misses the clock. The failing paths and the work left are listed in
-`doc/known_issues.rst`.
+The slow corner still misses the clock, in ingress from the completion intake's registers into
+the tracker's thread table, and in egress from the semaphore unit's request register into its
+pending flags. The paths and the work left are listed in `doc/known_issues.rst`. The dispatcher
+and the link stage, which failed before, now have margin (at least +131 ps and +229 ps in the
+runs listed there). Moving the semaphore unit's sequence numbers into a RAM removed about 8,000
+flops, which with the other changes took the flop count from 62,293 to 56,926 (ingress).
 
 ## Layout
 
@@ -114,9 +135,11 @@ part of `make pnr`) has not passed yet. `make pnr` and `make gate` are not part 
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verilator `-Wall` and slang on both builds at full and reduced size, and the RTL's Verible formatting (`rtl/verible_format.flags`) |
 | `make elab` | Synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
-| `make test` | Every unit and top-level test on the team simulator, the unit tests and a top-level subset on Verilator; prints `N passed, N failed` |
+| `make test` | Every unit and top-level test on the team simulator, and the unit tests on Verilator; prints `N passed, N failed` |
+| `make coverage` | Line, branch and cover-point coverage under Verilator over the unit tests and the top-level tests of `dv/tb/tests_verilator.txt`, per build, against 90% and the exclusions of `dv/cov/exclusions.txt` |
+| `make formal` | The bounded proofs of `formal/sby/` on the tracker and the semaphore unit at small sizes |
 | `make test-long` | One million packets per build |
 | `make model` | The Murphi models of the ordering protocol (needs the `rumur` package; outside CI) |
 | `make mutants` | The planted-fault table in `dv/mutants/mutants.tsv` against its tests |
@@ -124,11 +147,15 @@ part of `make pnr`) has not passed yet. `make pnr` and `make gate` are not part 
 | `make pnr` | Layout of the reduced configuration of both builds, then the equivalence check of each routed netlist (outside CI) |
 | `make gate` | The synthesized reduced netlists in the simulator: reset check from X and the smoke test (outside CI) |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab` and `make test`. The tools and the steps
-they run are listed in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants`, `make test`, the register
+header check, `make coverage` and `make formal`, and closes with the test tally. Tests listed in
+`dv/known_fails.txt` run but do not fail CI. The tools and the steps they run are listed in
+`tools/README.rst`.
 
 ## Not yet there
 
-See `doc/known_issues.rst` for the list with reasons. In short: timing closure of the full
-design at 2.08 ns, line and branch coverage, formal proofs and an equivalence proof of the
-routed netlists have not been done, and the layout covers the reduced configuration only.
+This is not release 1.0. See `doc/known_issues.rst` for the list with reasons. In short: the
+full design misses 2.08 ns at the slow corner by 151.3 ps (ingress) and 193.8 ps (egress), the
+routed netlists are not yet proved equal to the RTL, the layout covers the reduced configuration
+only, the formal proofs are bounded and shallow, and one random top-level test trips the
+release engine's progress assertion.
