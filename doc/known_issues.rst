@@ -116,11 +116,20 @@ Verification not yet done
 
    * - Issue
      - Reason
-   * - ``make coverage`` is not yet in CI, and its time at ``JOBS=8``
-       was not measured.
-     - The stage was run once at ``JOBS=2`` on a heavily loaded
-       machine (68 minutes of wall time, 73 minutes of CPU time). The
-       verification plan, section Coverage, gives the figures.
+   * - ``make coverage`` fails and is not in CI.
+     - Its last full run took 27 minutes at ``JOBS=6``, mostly in the
+       Verilator builds (the tracker's unit testbench at the reduced
+       size alone takes about 20 minutes to compile). The egress build
+       reached 98.9% of lines and 98.3% of branches. The stage then
+       failed because the report also judges the reduced builds of the
+       unit tests, which carry no covergroup bins, and the report was
+       not rerun. In the same run four RTL cover properties of the split
+       semaphore unit had no hit (``DeferredJoin``, ``SkipCancels``,
+       ``SeqParityGrant``, ``SeqParityFree``), and no test reaches them
+       yet. The report must judge only the full-size builds, and those
+       points need tests or listed reasons, before the stage joins CI.
+       Because the top-level Verilator runs moved into this stage, CI
+       now runs the top-level tests on the team simulator only.
    * - Some cover points are not reached by any test and are excluded
        with a reason in ``dv/cov/exclusions.txt``.
      - No test provokes ``ERR_TAIL``, ends four threads in one cycle

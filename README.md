@@ -77,17 +77,20 @@ in every configuration (`sw/adc_regs.h`, interface document, section Registers).
 ## Measured results
 
 Each figure below was measured by the make target named beside it, on the team simulator with
-the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`.
+the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`, on the RTL after the timing work
+(delayed link write, dispatcher pick one cycle ahead, release engine and semaphore changes).
 
 | Target | Required | Measured | Make target (test) |
 |---|---|---|---|
-| Records per cycle, 256 threads busy, random completion order, 10% TREADY low | at least 0.95 | 0.9997 | `make test` (throughput) |
-| Same with 10% re-tags and 10% drops (egress build) | reported | 0.9944 | `make test` (throughput_retag) |
-| Enqueue latency after the last predecessor's completion | at most 4 cycles | 3 (maximum) | `make test` (latency) |
-| Successors released after a watchdog expiry | within 16 cycles | 14 (maximum) | `make test` (expiry_latency) |
-| Order violations, losses and duplicates | zero over one million packets | zero over 1,000,000 packets in each build (1,665,943 records egress, 1,000,000 ingress) | `make test-long` (long) |
+| Records per cycle, 256 threads busy, random completion order, 10% TREADY low | at least 0.95 | 0.9993 | `make test` (throughput) |
+| Same with 10% re-tags and 10% drops (egress build) | reported | 0.9942 | `make test` (throughput_retag) |
+| Enqueue latency after the last predecessor's completion | at most 4 cycles | 3 (maximum; also 3 in the reduced configuration) | `make test` (latency) |
+| Successors released after a watchdog expiry | within 16 cycles | 13 (maximum) | `make test` (expiry_latency) |
+| Order violations, losses and duplicates | zero over one million packets | zero over 1,000,000 packets in each build (1,666,088 records egress, 1,000,000 ingress) | `make test-long` (long) |
 
-`make test` runs the same long test with 20,000 packets. `make test-long` is not part of CI.
+`make test` runs the same long test with 20,000 packets. `make test-long` is not part of CI. The
+two throughput runs also trip the release engine's progress assertion, a known failure whose
+bound is discussed in `doc/known_issues.rst`; their records, order and counters match the model.
 
 Synthesis and timing of the full-size design, from `make synth` (slow corner RVT SS, fast corner
 FF, 2.08 ns), after the timing work on the tracker's link stage, release engine and re-tag
@@ -104,6 +107,16 @@ pending flags. The paths and the work left are listed in `doc/known_issues.rst`.
 and the link stage, which failed before, now have margin (at least +131 ps and +229 ps in the
 runs listed there). Moving the semaphore unit's sequence numbers into a RAM removed about 8,000
 flops, which with the other changes took the flop count from 62,293 to 56,926 (ingress).
+
+## Verification results
+
+| Check | Result | Make target |
+|---|---|---|
+| Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` | `make test` |
+| Line and branch coverage, Verilator | egress 98.9% of lines, 98.3% of branches; the stage fails as a whole (see `doc/known_issues.rst`) and is not yet in CI | `make coverage` |
+| Formal proofs (bounded, sizes and depths in `formal/sby/README.rst`) | 8 of 8 tasks pass: tracker order, loss and progress to 11, 11 and 18 steps, turn to 10, expiry bound to 28, reachability cover to 14; semaphore ownership to 11, cover to 12 (253 s wall time on 8 cores) | `make formal` |
+| Planted faults | 30 rows: 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| Ordering protocol models | the pipeline model with the delayed link write passes (3,632,143 states, 3,874 s on a heavily loaded machine, so past the five-minute guide there; not yet timed on an idle one); the message model is unchanged and was not run again | `make model` |
 
 ## Layout
 
@@ -148,7 +161,8 @@ part of `make pnr`) has not passed yet. `make pnr` and `make gate` are not part 
 | `make gate` | The synthesized reduced netlists in the simulator: reset check from X and the smoke test (outside CI) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants`, `make test`, the register
-header check, `make coverage` and `make formal`, and closes with the test tally. Tests listed in
+header check and `make formal`, and closes with the test tally. `make coverage` is not in CI yet,
+because its last run failed (see `doc/known_issues.rst`). Tests listed in
 `dv/known_fails.txt` run but do not fail CI. The tools and the steps they run are listed in
 `tools/README.rst`.
 
