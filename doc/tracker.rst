@@ -347,7 +347,9 @@ stops.
      - Work
    * - C0
      - Handshake. The completion is registered, together with the domain
-       of its thread, read from the table through the thread field.
+       of its thread, read from the table through the thread field. The
+       stamp is compared here, and the thread is registered a second
+       time as a one-hot hit vector.
    * - C1
      - Classification against the live thread table, outcome check,
        record RAM write, table update, direct selection and its query.
@@ -363,6 +365,25 @@ checked first (port 0 carries threads 0 to 127), then the stamp and
 state. A completion of a quarantined thread with a matching stamp is
 late and sets the ``freed`` flag. Both ports can write the table in the
 same cycle without conflict, because each owns its half of the threads.
+
+The stamp of an entry is only written by the link in L2, so C0 can
+compare the completion's stamp one cycle early. When L2 writes the
+completion's thread in the C0 cycle, the compare takes the stamp of the
+link instead of the table's, which is what C1 would read. A completion
+for the port's own thread whose stamp matches sets one bit of a hit
+register with one bit per thread of the port (128). In C1 the state is
+then read through that vector, so each entry finds out with one gate
+whether it is accepted or late, and the accept of the port is an OR of
+these bits. We do this because a decoder of the binary thread and a
+selection of the entry would otherwise sit between the completion
+register and the update of every entry. The state itself is still
+read in C1, from the live table.
+
+For example, a completion of thread 130 arrives on port 1 with the
+stamp held in entry 130. C0 sets bit 2 of port 1's hit register. In C1
+entry 130 is running, so its own accept bit is set, it becomes done in
+the same cycle, and the record is written at address 2 of the port's
+record RAM.
 
 The outcome check turns a malformed completion into a drop with status
 ``REC_DROP_MALFORMED`` and the completion's handle and length, and the
@@ -384,6 +405,13 @@ accepts a completion of it in this cycle. A completion with its handshake
 before E has already made the thread done, and one with its handshake in
 E wins in the shared stage. A completion whose handshake is in E + 1 or
 later finds the thread quarantined and is late.
+
+The expiry is checked the way a completion is. Its stamp is compared
+in E, with the link in L2 taken as the newer stamp, and the state is
+read in E + 1 through a one-hot copy of the expiry's thread. The race
+with a completion does not wait for the completion's accept. Whenever
+the expiry applies, its thread is running, so a completion in C1 for
+the same thread is accepted exactly when its stamp matched in C0.
 
 An applied expiry makes the thread quarantined, passed and ``synth``,
 clears its quarantine flags, logs ``ERR_TIMEOUT`` and sends
@@ -858,4 +886,6 @@ known values of every valid output, and these invariants:
   tail, and a tail still linked in L2 is in L2's domain.
 * The flush never searches a domain while a link of that domain is in
   L2.
-* The completion classification picks exactly one result.
+* The classification of a completion through the hit vector, and the
+  expiry check through its one-hot thread, agree with a read of the
+  live table through the binary thread.

@@ -86,6 +86,9 @@ module adc_trk
   logic                              cmp_ready        [          2];
   completion_t                       cmp_data         [          2];
   cmp_event_t                        cmp_event        [          2];
+  thread_mask_t                      cmp_accept       [          2];
+  thread_mask_t                      cmp_late         [          2];
+  thread_ref_t                       cmp_match        [          2];
   outcome_t                          cmp_outcome      [          2];
   domain_t                           cmp_domain       [          2];
   domain_t                           cmp_query_domain [          2];
@@ -146,7 +149,7 @@ module adc_trk
   // Expiry stage
   logic                              expire_valid_q;
   thread_t                           expire_thread_q;
-  stamp_t                            expire_stamp_q;
+  thread_mask_t                      expire_hot_q;
   thread_ref_t                       expire_apply;
   thread_ref_t                       pass_event;
   thread_ref_t                       qrel_event;
@@ -195,7 +198,11 @@ module adc_trk
         .ready_o       (cmp_ready[port]),
         .data_i        (cmp_data[port]),
         .table_i       (table_q),
+        .link_i        (link_event),
         .event_o       (cmp_event[port]),
+        .accept_mask_o (cmp_accept[port]),
+        .late_mask_o   (cmp_late[port]),
+        .match_o       (cmp_match[port]),
         .outcome_o     (cmp_outcome[port]),
         .domain_o      (cmp_domain[port]),
         .query_domain_o(cmp_query_domain[port]),
@@ -250,24 +257,43 @@ module adc_trk
       .rparity_err_o(context_perr)
   );
 
-  // Expiry meets the completions of the same cycle in C1, and the completion wins
+  // Expiry meets the completions of the same cycle in C1, and the completion wins. The stamp
+  // is compared on the way in, with the link in L2 as the newer stamp, and the state is read
+  // through a one-hot copy of the thread, as in the completion intake.
+  logic expire_stamp_match;
+  logic expire_running;
+
+  always_comb begin
+    if (link_event.valid && (link_event.thread == expire_thread_i)) begin
+      expire_stamp_match = link_event.stamp == expire_stamp_i;
+    end else begin
+      expire_stamp_match = table_q[expire_thread_i].stamp == expire_stamp_i;
+    end
+    expire_running = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      expire_running = expire_running || (expire_hot_q[t] && (table_q[t].state == THR_RUNNING));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expire_valid_q  <= 1'b0;
       expire_thread_q <= '0;
-      expire_stamp_q  <= '0;
+      expire_hot_q    <= '0;
     end else begin
-      expire_valid_q  <= expire_valid_i && init_done;
+      expire_valid_q  <= expire_valid_i && init_done && expire_stamp_match;
       expire_thread_q <= expire_thread_i;
-      expire_stamp_q  <= expire_stamp_i;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        expire_hot_q[t] <= expire_valid_i && init_done && (expire_thread_i == thread_t'(t));
+      end
     end
   end
 
-  assign expire_apply.valid = expire_valid_q &&
-                              (table_q[expire_thread_q].state == THR_RUNNING) &&
-                              (table_q[expire_thread_q].stamp == expire_stamp_q) &&
-                              !(cmp_event[0].accept && (cmp_event[0].thread == expire_thread_q)) &&
-                              !(cmp_event[1].accept && (cmp_event[1].thread == expire_thread_q));
+  // Whenever the expiry applies, its thread is running, so a completion in C1 with the
+  // thread's stamp is accepted there.
+  assign expire_apply.valid = expire_valid_q && expire_running &&
+                              !(cmp_match[0].valid && (cmp_match[0].thread == expire_thread_q)) &&
+                              !(cmp_match[1].valid && (cmp_match[1].thread == expire_thread_q));
   assign expire_apply.thread = expire_thread_q;
 
   assign pass_event.valid = pass_valid_i;
@@ -381,6 +407,8 @@ module adc_trk
       .rst_ni      (rst_ni),
       .link_i      (link_event),
       .cmp_i       (cmp_event),
+      .cmp_accept_i(cmp_accept),
+      .cmp_late_i  (cmp_late),
       .expire_i    (expire_apply),
       .pass_i      (pass_event),
       .qrel_i      (qrel_event),
@@ -527,5 +555,29 @@ module adc_trk
   `ADC_NEVER(CompletionReadyBeforeInit, (cmp0_ready_o || cmp1_ready_o) && !init_done)
   `ADC_ASSERT(FlushFindAfterLink,
               find_ready |=> !(link_flight.valid && (link_flight.domain == $past(find_domain))))
+
+`ifndef SYNTHESIS
+  // The expiry check as a read of the live table through the binary thread
+  logic   expire_seen_q;
+  stamp_t expire_stamp_q;
+  logic   expire_by_table;
+
+  always_ff @(posedge clk_i) begin
+    expire_seen_q  <= expire_valid_i && init_done;
+    expire_stamp_q <= expire_stamp_i;
+  end
+
+  always_comb begin
+    expire_by_table = expire_seen_q && (table_q[expire_thread_q].state == THR_RUNNING) &&
+        (table_q[expire_thread_q].stamp == expire_stamp_q);
+    for (int port = 0; port < 2; port++) begin
+      if (cmp_event[port].accept && (cmp_event[port].thread == expire_thread_q)) begin
+        expire_by_table = 1'b0;
+      end
+    end
+  end
+
+  `ADC_ASSERT(ExpireAsTable, expire_apply.valid == expire_by_table)
+`endif
 
 endmodule

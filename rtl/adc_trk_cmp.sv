@@ -18,13 +18,20 @@ module adc_trk_cmp
     output logic        ready_o,
     input  completion_t data_i,
 
-    input entry_t table_i[NUM_THREADS],
+    input entry_t      table_i[NUM_THREADS],
+    // Only the thread and stamp of the link are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input link_event_t link_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    output cmp_event_t event_o,
-    output outcome_t   outcome_o,
-    output domain_t    domain_o,
-    output domain_t    query_domain_o,
-    output stamp_t     query_stamp_o,
+    output cmp_event_t   event_o,
+    output thread_mask_t accept_mask_o,
+    output thread_mask_t late_mask_o,
+    output thread_ref_t  match_o,
+    output outcome_t     outcome_o,
+    output domain_t      domain_o,
+    output domain_t      query_domain_o,
+    output stamp_t       query_stamp_o,
 
     output logic                     record_we_o,
     output logic [PORT_THREAD_W-1:0] record_waddr_o,
@@ -36,19 +43,48 @@ module adc_trk_cmp
 
   `include "adc_assert.svh"
 
-  logic        valid_q;
-  completion_t data_q;
-  domain_t     domain_q;
+  localparam int unsigned BASE = PORT * PORT_THREADS;
+
+  logic                           valid_q;
+  completion_t                    data_q;
+  domain_t                        domain_q;
+  logic                           match_q;
+  logic        [PORT_THREADS-1:0] hit_q;
 
   assign ready_o = accept_i;
+
+  // Stamp compare, one cycle early
+  // The link in L2 is the only writer of a stamp, and C1 sees its write, so the compare takes
+  // the link's stamp when it writes this thread.
+  logic                    on_port;
+  logic                    stamp_match;
+  logic [PORT_THREADS-1:0] hit_d;
+
+  assign on_port = int'(data_i.thread[THREAD_W-1]) == PORT;
+
+  always_comb begin
+    if (link_i.valid && (link_i.thread == data_i.thread)) begin
+      stamp_match = link_i.stamp == data_i.seq[STAMP_W-1:0];
+    end else begin
+      stamp_match = table_i[data_i.thread].stamp == data_i.seq[STAMP_W-1:0];
+    end
+    for (int j = 0; j < PORT_THREADS; j++) begin
+      hit_d[j] = valid_i && ready_o && on_port && stamp_match &&
+          (data_i.thread[PORT_THREAD_W-1:0] == PORT_THREAD_W'(j));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q  <= 1'b0;
       data_q   <= '0;
       domain_q <= '0;
+      match_q  <= 1'b0;
+      hit_q    <= '0;
     end else begin
       valid_q <= valid_i && ready_o;
+      match_q <= valid_i && ready_o && on_port && stamp_match;
+      hit_q   <= hit_d;
       if (valid_i && ready_o) begin
         data_q   <= data_i;
         domain_q <= table_i[data_i.thread].domain;
@@ -57,25 +93,30 @@ module adc_trk_cmp
   end
 
   // Classification
-  // Only some fields of this entry are read here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  entry_t entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic   wrong_port;
-  logic   stamp_match;
-  logic   accept;
-  logic   duplicate;
-  logic   late;
-  logic   unknown;
-  logic   malformed;
+  // The thread's state is read through the one-hot hit vector, so that each entry decides
+  // its own update with one gate and no decoder of the thread sits behind data_q.
+  logic wrong_port;
+  logic accept;
+  logic duplicate;
+  logic late;
+  logic unknown;
+  logic malformed;
 
-  assign entry       = table_i[data_q.thread];
-  assign wrong_port  = int'(data_q.thread[THREAD_W-1]) != PORT;
-  assign stamp_match = entry.stamp == data_q.seq[STAMP_W-1:0];
-  assign accept      = valid_q && !wrong_port && stamp_match && (entry.state == THR_RUNNING);
-  assign duplicate   = valid_q && !wrong_port && stamp_match && (entry.state == THR_DONE);
-  assign late        = valid_q && !wrong_port && stamp_match && (entry.state == THR_QUAR);
-  assign unknown     = valid_q && !wrong_port && (!stamp_match || (entry.state == THR_FREE));
+  always_comb begin
+    accept_mask_o = '0;
+    late_mask_o   = '0;
+    duplicate     = 1'b0;
+    for (int j = 0; j < PORT_THREADS; j++) begin
+      accept_mask_o[BASE+j] = hit_q[j] && (table_i[BASE+j].state == THR_RUNNING);
+      late_mask_o[BASE+j]   = hit_q[j] && (table_i[BASE+j].state == THR_QUAR);
+      duplicate             = duplicate || (hit_q[j] && (table_i[BASE+j].state == THR_DONE));
+    end
+  end
+
+  assign wrong_port = int'(data_q.thread[THREAD_W-1]) != PORT;
+  assign accept     = accept_mask_o != '0;
+  assign late       = late_mask_o != '0;
+  assign unknown    = valid_q && !wrong_port && !(accept || duplicate || late);
 
   always_comb begin
     unique case (data_q.op)
@@ -116,6 +157,9 @@ module adc_trk_cmp
     event_o.retag        = data_q.retag && !malformed;
     event_o.retag_domain = data_q.retag_domain;
   end
+
+  assign match_o.valid  = match_q;
+  assign match_o.thread = data_q.thread;
 
   assign domain_o       = domain_q;
   assign query_domain_o = (data_q.retag && !malformed) ? data_q.retag_domain : domain_q;
@@ -159,6 +203,28 @@ module adc_trk_cmp
 
   `ADC_KNOWN(CompletionKnown, valid_i && ready_o, data_i)
   `ADC_HANDSHAKE(CompletionHold, valid_i, ready_o, data_i)
-  `ADC_ASSERT(OneClass, !valid_q || wrong_port || $onehot({accept, duplicate, late, unknown}))
+  `ADC_ASSERT(HitOneHot, $onehot0(hit_q))
+  `ADC_ASSERT(MatchHit, match_q == (hit_q != '0))
+
+`ifndef SYNTHESIS
+  // The classification as a read of the live table through the binary thread
+  // Only some fields of this entry are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   stamp_equal;
+
+  assign entry       = table_i[data_q.thread];
+  assign stamp_equal = entry.stamp == data_q.seq[STAMP_W-1:0];
+
+  `ADC_ASSERT(HitThread,
+              (hit_q != '0) |-> (valid_q && !wrong_port && hit_q[data_q.thread[PORT_THREAD_W-1:0]]))
+  `ADC_ASSERT(AcceptAsTable,
+              accept == (valid_q && !wrong_port && stamp_equal && (entry.state == THR_RUNNING)))
+  `ADC_ASSERT(DuplicateAsTable,
+              duplicate == (valid_q && !wrong_port && stamp_equal && (entry.state == THR_DONE)))
+  `ADC_ASSERT(LateAsTable,
+              late == (valid_q && !wrong_port && stamp_equal && (entry.state == THR_QUAR)))
+`endif
 
 endmodule

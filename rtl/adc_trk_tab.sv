@@ -10,6 +10,8 @@ module adc_trk_tab
     input  logic          rst_ni,
     input  link_event_t   link_i,
     input  cmp_event_t    cmp_i       [          2],
+    input  thread_mask_t  cmp_accept_i[          2],
+    input  thread_mask_t  cmp_late_i  [          2],
     input  thread_ref_t   expire_i,
     input  thread_ref_t   pass_i,
     input  thread_ref_t   qrel_i,
@@ -44,13 +46,13 @@ module adc_trk_tab
 
       // Completions
       for (int port = 0; port < 2; port++) begin
-        if (cmp_i[port].accept && (cmp_i[port].thread == t)) begin
+        if (cmp_accept_i[port][i]) begin
           entry.state        = THR_DONE;
           entry.passed       = 1'b1;
           entry.retag        = cmp_i[port].retag;
           entry.retag_domain = cmp_i[port].retag_domain;
         end
-        if (cmp_i[port].late && (cmp_i[port].thread == t)) begin
+        if (cmp_late_i[port][i]) begin
           entry.freed = 1'b1;
         end
       end
