@@ -47,6 +47,7 @@ module tb_trk;
     T_LINK_FLUSH,
     T_LINK_EXPIRY,
     T_LINK_TURN,
+    T_LINK_STALE,
     T_COUNT
   } test_e;
 
@@ -72,7 +73,8 @@ module tb_trk;
       "link_retag",
       "link_flush",
       "link_expiry",
-      "link_turn"
+      "link_turn",
+      "link_stale"
   };
   int unsigned test_checks[T_COUNT];
   int unsigned test_errors[T_COUNT];
@@ -2183,6 +2185,69 @@ module tb_trk;
     check_quiet(1'b1);
   endtask
 
+  // A completion and an expiry with the stamp that a thread's entry still holds, while a new
+  // link of that thread is in L1, L2 or L3. Both are stale: the completion is unknown, the
+  // expiry is ignored, and the new packet runs on.
+  int unsigned stale_cmp_l2;
+  int unsigned stale_expiry_l2;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.link_event.valid) begin
+      for (int port = 0; port < 2; port++) begin
+        if (cmp_valid[port] && cmp_ready[port] && (cmp_data[port].thread == u_dut.link_event.thread)
+            && (stamp_t'(cmp_data[port].seq) != u_dut.link_event.stamp)) begin
+          stale_cmp_l2++;
+        end
+      end
+      if (expire_valid && (expire_thread == u_dut.link_event.thread) &&
+          (expire_stamp != u_dut.link_event.stamp)) begin
+        stale_expiry_l2++;
+      end
+    end
+  end
+
+  task automatic test_link_stale();
+    int unsigned first;
+    int when;
+    reset_dut(1'b0);
+    stale_cmp_l2 = 0;
+    stale_expiry_l2 = 0;
+
+    // Sequence numbers from 1 on, so that no new stamp equals the reset value of an entry
+    dispatch(DOMAIN_W'(1600), first);
+    complete_at(first, cycle + 2);
+    wait_release(first, 20, when);
+
+    for (int k = 0; k < 6; k++) begin
+      int unsigned seq;
+      int unsigned stale;
+      thread_t t;
+      completion_t c;
+      seq = offer_link(DOMAIN_W'(1601 + k));
+      while (!(packets.exists(seq) && (packets[seq].link_cycle != 0))) run_cycles(1);
+      t = packets[seq].thread;
+      stale = int'(thr_stamp[t]);
+      if (k % 2 == 0) begin
+        c = simple_completion(seq);
+        c.seq = stale;
+        push_completion(c, cycle + 1 + k / 2);
+      end else begin
+        push_expiry(t, stale, cycle + 1 + k / 2);
+      end
+      wait_running(seq);
+      run_cycles(6);
+      check(!packets[seq].completed && !packets[seq].expired && (thread_state[t] == M_RUN),
+            $sformatf("case %0d: a stale stamp took the new packet", k));
+      complete_at(seq, cycle + 2);
+      wait_release(seq, 20, when);
+      check(when > 0, $sformatf("case %0d: packet not released", k));
+    end
+    check(stale_cmp_l2 != 0, "no stale completion met the link of its thread in L2");
+    check(stale_expiry_l2 != 0, "no stale expiry met the link of its thread in L2");
+    drain(1'b0);
+    check_quiet(1'b1);
+  endtask
+
   // ---------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------
@@ -2234,6 +2299,7 @@ module tb_trk;
         T_LINK_FLUSH: test_link_flush();
         T_LINK_EXPIRY: test_link_expiry();
         T_LINK_TURN: test_link_turn();
+        T_LINK_STALE: test_link_stale();
         default: test_reset();
       endcase
       $display("tb_trk: %s done, %0d checks, %0d errors, %0d packets, %0d cycles", test_name[k],
