@@ -85,6 +85,7 @@ type
     valid: boolean;
     thread: thread_t;
     expiry: boolean;
+    retry: boolean;
   end;
 
   commit_t: record
@@ -95,6 +96,7 @@ type
     older: boolean;
     paired: boolean;
     pair: thread_t;
+    retry: boolean;
   end;
 
   chain_t: record
@@ -144,6 +146,7 @@ var
   unpark_q: boolean;
   skid: skid_t;
   pick_rr: thread_t;
+  retry_q: tail_t;
   step: step_t;
   ins: inserter_t;
 
@@ -332,6 +335,8 @@ begin
   undefine skid;
   skid.valid := false;
   pick_rr := 0;
+  undefine retry_q;
+  retry_q.valid := false;
   undefine step;
   step.valid := false;
   undefine ins;
@@ -433,6 +438,8 @@ var
   shared_insert: boolean;
   others_waiting: boolean;
   chain_go: boolean;
+  shared_ahead: boolean;
+  shared_lost: boolean;
   source: source_t;
   win: thread_t;
   win_older: boolean;
@@ -481,11 +488,11 @@ var
   new_pick: pick_t;
   new_commit: commit_t;
   new_chain: chain_t;
-  pick_free: boolean;
   pick_leave: boolean;
   pick_grant: boolean;
   expiry_take: boolean;
   take: tail_t;
+  new_retry: tail_t;
   busy: array[thread_t] of boolean;
   needs_context: boolean;
   needs_record: array[port_t] of boolean;
@@ -567,11 +574,16 @@ begin
   others_waiting := direct_ok[0] | direct_ok[1] | (shared_ok & !commit_q.expiry);
   chain_go := chain_ok & (chain_q.index <= CHAIN_LIMIT | !others_waiting);
 
-  -- one slot per cycle, none while the skid is full
+  -- one slot per cycle, none while the skid is full. A retried candidate, and
+  -- any shared candidate while a retry waits for its pick, goes before the
+  -- chain and the direct candidates.
+  shared_ahead := shared_ok & (commit_q.retry | retry_q.valid);
   skid_busy := skid.valid;
   if skid_busy then
     source := SRC_NONE;
   elsif shared_ok & commit_q.expiry then
+    source := SRC_SHARED;
+  elsif shared_ahead then
     source := SRC_SHARED;
   elsif chain_go then
     source := SRC_CHAIN;
@@ -588,6 +600,7 @@ begin
   end;
 
   fire := source != SRC_NONE;
+  shared_lost := shared_ok & !commit_q.expiry & source != SRC_SHARED;
   undefine win;
   win_older := false;
   if source = SRC_SHARED then
@@ -1019,12 +1032,13 @@ begin
     ins.domain := pre[win].target;
   end;
 
-  -- direct candidates stay until they commit, are held back or lose their place
+  -- direct candidates leave when they could commit, whether they won the slot
+  -- or not, when held back, or when they lose their place
   for port: port_t do
     new_direct[port] := direct[port];
     if direct[port].valid then
       h := direct[port].thread;
-      if (port = 0 & source = SRC_DIRECT0) | (port = 1 & source = SRC_DIRECT1)
+      if direct_ok[port]
          | direct[port].blocked
          | (gone_a.valid & gone_a.thread = h) | (gone_b.valid & gone_b.thread = h)
          | (written & written_domain = pre[h].domain) then
@@ -1083,6 +1097,8 @@ begin
     predicted := SRC_NONE;
   elsif slow_p & commit_q.expiry then
     predicted := SRC_SHARED;
+  elsif slow_p & (commit_q.retry | retry_q.valid) then
+    predicted := SRC_SHARED;
   elsif chain_p then
     predicted := SRC_CHAIN;
   elsif slow_p & shared_first then
@@ -1135,7 +1151,8 @@ begin
     end;
   end;
 
-  -- RAM read ports: the chain first, then the shared path (an expiry never waits)
+  -- RAM read ports: the shared path first, and a chain whose read would
+  -- collide with it is not formed
   pick_leave := false;
   pick_grant := false;
   if pick_q.valid then
@@ -1159,14 +1176,13 @@ begin
     pick_grant := !pick_leave;
     if !pick_q.expiry & chain_found then
       if pre[chain_next.thread].state = QUAR & needs_context then
-        pick_grant := false;
+        chain_found := false;
       end;
       if pre[chain_next.thread].state = DONE & needs_record[port_of(chain_next.thread)] then
-        pick_grant := false;
+        chain_found := false;
       end;
     end;
   end;
-  pick_free := !pick_q.valid | pick_grant | pick_leave;
 
   -- next commit register of the shared path
   undefine new_commit;
@@ -1188,39 +1204,58 @@ begin
       if pair_found then
         new_commit.pair := pre[h].next;
       end;
+      new_commit.retry := pick_q.retry;
     end;
   end;
 
-  -- Next pick register. An expiry takes it over, then the round-robin pick
-  -- of the releasable mask. The pointer moves past the pick even if the
-  -- query later holds it back, or a blocked head would starve the others.
+  -- Next pick register, which moves on every cycle. An expiry takes it
+  -- over. Otherwise a waiting retry is picked again, without moving the
+  -- pointer, or cleared if its thread is no longer releasable. Otherwise the
+  -- round-robin pick of the releasable mask. The pointer moves past the pick
+  -- even if the query later holds it back, or a blocked head would starve
+  -- the others.
   expiry_take := expired.valid
                  & (pre[expired.thread].head | (head_move.valid & head_move.thread = expired.thread));
   undefine new_pick;
   new_pick.valid := false;
-  if !pick_free then
-    new_pick := pick_q;
-  end;
+  new_retry := retry_q;
   if expiry_take then
     new_pick.valid := true;
     new_pick.thread := expired.thread;
     new_pick.expiry := true;
-  elsif pick_free then
+    new_pick.retry := false;
+  elsif !expired.valid then
     take.valid := false;
-    for k: 0..THREADS-1 do
-      f := (pick_rr + k) % THREADS;
-      if !take.valid & pre[f].linked & finished(pre, f) & pre[f].head & !pre[f].parked
-         & !busy[f] then
-        take.valid := true;
-        take.thread := f;
+    if retry_q.valid then
+      f := retry_q.thread;
+      if pre[f].linked & finished(pre, f) & pre[f].head & !pre[f].parked & !busy[f] then
+        take := retry_q;
+      end;
+      undefine new_retry;
+      new_retry.valid := false;
+    else
+      for k: 0..THREADS-1 do
+        f := (pick_rr + k) % THREADS;
+        if !take.valid & pre[f].linked & finished(pre, f) & pre[f].head & !pre[f].parked
+           & !busy[f] then
+          take.valid := true;
+          take.thread := f;
+        end;
+      end;
+      if take.valid then
+        pick_rr := (take.thread + 1) % THREADS;
       end;
     end;
     if take.valid then
       new_pick.valid := true;
       new_pick.thread := take.thread;
       new_pick.expiry := false;
-      pick_rr := (take.thread + 1) % THREADS;
+      new_pick.retry := retry_q.valid;
     end;
+  end;
+  if shared_lost then
+    new_retry.valid := true;
+    new_retry.thread := commit_q.thread;
   end;
   if new_pick.valid & written & written_domain = pre[new_pick.thread].domain then
     undefine new_pick;
@@ -1371,6 +1406,7 @@ begin
   pick_q := new_pick;
   commit_q := new_commit;
   chain_q := new_chain;
+  retry_q := new_retry;
 end;
 end;
 
