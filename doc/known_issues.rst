@@ -90,22 +90,14 @@ so that they run in every CI run without failing it.
    * - ``random`` (egress, seed 12), ``malformed`` (ingress, 61),
        ``throughput`` (ingress, 81), ``throughput_retag`` (egress, 82),
        ``wdog_limit_lower`` (egress, 191) and ``expiry_storm`` (egress,
-       263), on the team simulator, and the same runs under Verilator
-       in ``make coverage``.
-     - The progress assertion ``HeadProgress`` (``dv/tb/adc_tb_props.sv``)
-       fires: a finished head waited 264 cycles (``NUM_THREADS`` + 8,
-       the assertion's own bound) with ``rel_ready_i`` high and no
-       older re-tag into its domain pending. Records, order, counters
-       and the error log of these tests are otherwise as the model
-       predicts, and their MEASURE figures are reported. Under full load
-       up to 256 finished heads share one release per cycle through the
-       round-robin pick, and each pick can be followed by a chain of up
-       to eight releases, so the bound is below what the release engine
-       guarantees. Also, a shared-path candidate that loses to a chain
-       is dropped and waits for the round-robin to come around again
-       (tracker chapter, Commit), so no bound has been derived yet. The
-       specification states none either. Until one is derived and
-       stated, these runs stay listed.
+       263) under Verilator in ``make coverage``.
+     - The progress assertion ``HeadProgress`` fired in these runs
+       because a mask candidate that lost the slot waited for the
+       round-robin pick to come round again. The release engine now
+       retries such a candidate and has a derived bound (tracker
+       chapter, Progress bound), and the same runs pass on the team
+       simulator. They have not been rerun under Verilator since, so
+       they stay listed for ``make coverage`` until they are.
 
 Verification not yet done
 -------------------------
@@ -160,8 +152,11 @@ Verification not yet done
        the default task list because it had not passed step 13 after
        ten minutes. The expiry proof may therefore hold vacuously, and
        the successor bound after an expiry rests on simulation (the
-       ``expiry_latency`` test, and the ``ExpiryProgress`` assertion
-       while no other domain has a finished head).
+       ``expiry_latency`` test and the ``ExpiryProgress`` assertion).
+       The progress task checks 8 cycles at 16 threads, below the
+       bound of 2 x 16 + 8 cycles that the design gives at that size.
+       It passes because 18 steps leave too few heads waiting, and a
+       deeper run can fail without a fault in the design.
    * - The formal harness of the semaphore unit restricts its inputs.
      - Thread ends come in one slot, a core waits for the answer to a
        request before the next one, and sequence numbers stay below 16
@@ -242,10 +237,10 @@ Design weaknesses
 
    * - Issue
      - Reason
-   * - ``adc_trk_rel.sv`` holds about 640 lines of logic.
+   * - ``adc_trk_rel.sv`` holds about 680 lines of logic.
      - The one-hot candidate copies and the parallel source compares of
-       the timing work took it past the team's guide of about 600
-       lines. The candidate registers with their copies are the part to
+       the timing work, and then the retry of the progress bound, took
+       it past the team's guide of about 600 lines. The candidate registers with their copies are the part to
        move into a module of their own.
    * - A flush can release drops of a domain ahead of an older packet
        re-tagged into it.
@@ -260,24 +255,18 @@ Design weaknesses
        ``GNT_ERR_PARITY`` to its thread as the answer to that request.
        The random unit tests do not inject this error, only the directed
        tests ``seq_parity`` and ``seq_parity_end`` do.
-   * - A done head can wait more than 8 cycles with the output ready
-       while re-tags into its domain go on.
-     - In a proof trace at 16 threads a done head of one domain was not
-       committed for 9 cycles with ``rel_ready_i`` high. Two younger
-       packets were re-tagged into its domain in that time, and the
-       inserter held the domain twice. The cause of the first cycles of
-       the wait has not been traced. The progress property leaves out
-       heads whose domain has a re-tag pending, and holds with a bound
-       of 8 cycles for the others.
-   * - Under load, the successor of an expired head can wait more than
-       16 cycles.
-     - In ``tb_trk`` ``random`` (256 threads, seed 1) the bound
-       assertion first saw four successors not committed within 16
-       cycles of the expiry, with ``rel_ready_i`` high and no older
-       re-tag into their domain pending, while other domains had
-       finished heads waiting. The target is measured only in the three cases of the
-       verification plan, so the assertion now holds the bound only
-       while no other domain has a finished head.
+   * - A finished head has no bound while re-tags into its domain are
+       pending, and none when its own re-tag waits for the inserter.
+     - The inserter holds the whole domain for each insertion, younger
+       re-tags included, and a candidate that cannot commit because of
+       a hold or a busy inserter is dropped without a retry. A stream of
+       insertions can thus keep a head back, and a re-tag that needs the
+       inserter can find it taken by another candidate every time its
+       turn comes. In a proof trace at 16 threads a done head waited 9
+       cycles while two younger packets were re-tagged into its domain.
+       The bound of the specification (Release engine) leaves out both
+       cases. ``HeadProgress`` leaves out the first and still checks
+       the second, which has not fired in any run so far.
    * - A re-tagged successor never chains, and a chain stops while a
        re-tag into its domain is pending.
      - Such packets take the mask path, about two cycles more. Order is

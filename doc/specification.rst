@@ -305,6 +305,16 @@ completing head, the mask or the flush could take the slot instead. Its
 next packet, already done, goes back into the mask and takes its turn
 with the others.
 
+A head that the mask offers but that loses the slot to the chain or to
+a completing head is offered again at once and then goes ahead of both,
+also within the first 8 releases of a chain. With this rule every
+finished head has a bound. While the arbiter is ready, a finished head
+that no older pending re-tag into its domain holds back, whose release
+does not wait for the re-tag inserter, and whose domain is not being
+flushed leaves its list within 2 x NUM_THREADS + 8 cycles (520 cycles
+at 256 threads), plus one cycle for every watchdog expiry in that time.
+The bound does not depend on ``CHAIN_LIMIT``.
+
 A watchdog expiry preempts a chain. The expired head takes the next
 slot, and the interrupted successor waits in the mask. In that slot the
 engine releases both the expired head's synthesized drop and, if it is
@@ -616,9 +626,13 @@ On expiry the thread is quarantined and its packet becomes a
 synthesized drop, whose handle and length come from the context RAM.
 The thread passes its turn, its semaphores are revoked and its pending
 request cancelled, and ``ERR_TIMEOUT`` is logged. The drop is released in
-order like any other record, with status ``REC_DROP_TIMEOUT``, and the
-successors of an expired head are released within 16 cycles of the
-expiry.
+order like any other record, with status ``REC_DROP_TIMEOUT``. If the
+successor of an expired head has completed without a re-tag when the
+head expires, it is released within 16 cycles of the expiry under any
+load, while the arbiter is ready and no older re-tag into its domain is
+pending. Only this first successor is bounded, because the run of
+finished packets behind a hung head can hold up to NUM_THREADS - 1 of
+them, and they leave at one per cycle at best.
 
 Expiry meets completion
 ~~~~~~~~~~~~~~~~~~~~~~~

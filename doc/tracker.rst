@@ -445,22 +445,32 @@ the data is used only if the pair forms.
 
 Mask, expiry and flush share one path through a candidate register and
 one query. The expiry has priority on that path, then the flush, then
-the mask.
+the mask. The shared path never waits. Its RAM read in the query stage
+always goes ahead, and a chain whose read would need the same record
+port or the context RAM in that cycle is not formed.
 
 Commit
 ~~~~~~
 
 In each cycle the engine commits the first candidate that is valid, not
 held back by its query, not in a held domain, and whose RAM data came
-without a parity error. The order is: an expiry on the shared path
-(paired with its successor or not), the chain, the direct candidates of
-port 0 and port 1, and then the mask or flush candidate. The mask or
-flush candidate goes ahead of the direct candidates while a flag is set.
+without a parity error. The order is:
+
+#. an expiry on the shared path, paired with its successor or not,
+#. a retried shared-path candidate, or any shared-path candidate while
+   a retry waits for its pick (see Progress bound below),
+#. the chain, within its limit,
+#. the mask or flush candidate while a flag is set,
+#. the direct candidate of port 0, then that of port 1,
+#. the mask or flush candidate,
+#. the chain past its limit.
+
 The flag is set in every cycle in which a shared-path candidate could
 commit and did not, and it stays set until the shared path next commits,
-however many cycles later. A chain or shared-path candidate that loses
-is dropped from its register. Its thread is still a releasable head, so
-the mask picks it up again.
+however many cycles later. A candidate that could commit but loses the
+slot leaves its register in that cycle. A chain or direct candidate then
+waits in the mask, and a mask candidate is retried. A flush candidate is
+offered again by the flush.
 
 A commit of head H:
 
@@ -487,8 +497,9 @@ predicted one, pair included. The check of the successor is made for
 every source in parallel, and the predicted commit only selects among
 the results. No chain is formed after a flush release, nor while the
 shared path holds an expiry in its query stage, because that expiry
-reads the context RAM and its successor's record in this cycle. A
-successor that is not chained waits in the mask.
+reads the context RAM and its successor's record in this cycle. Nor is
+one formed when its read would collide with the read of the shared path
+in this cycle. A successor that is not chained waits in the mask.
 
 To keep the lookup to one read of the thread table, every candidate
 register has a companion register with the candidate's successor
@@ -533,36 +544,28 @@ After 8 consecutive chained commits (``CHAIN_LIMIT``), each further
 chain candidate commits only if no direct candidate and no shared-path
 candidate other than an expiry could commit in this cycle. Otherwise it
 loses, is dropped like any losing chain candidate, and its thread waits
-in the mask.
+in the mask. A retried shared-path candidate also ends a chain.
 
-Progress bound (planned change)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Progress bound
+~~~~~~~~~~~~~~
 
-With the rules above a shared-path candidate that loses the slot is
-dropped, and its thread waits until the round-robin pick comes round
-again. Under full load the same thread can lose on every pick. In
-``random`` (egress, seed 12) thread 24 was picked five times in 264
-cycles and lost the slot each time. We plan three changes, so that a
-finished head goes through at most one round of the pick and one retry:
+Without a retry, a mask candidate that loses the slot would wait until
+the round-robin pick came round to it again, and under full load the
+same thread could lose on every pick. A mask candidate that could commit
+but loses the slot is therefore kept in a one-entry retry register (its
+thread, one-hot). The next pick takes only that thread and does not move
+the round-robin pointer, and the candidate carries a retry bit to the
+commit. A retry whose thread is no longer releasable at its pick is
+cleared. The pick is made in every cycle without an applied expiry or a
+flush step, so a retry normally commits three cycles after it lost.
 
-* Retry. A mask candidate in the shared-path commit register that could
-  commit but loses the slot is kept in a one-entry retry register (its
-  thread, one-hot). The next pick takes only that thread, does not move
-  the round-robin pointer, and marks the candidate as a retry. A retried
-  candidate, and every shared-path candidate while the retry register
-  is full, goes ahead of the chain and the direct candidates. A retry
-  whose thread is no longer releasable at its pick is cleared.
-* The shared path reads first. Its RAM read in the query stage is never
-  refused, and a chain whose read would collide with it is not formed
-  (its successor goes to the mask). The shared-path register therefore
-  never waits, and an expiry never overwrites a pick.
-* A direct candidate that could commit but loses the slot leaves its
-  register and goes to the mask, as a losing chain candidate does.
-
-The commit order becomes: an expiry on the shared path; the shared path
-if its candidate is a retry or the retry register is full; the chain
-within its limit; the shared path if the flag is set; direct 0;
-direct 1; the shared path; the chain past its limit.
+A retried candidate goes ahead of the chain and the direct candidates,
+and so does every shared-path candidate while a retry waits for its
+pick. Only an expiry and a full skid go before them, and an expiry
+cannot sit in the shared path at the same time. A candidate therefore
+loses at most once, and a new loss never finds the retry register full,
+except behind a full skid. Such a loser is not kept and waits in the
+mask.
 
 The bound follows for a finished head H while ``rel_ready_i`` is high,
 no older pending re-tag into its domain holds it back, its commit does
@@ -571,37 +574,35 @@ not wait for the inserter, and no flush runs:
 #. H is in the mask one cycle after it becomes such a head. A direct or
    chain candidate commits or leaves in its first cycle, and a parked
    head is unparked in the cycle after its re-tag went away. The skid
-   is empty from the second cycle with ``rel_ready_i`` high.
-#. A pick is made in every cycle without an applied expiry. A normal
-   pick moves the pointer past its thread, so at most NUM_THREADS - 1
-   normal picks come before H's. Only a normal pick can lose, because a
-   retry and every shared-path candidate while the retry register is
-   full win the slot. So at most NUM_THREADS + 1 retry picks (the two
-   picks already in the shared path included) come before H's pick,
-   which is made within 2 x NUM_THREADS + 1 pick cycles.
+   is empty from the second cycle.
+#. A normal pick moves the pointer past its thread, so at most
+   NUM_THREADS - 1 normal picks come before H's. Only a normal pick can
+   lose, so at most NUM_THREADS + 1 retry picks (the two picks already
+   in the shared path included) come before H's pick. H is picked
+   within 2 x NUM_THREADS + 1 pick cycles.
 #. H commits 2 cycles after its pick, or loses, is picked again in the
    cycle after and commits 3 cycles later, 5 cycles in all. The table
    shows the commit one cycle after it.
 
 H therefore leaves its list within 2 x NUM_THREADS + 8 cycles (520 at
-256 threads), plus one cycle for every expiry applied in that time.
+256 threads, 72 at 32), plus one cycle for every expiry in that time.
 ``CHAIN_LIMIT`` does not enter, because the chain can only take the slot
-from a candidate that comes back ahead of it. The expiry path is not
-changed: an expired head goes first at commit with its paired successor
-3 cycles after the expiry input, so the successor that was finished
-without a re-tag at the expiry still leaves within 16 cycles under any
-load. A run of finished successors can be NUM_THREADS - 1 long and
-leaves at one per cycle, so the 16 cycles of the requirement can only
-apply to the first of them.
+from a candidate that comes back ahead of it. The bound is loose: the
+pick rarely loses twice in a row, so a head mostly waits about one and a
+half times the number of heads ahead of it in the mask.
 
-The change touches the commit order and its copy in the predicted
-commit of the chain lookup, the pick and its pointer, the RAM read
-priority, the leave rule of the direct registers, the Murphi pipeline
-model, and the properties ``HeadProgress`` (bound 2 x NUM_THREADS + 8,
-expiry cycles not counted) and ``ExpiryProgress`` (no exemption for
-other domains' finished heads). A direct candidate that loses now takes
-three cycles more through the mask, and a chain breaks more often while
-the shared path is busy.
+An expired head goes first at commit, with its paired successor, three
+cycles after the expiry input, and nothing above delays it. The
+successor that was finished without a re-tag at the expiry therefore
+leaves within 16 cycles under any load, with the same conditions on
+``rel_ready_i`` and pending re-tags. A run of finished successors can be
+NUM_THREADS - 1 long and leaves at one per cycle at best, so only the
+first of them has this bound.
+
+Two costs come with the rule. A direct candidate that loses takes three
+cycles more through the mask, and a chain breaks more often while the
+shared path reads. The throughput and latency targets are met (see the
+README).
 
 Output skid
 ~~~~~~~~~~~
@@ -684,9 +685,10 @@ A candidate is dropped from its register when another commit releases
 its thread (a flush) or when an insertion is written into its domain. A
 direct candidate held back by ``pending`` leaves its register in its
 first cycle there and is parked. One that passed its query keeps its
-register until it commits, because its query result stays valid. Every
-packet that can hold it back completed before it did and was already
-pending when the query ran. Chain and shared-path candidates hold RAM
+register while it cannot commit (a held domain or a busy inserter),
+because its query result stays valid. Every packet that can hold it
+back completed before it did and was already pending when the query
+ran. Chain and shared-path candidates hold RAM
 data that the next read overwrites, so they are dropped when they lose.
 
 Parking

@@ -690,11 +690,11 @@ that left its list without moving to the re-tag inserter.
    * - Progress
      - A finished head, with no re-tag into its domain pending, is
        committed within ``PROGRESS_BOUND`` cycles while ``rel_ready_i``
-       stays high (8 in the proof, ``NUM_THREADS`` + 8 in simulation).
-       The done successor of an expiring head is committed within 16
-       cycles of the expiry input while ``rel_ready_i`` is high, no
-       re-tag into its domain is pending and no other domain has a
-       finished head.
+       stays high (8 in the proof, 2 x ``NUM_THREADS`` + 8 in
+       simulation, where the cycle after each expiry input is not
+       counted). The done successor of an expiring head is committed
+       within 16 cycles of the expiry input while ``rel_ready_i`` is
+       high and no re-tag into its domain is pending.
 
 The proofs are bounded. The tracker runs with 4 cores of 4 threads (the
 fewest threads it builds with) and 4 domains, so its domain table is

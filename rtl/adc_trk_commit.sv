@@ -1,5 +1,6 @@
 // Commit of the release engine. Each cycle it picks the first candidate that may commit from
-// the expiry pair, the chain, the direct registers and the shared path, builds the release
+// the expiry pair, a retried shared-path candidate, the chain, the direct registers and the
+// shared path, builds the release
 // from the completion register or the RAM data, and hands the list update to the thread
 // table. A slot committed while the enqueue arbiter is not ready waits in a two-release skid.
 module adc_trk_commit
@@ -17,6 +18,7 @@ module adc_trk_commit
     input direct_t direct_i[2],
     input slow_t   slow_i,
     input chain_t  chain_i,
+    input logic    retry_wait_i,
 
     // One-hot copies of their threads
     input thread_mask_t direct_onehot_i[2],
@@ -42,6 +44,8 @@ module adc_trk_commit
 
     // Choice of the slot
     output source_e source_o,
+    output logic    direct_ok_o [2],
+    output logic    slow_lost_o,
     output logic    pair_ok_o,
     output logic    slow_first_o,
     output logic    skid_busy_o,
@@ -121,6 +125,7 @@ module adc_trk_commit
   logic              pair_ok;
   logic              skid_busy;
   logic              others_waiting;
+  logic              slow_ahead;
   logic              chain_go;
   source_e           source;
 
@@ -159,11 +164,17 @@ module adc_trk_commit
   assign others_waiting = direct_ok[0] || direct_ok[1] || (slow_ok && !slow_i.cand.expiry);
   assign chain_go = chain_ok && ((32'(chain_i.index) <= CHAIN_LIMIT) || !others_waiting);
 
+  // A retried candidate cannot lose again, and neither can the ones behind it while the retry
+  // waits for its pick, so that one retry register is enough.
+  assign slow_ahead = slow_ok && (slow_i.retry || retry_wait_i);
+
   always_comb begin
     source = SRC_NONE;
     if (skid_busy) begin
       source = SRC_NONE;
     end else if (slow_ok && slow_i.cand.expiry) begin
+      source = SRC_SLOW;
+    end else if (slow_ahead) begin
       source = SRC_SLOW;
     end else if (chain_go) begin
       source = SRC_CHAIN;
@@ -434,10 +445,12 @@ module adc_trk_commit
   end
 
   assign revoke_end_o = revoke_end_q;
-  assign source_o     = source;
-  assign pair_ok_o    = pair_ok;
+  assign source_o = source;
+  assign direct_ok_o = direct_ok;
+  assign slow_lost_o = slow_ok && !slow_i.cand.expiry && !slow_i.cand.flush && (source != SRC_SLOW);
+  assign pair_ok_o = pair_ok;
   assign slow_first_o = slow_first_q;
-  assign skid_busy_o  = skid_busy;
+  assign skid_busy_o = skid_busy;
 
   logic [2*$bits(release_t)+1:0] rel_bundle;
 
@@ -456,6 +469,8 @@ module adc_trk_commit
   `ADC_KNOWN(ReleaseKnown, rel_valid_o[0], rel_o[0])
   `ADC_COVER(CoverPair, rel_fire[1])
   `ADC_COVER(CoverChainLimit, chain_ok && !chain_go)
+  `ADC_COVER(CoverRetryCommit, (source == SRC_SLOW) && slow_i.retry)
+  `ADC_COVER(CoverAheadOfChain, slow_ahead && chain_ok && !slow_i.retry)
   `ADC_COVER(CoverSkid, rel_fire[0] && !rel_ready_i)
   `ADC_COVER(CoverInsert, to_ins)
 

@@ -207,6 +207,7 @@ package adc_trk_pkg;
     logic    pair;
     thread_t pair_thread;
     class_e  pair_cls;
+    logic    retry;
   } slow_t;
 
   typedef struct packed {

@@ -2,7 +2,8 @@
 // from the successor of the last commit (chain), and through one shared path from an
 // expiry, the flush or a round-robin pick of the releasable mask. Every candidate has its
 // query answered and its RAM data read in the cycle before it commits. One slot commits
-// per cycle, and an expired head takes its finished successor along in the same slot. The
+// per cycle, and an expired head takes its finished successor along in the same slot. A
+// mask candidate that loses the slot is picked again at once and then goes first. The
 // choice of the slot and the release itself are made in adc_trk_commit.
 module adc_trk_rel
   import adc_pkg::*;
@@ -151,6 +152,9 @@ module adc_trk_rel
 
   // Commit
   source_e           source;
+  logic              direct_ok     [2];
+  logic              slow_lost;
+  logic              retry_valid_q;
   logic              fire;
   logic              pair_ok;
   logic              slow_first;
@@ -168,6 +172,7 @@ module adc_trk_rel
       .direct_i       (direct_q),
       .slow_i         (c_q),
       .chain_i        (chain_q),
+      .retry_wait_i   (retry_valid_q),
       .direct_onehot_i(direct_onehot_q),
       .slow_onehot_i  (slow_onehot_q),
       .pair_onehot_i  (pair_onehot_q),
@@ -185,6 +190,8 @@ module adc_trk_rel
       .context_rdata_i(context_rdata_i),
       .context_perr_i (context_perr_i),
       .source_o       (source),
+      .direct_ok_o    (direct_ok),
+      .slow_lost_o    (slow_lost),
       .pair_ok_o      (pair_ok),
       .slow_first_o   (slow_first),
       .skid_busy_o    (skid_busy),
@@ -280,7 +287,8 @@ module adc_trk_rel
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Direct candidates stay until they commit, are held back, or lose their place
+  // Direct candidates leave when they could commit, whether they won the slot or not, when
+  // held back, or when they lose their place. A loser waits in the mask.
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       logic    leave;
@@ -288,9 +296,8 @@ module adc_trk_rel
       direct_d[port] = direct_q[port];
       direct_onehot_d[port] = direct_onehot_q[port];
       direct_next_d[port] = direct_follow[port];
-      leave = (source == ((port == 0) ? SRC_DIRECT0 : SRC_DIRECT1)) ||
-              direct_q[port].blocked || leaves(source, source_thread, unlink_o[1], insert_written_i,
-                                               direct_q[port].cand);
+      leave = direct_ok[port] || direct_q[port].blocked ||
+          leaves(source, source_thread, unlink_o[1], insert_written_i, direct_q[port].cand);
       if (leave) begin
         direct_d[port].cand.valid = 1'b0;
       end
@@ -327,8 +334,13 @@ module adc_trk_rel
   logic         expiry_take;
   logic         flush_take;
   logic         a_leave;
-  logic         a_free;
   logic         a_grant;
+  logic         a_retry_q;
+  logic         a_retry_d;
+  logic         retry_valid_d;
+  logic         retry_hold;
+  thread_mask_t retry_onehot_q;
+  thread_mask_t retry_onehot_d;
   logic         a_needs_record  [2];
   logic         a_needs_context;
   cand_t        pick_cand;
@@ -344,7 +356,8 @@ module adc_trk_rel
     if (c_q.cand.valid && c_q.pair) busy_mask = busy_mask | pair_onehot_q;
   end
 
-  assign pick_request = releasable & ~busy_mask;
+  // While a retry waits, the pick takes only its thread and leaves the pointer alone
+  assign pick_request = releasable & ~busy_mask & (retry_onehot_q | {NUM_THREADS{!retry_valid_q}});
 
   adc_rr_arb #(
       .N(NUM_THREADS)
@@ -352,7 +365,7 @@ module adc_trk_rel
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (pick_request),
-      .accept_i(pick_take),
+      .accept_i(pick_take && !retry_valid_q),
       .grant_o (pick_grant)
   );
 
@@ -386,18 +399,15 @@ module adc_trk_rel
       slot_next, slot_next_sel, expire_i.thread
   ));
   assign a_leave = leaves(source, source_thread, unlink_o[1], insert_written_i, a_q);
-  // The shared path moves on from flops and the predicted chain alone. A candidate that
-  // another commit takes away in this cycle is dropped on its way into the next register.
-  assign a_free = !a_q.valid || a_grant;
-  assign flush_take = a_free && !expire_i.valid && flush_offer_i.valid &&
-                      !busy_mask[flush_offer_i.thread];
-  assign pick_take = a_free && !expire_i.valid && !flush_take && (pick_request != '0);
+  // The shared path never waits, because its RAM read goes ahead of the chain. A candidate
+  // that another commit takes away in this cycle is dropped on its way into the next register.
+  assign flush_take = !expire_i.valid && flush_offer_i.valid && !busy_mask[flush_offer_i.thread];
+  assign pick_take = !expire_i.valid && !flush_take && (pick_request != '0);
 
   always_comb begin
-    a_d = a_q;
-    if (a_free) begin
-      a_d.valid = 1'b0;
-    end
+    a_d       = a_q;
+    a_d.valid = 1'b0;
+    a_retry_d = 1'b0;
     if (expiry_take) begin
       a_d        = cand_of(table_i[expire_i.thread], expire_i.thread);
       a_d.synth  = 1'b1;
@@ -415,12 +425,18 @@ module adc_trk_rel
         a_d.valid = 1'b0;
       end
     end else if (pick_take) begin
-      a_d = pick_cand;
+      a_d       = pick_cand;
+      a_retry_d = retry_valid_q;
       if (pick_written) a_d.valid = 1'b0;
-    end else if (!a_free && a_leave) begin
-      a_d.valid = 1'b0;
     end
   end
+
+  // Retry of a mask candidate that could commit and lost the slot. It is picked in the next
+  // cycle without an expiry or a flush step, or cleared then if its thread is not releasable.
+  // A loss while a retry waits can only come from a full skid, and is not kept.
+  assign retry_hold = retry_valid_q && (expire_i.valid || flush_take);
+  assign retry_valid_d = slow_lost || retry_hold;
+  assign retry_onehot_d = retry_valid_q ? retry_onehot_q : slow_onehot_q;
 
   // The shared-path thread is also kept one-hot for the busy mask and its table lookup, so
   // that neither waits for a decoder of a_q.thread.
@@ -500,6 +516,8 @@ module adc_trk_rel
       predicted_source = SRC_NONE;
     end else if (p_slow && c_q.cand.expiry) begin
       predicted_source = SRC_SLOW;
+    end else if (p_slow && (c_q.retry || retry_valid_q)) begin
+      predicted_source = SRC_SLOW;
     end else if (p_chain) begin
       predicted_source = SRC_CHAIN;
     end else if (p_slow && slow_first) begin
@@ -558,10 +576,23 @@ module adc_trk_rel
   // wait for the source choice before the second table lookup
   thread_mask_t chain_done_mask;
   thread_mask_t chain_quar_mask;
-  logic         next_done       [4];
-  logic         next_quar       [4];
+  logic         next_done          [4];
+  logic         next_quar          [4];
+  logic         next_collide       [4];
   logic         chain_next_done;
   logic         chain_next_quar;
+  logic         chain_next_collide;
+  logic         a_reads_record     [2];
+  logic         a_reads_context;
+
+  // Reads of a shared-path candidate other than an expiry, from flops
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      a_reads_record[port] = a_q.valid && !a_q.expiry && (a_q.flush || !a_q.synth) &&
+          (int'(a_q.thread[THREAD_W-1]) == port);
+    end
+    a_reads_context = a_q.valid && !a_q.expiry && (a_q.flush || a_q.synth);
+  end
 
   always_comb begin
     thread_ref_t next_ref[4];
@@ -576,40 +607,47 @@ module adc_trk_rel
     for (int k = 0; k < 4; k++) begin
       next_done[k] = next_ref[k].valid && chain_done_mask[next_ref[k].thread];
       next_quar[k] = next_ref[k].valid && chain_quar_mask[next_ref[k].thread];
+      next_collide[k] = (next_done[k] && a_reads_record[next_ref[k].thread[THREAD_W-1]]) ||
+          (next_quar[k] && a_reads_context);
     end
     unique case (predicted_source)
       SRC_SLOW: begin
-        chain_next_done = next_done[0];
-        chain_next_quar = next_quar[0];
+        chain_next_done    = next_done[0];
+        chain_next_quar    = next_quar[0];
+        chain_next_collide = next_collide[0];
       end
       SRC_CHAIN: begin
-        chain_next_done = next_done[1];
-        chain_next_quar = next_quar[1];
+        chain_next_done    = next_done[1];
+        chain_next_quar    = next_quar[1];
+        chain_next_collide = next_collide[1];
       end
       SRC_DIRECT0: begin
-        chain_next_done = next_done[2];
-        chain_next_quar = next_quar[2];
+        chain_next_done    = next_done[2];
+        chain_next_quar    = next_quar[2];
+        chain_next_collide = next_collide[2];
       end
       SRC_DIRECT1: begin
-        chain_next_done = next_done[3];
-        chain_next_quar = next_quar[3];
+        chain_next_done    = next_done[3];
+        chain_next_quar    = next_quar[3];
+        chain_next_collide = next_collide[3];
       end
       default: begin
-        chain_next_done = 1'b0;
-        chain_next_quar = 1'b0;
+        chain_next_done    = 1'b0;
+        chain_next_quar    = 1'b0;
+        chain_next_collide = 1'b0;
       end
     endcase
   end
 
   // The chain takes its RAM port before the short query has answered, which only decides
-  // whether the chain candidate is kept.
+  // whether the chain candidate is kept. It gives way to a read of the shared path.
   assign chain_try = predicted_valid && (chain_next_done || chain_next_quar) &&
-                     !(a_q.valid && a_q.expiry);
+                     !(a_q.valid && a_q.expiry) && !chain_next_collide;
   assign chain_found = chain_try && !chain_short;
   assign chain_record = chain_try && chain_next_done;
   assign chain_context = chain_try && chain_next_quar;
 
-  // RAM reads: an expiry on the shared path goes first, then the chain, then the shared path
+  // RAM reads: the shared path, and the chain on a port that the shared path leaves free
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       a_needs_record[port] = 1'b0;
@@ -630,16 +668,9 @@ module adc_trk_rel
         a_needs_record[a_q.thread[THREAD_W-1]] = 1'b1;
       end
     end
-    a_grant = a_q.valid;
-    if (!a_q.expiry) begin
-      if (chain_context && a_needs_context) a_grant = 1'b0;
-      for (int port = 0; port < 2; port++) begin
-        if (chain_record && (int'(chain_next[THREAD_W-1]) == port) && a_needs_record[port]) begin
-          a_grant = 1'b0;
-        end
-      end
-    end
   end
+
+  assign a_grant = a_q.valid;
 
   always_comb begin
     for (int port = 0; port < 2; port++) begin
@@ -676,6 +707,7 @@ module adc_trk_rel
       c_d.pair        = pair_found;
       c_d.pair_thread = a_entry.next;
       c_d.pair_cls    = pair_entry.cls;
+      c_d.retry       = a_retry_q;
     end
     if (a_leave) begin
       c_d.cand.valid = 1'b0;
@@ -702,6 +734,9 @@ module adc_trk_rel
       direct_q[1]      <= '0;
       a_q              <= '0;
       a_onehot_q       <= '0;
+      a_retry_q        <= 1'b0;
+      retry_valid_q    <= 1'b0;
+      retry_onehot_q   <= '0;
       c_q              <= '0;
       chain_q          <= '0;
       direct_onehot_q  <= '{default: '0};
@@ -717,6 +752,9 @@ module adc_trk_rel
       direct_q[1]      <= direct_d[1];
       a_q              <= a_d;
       a_onehot_q       <= a_onehot_d;
+      a_retry_q        <= a_retry_d;
+      retry_valid_q    <= retry_valid_d;
+      retry_onehot_q   <= retry_onehot_d;
       c_q              <= c_d;
       chain_q          <= chain_d;
       direct_onehot_q  <= direct_onehot_d;
@@ -779,6 +817,13 @@ module adc_trk_rel
   `ADC_ASSERT(OneHotSlow, c_q.cand.valid |-> (slow_onehot_q == decode(c_q.cand.thread)))
   `ADC_ASSERT(OneHotPair, (c_q.cand.valid && c_q.pair) |-> (pair_onehot_q == decode(c_q.pair_thread
                           )))
+  `ADC_NEVER(
+      ChainReadCollision,
+      (chain_record && a_needs_record[chain_next[THREAD_W-1]]) || (chain_context && a_needs_context))
+  `ADC_ASSERT(RetryOneHot, retry_valid_q |-> $onehot(retry_onehot_q))
+  `ADC_COVER(CoverRetryPick, pick_take && retry_valid_q)
+  `ADC_COVER(CoverChainGivesWay,
+             predicted_valid && (chain_next_done || chain_next_quar) && chain_next_collide)
   `ADC_COVER(CoverChainFromDirect, chain_found && (predicted_source == SRC_DIRECT0))
   `ADC_COVER(CoverChainFromSlow, chain_found && (predicted_source == SRC_SLOW))
 

@@ -6,7 +6,7 @@ module adc_trk_props
   import adc_pkg::*;
   import adc_trk_pkg::*;
 #(
-    parameter int unsigned PROGRESS_BOUND = NUM_THREADS + 8,
+    parameter int unsigned PROGRESS_BOUND = 2 * NUM_THREADS + 8,
     parameter int unsigned EXPIRY_BOUND   = 16
 ) (
     input logic         clk_i,
@@ -233,14 +233,13 @@ module adc_trk_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) (thr_turn_i != turn_q) |-> (turn_bad == '0))
   else $error("%m: a thread got the turn before an older thread of its domain passed");
 
-  // Progress: finished heads that no older pending re-tag holds back, and successors of an
-  // expired head while no other domain has a finished head
+  // Progress: finished heads that no older pending re-tag holds back, and the finished
+  // successor of an expired head
   thread_mask_t finished_head;
   thread_mask_t watched_q;
   thread_mask_t held_back;
   thread_mask_t expiry_start;
   thread_mask_t eligible;
-  thread_mask_t quiet;
 
   always_comb begin
     entry_t head;
@@ -270,38 +269,43 @@ module adc_trk_props
       end
       eligible[t] = rel_ready_i && !held_back[t];
     end
-
-    // The expiry bound holds with the release engine otherwise idle
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      quiet[t] = 1'b1;
-      if (watched_q[t] || expiry_start[t]) begin
-        for (int u = 0; u < NUM_THREADS; u++) begin
-          if (finished_head[u] && (table_i[u].domain != table_i[t].domain)) begin
-            quiet[t] = 1'b0;
-          end
-        end
-      end
-    end
   end
+
+  // Cycles that each eligible finished head has waited. The cycle after an expiry input, in
+  // which the tracker applies the expiry, is not counted.
+  logic        expiry_cycle_q;
+  logic [31:0] wait_q        [NUM_THREADS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      watched_q <= '0;
+      watched_q      <= '0;
+      expiry_cycle_q <= 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        wait_q[t] <= '0;
+      end
     end else begin
-      watched_q <= (watched_q | expiry_start) & ~leaving;
+      watched_q      <= (watched_q | expiry_start) & ~leaving;
+      expiry_cycle_q <= expire_valid_i;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (!(finished_head[t] && eligible[t])) begin
+          wait_q[t] <= '0;
+        end else if (!expiry_cycle_q) begin
+          wait_q[t] <= wait_q[t] + 1'b1;
+        end
+      end
     end
   end
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_progress
     HeadProgress :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (finished_head[t] && eligible[t]) [* PROGRESS_BOUND] |=> !(finished_head[t] && eligible[t]))
-    else $error("%m: finished head %0d waited %0d cycles", t, PROGRESS_BOUND);
+        !(finished_head[t] && eligible[t] && (wait_q[t] >= PROGRESS_BOUND)))
+    else $error("%m: finished head %0d waited %0d cycles", t, wait_q[t]);
 
     // The commit is seen one cycle later, when the entry has left its list
     ExpiryProgress :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        expiry_start[t] |-> ##[1:EXPIRY_BOUND+1] (leaving[t] || !$past(eligible[t] && quiet[t])))
+        expiry_start[t] |-> ##[1:EXPIRY_BOUND+1] (leaving[t] || !$past(eligible[t])))
     else
       $error(
           "%m: successor %0d of an expired head not released in %0d cycles (linked %0d, head %0d, state %0d, domain %0d)",
