@@ -79,18 +79,18 @@ in every configuration (`sw/adc_regs.h`, interface document, section Registers).
 Each figure below was measured by the make target named beside it, on the team simulator with
 the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`, on the RTL after the timing work
 (delayed link write, dispatcher pick one cycle ahead, release engine and semaphore changes).
+The first four rows were measured again after the retry of the release engine's progress bound,
+the million-packet run was not.
 
 | Target | Required | Measured | Make target (test) |
 |---|---|---|---|
-| Records per cycle, 256 threads busy, random completion order, 10% TREADY low | at least 0.95 | 0.9993 | `make test` (throughput) |
-| Same with 10% re-tags and 10% drops (egress build) | reported | 0.9942 | `make test` (throughput_retag) |
+| Records per cycle, 256 threads busy, random completion order, 10% TREADY low | at least 0.95 | 0.9996 | `make test` (throughput) |
+| Same with 10% re-tags and 10% drops (egress build) | reported | 0.9934 | `make test` (throughput_retag) |
 | Enqueue latency after the last predecessor's completion | at most 4 cycles | 3 (maximum; also 3 in the reduced configuration) | `make test` (latency) |
 | Successors released after a watchdog expiry | within 16 cycles | 13 (maximum) | `make test` (expiry_latency) |
 | Order violations, losses and duplicates | zero over one million packets | zero over 1,000,000 packets in each build (1,666,088 records egress, 1,000,000 ingress) | `make test-long` (long) |
 
-`make test` runs the same long test with 20,000 packets. `make test-long` is not part of CI. The
-two throughput runs also trip the release engine's progress assertion, a known failure whose
-bound is discussed in `doc/known_issues.rst`; their records, order and counters match the model.
+`make test` runs the same long test with 20,000 packets. `make test-long` is not part of CI.
 
 Synthesis and timing of the full-size design, from `make synth` (slow corner RVT SS, fast corner
 FF, 2.08 ns), after the timing work on the tracker's link stage, release engine and re-tag
