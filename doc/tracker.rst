@@ -40,9 +40,13 @@ Sub-modules
    * - ``adc_trk_qry``
      - The one-cycle query. Instantiated for each direct source and the
        shared path.
+   * - ``adc_trk_cand``
+     - Candidate registers of the release engine with the one-hot and
+       successor copies of their threads, and the loading of the direct
+       registers.
    * - ``adc_trk_rel``
-     - Release engine: candidate registers, shared path and its
-       round-robin pick, chaining, expiry pairing, RAM reads.
+     - Release engine: shared path with its round-robin pick and retry,
+       chaining, expiry pairing, RAM reads.
    * - ``adc_trk_commit``
      - Commit of the release engine: choice of the slot, release
        contents, list update, parking, output skid buffer.
@@ -525,7 +529,9 @@ because a decoder of the binary thread would otherwise sit in front of
 both and carry the load of every table lookup of that thread. The binary
 thread is still used for compares and RAM addresses. An assertion checks
 for every valid candidate that its vector equals the decode of its
-thread.
+thread. The candidate registers and both kinds of copies sit in their
+own module (``adc_trk_cand``), which also loads the direct registers.
+The retry register keeps its thread one-hot as well.
 
 The source of the slot is known late in the cycle, because it waits
 for the parity check of the RAM data. Two decisions of the engine
@@ -587,9 +593,10 @@ not wait for the inserter, and no flush runs:
 H therefore leaves its list within 2 x NUM_THREADS + 8 cycles (520 at
 256 threads, 72 at 32), plus one cycle for every expiry in that time.
 ``CHAIN_LIMIT`` does not enter, because the chain can only take the slot
-from a candidate that comes back ahead of it. The bound is loose: the
-pick rarely loses twice in a row, so a head mostly waits about one and a
-half times the number of heads ahead of it in the mask.
+from a candidate that comes back ahead of it. The bound is loose. The
+longest wait seen was 142 cycles in ``throughput`` (ingress, seed 81)
+and 104 in ``random`` (egress, seed 12), where a head waited more than
+264 cycles before the retry.
 
 An expired head goes first at commit, with its paired successor, three
 cycles after the expiry input, and nothing above delays it. The

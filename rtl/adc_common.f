@@ -8,6 +8,7 @@ adc_dsp_pool.sv
 adc_dsp.sv
 adc_trk_pkg.sv
 adc_trk_qry.sv
+adc_trk_cand.sv
 adc_trk_tab.sv
 adc_trk_dom.sv
 adc_trk_cmp.sv

@@ -469,6 +469,7 @@ module adc_trk_commit
   `ADC_KNOWN(ReleaseKnown, rel_valid_o[0], rel_o[0])
   `ADC_COVER(CoverPair, rel_fire[1])
   `ADC_COVER(CoverChainLimit, chain_ok && !chain_go)
+  `ADC_NEVER(AheadLost, slow_lost_o && (slow_i.retry || retry_wait_i) && !skid_busy)
   `ADC_COVER(CoverRetryCommit, (source == SRC_SLOW) && slow_i.retry)
   `ADC_COVER(CoverAheadOfChain, slow_ahead && chain_ok && !slow_i.retry)
   `ADC_COVER(CoverSkid, rel_fire[0] && !rel_ready_i)

@@ -220,6 +220,21 @@ package adc_trk_pkg;
            (flush_hold.valid && (flush_hold.domain == domain));
   endfunction
 
+  // Successor of an entry as a thread reference. Only some fields of the entry are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic thread_ref_t entry_next(entry_t entry);
+    thread_ref_t next;
+    next.valid  = entry.next_valid;
+    next.thread = entry.next;
+    return next;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Index to one-hot
+  function automatic thread_mask_t thread_onehot(thread_t thread);
+    return thread_mask_t'(1) << thread;
+  endfunction
+
   // One-hot to index
   function automatic thread_t onehot_index(thread_mask_t onehot);
     thread_t index;

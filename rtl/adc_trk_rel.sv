@@ -87,31 +87,34 @@ module adc_trk_rel
     return cand;
   endfunction
 
-  // Registers
+  // Candidate registers (adc_trk_cand), their one-hot thread copies and successor copies
   direct_t      direct_q       [2];
-  direct_t      direct_d       [2];
+  thread_mask_t direct_onehot_q[2];
+  thread_ref_t  direct_next_q  [2];
+  logic         direct_leave   [2];
+  logic         direct_join    [2];
   cand_t        a_q;
   cand_t        a_d;
+  thread_mask_t a_onehot_q;
+  thread_mask_t a_onehot_d;
+  logic         a_retry_q;
+  logic         a_retry_d;
   slow_t        c_q;
   slow_t        c_d;
-  chain_t       chain_q;
-  chain_t       chain_d;
-
-  // One-hot copies of the candidate threads
-  thread_mask_t direct_onehot_q[2];
-  thread_mask_t direct_onehot_d[2];
-  thread_mask_t chain_onehot_q;
-  thread_mask_t chain_onehot_d;
   thread_mask_t slow_onehot_q;
   thread_mask_t slow_onehot_d;
   thread_mask_t pair_onehot_q;
   thread_mask_t pair_onehot_d;
-
-  // Successor of each candidate, read from the table one cycle ahead
-  thread_ref_t  direct_next_q  [2];
-  thread_ref_t  direct_next_d  [2];
   thread_ref_t  slow_next_q;
   thread_ref_t  slow_next_d;
+  logic         retry_valid_q;
+  logic         retry_valid_d;
+  thread_mask_t retry_onehot_q;
+  thread_mask_t retry_onehot_d;
+  chain_t       chain_q;
+  chain_t       chain_d;
+  thread_mask_t chain_onehot_q;
+  thread_mask_t chain_onehot_d;
   thread_ref_t  chain_next_q;
   thread_ref_t  chain_next_d;
 
@@ -154,7 +157,6 @@ module adc_trk_rel
   source_e           source;
   logic              direct_ok     [2];
   logic              slow_lost;
-  logic              retry_valid_q;
   logic              fire;
   logic              pair_ok;
   logic              slow_first;
@@ -220,15 +222,6 @@ module adc_trk_rel
   // once. A successor linked behind a tail in the cycle its copy is taken shows up one cycle
   // late, which only delays a chain, and a candidate whose successor changes through an
   // insertion leaves its register anyway.
-  // Only some fields of this entry are read here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic thread_ref_t next_of(entry_t entry);
-    thread_ref_t next;
-    next.valid  = entry.next_valid;
-    next.thread = entry.next;
-    return next;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic becomes_head(thread_ref_t head, thread_t thread);
     return head.valid && (head.thread == thread);
@@ -260,23 +253,6 @@ module adc_trk_rel
            ((slot == SRC_DIRECT1) && (by_source[3] == thread));
   endfunction
 
-  function automatic thread_mask_t decode(thread_t thread);
-    return thread_mask_t'(1) << thread;
-  endfunction
-
-  // Successor of each direct candidate, selected by its one-hot copy
-  thread_ref_t direct_follow[2];
-
-  always_comb begin
-    for (int port = 0; port < 2; port++) begin
-      direct_follow[port] = '0;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (direct_onehot_q[port][t])
-          direct_follow[port] = direct_follow[port] | next_of(table_i[t]);
-      end
-    end
-  end
-
   // Only the thread and domain of the candidate are compared.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic leaves(source_e slot, thread_t by_source[4], unlink_t pair_unlink,
@@ -288,59 +264,32 @@ module adc_trk_rel
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Direct candidates leave when they could commit, whether they won the slot or not, when
-  // held back, or when they lose their place. A loser waits in the mask.
+  // held back, or when they lose their place. A loser waits in the mask. A completing thread
+  // joins when it is or becomes head and no insertion is written into its domain.
   always_comb begin
     for (int port = 0; port < 2; port++) begin
-      logic    leave;
       thread_t thread;
-      direct_d[port] = direct_q[port];
-      direct_onehot_d[port] = direct_onehot_q[port];
-      direct_next_d[port] = direct_follow[port];
-      leave = direct_ok[port] || direct_q[port].blocked ||
+      direct_leave[port] = direct_ok[port] || direct_q[port].blocked ||
           leaves(source, source_thread, unlink_o[1], insert_written_i, direct_q[port].cand);
-      if (leave) begin
-        direct_d[port].cand.valid = 1'b0;
-      end
       thread = cmp_i[port].thread;
-      if (!direct_d[port].cand.valid && cmp_i[port].accept && (table_i[thread].head || heads_next(
-              slot_next, slot_next_sel, thread
-          )) && !(insert_written_i.valid && (insert_written_i.domain == cmp_domain_i[port]))) begin
-        direct_d[port].cand.valid        = 1'b1;
-        direct_d[port].cand.thread       = thread;
-        direct_d[port].cand.domain       = cmp_domain_i[port];
-        direct_d[port].cand.stamp        = cmp_query_stamp_i[port];
-        direct_d[port].cand.cls          = table_i[thread].cls;
-        direct_d[port].cand.retag        = cmp_i[port].retag;
-        direct_d[port].cand.retag_domain = cmp_i[port].retag_domain;
-        direct_d[port].cand.synth        = 1'b0;
-        direct_d[port].cand.flush        = 1'b0;
-        direct_d[port].cand.expiry       = 1'b0;
-        direct_d[port].blocked           = direct_pending[port];
-        direct_d[port].older             = direct_older[port];
-        direct_d[port].outcome           = cmp_outcome_i[port];
-        direct_next_d[port]              = next_of(table_i[thread]);
-        direct_onehot_d[port]            = decode(thread);
-      end
+      direct_join[port] = (table_i[thread].head || heads_next(slot_next, slot_next_sel, thread)) &&
+          !(insert_written_i.valid && (insert_written_i.domain == cmp_domain_i[port]));
     end
   end
 
   // Shared path: expiry, then flush, then the round-robin pick of the mask
   thread_mask_t busy_mask;
-  thread_mask_t a_onehot_q;
-  thread_mask_t a_onehot_d;
   thread_mask_t pick_request;
+  thread_mask_t retry_request;
+  thread_mask_t rr_grant;
   thread_mask_t pick_grant;
+  logic         pick_any;
   logic         pick_take;
   logic         expiry_take;
   logic         flush_take;
   logic         a_leave;
   logic         a_grant;
-  logic         a_retry_q;
-  logic         a_retry_d;
-  logic         retry_valid_d;
   logic         retry_hold;
-  thread_mask_t retry_onehot_q;
-  thread_mask_t retry_onehot_d;
   logic         a_needs_record  [2];
   logic         a_needs_context;
   cand_t        pick_cand;
@@ -356,8 +305,7 @@ module adc_trk_rel
     if (c_q.cand.valid && c_q.pair) busy_mask = busy_mask | pair_onehot_q;
   end
 
-  // While a retry waits, the pick takes only its thread and leaves the pointer alone
-  assign pick_request = releasable & ~busy_mask & (retry_onehot_q | {NUM_THREADS{!retry_valid_q}});
+  assign pick_request = releasable & ~busy_mask;
 
   adc_rr_arb #(
       .N(NUM_THREADS)
@@ -366,8 +314,15 @@ module adc_trk_rel
       .rst_ni  (rst_ni),
       .req_i   (pick_request),
       .accept_i(pick_take && !retry_valid_q),
-      .grant_o (pick_grant)
+      .grant_o (rr_grant)
   );
+
+  // While a retry waits, the pick takes only its thread and leaves the pointer alone. The
+  // retry is selected after the arbiter, so that the wide fan-out of retry_valid_q does not
+  // sit in front of it.
+  assign retry_request = pick_request & retry_onehot_q;
+  assign pick_grant = retry_valid_q ? retry_request : rr_grant;
+  assign pick_any = retry_valid_q ? (retry_request != '0) : (pick_request != '0);
 
   always_comb begin
     pick_cand = '0;
@@ -402,7 +357,7 @@ module adc_trk_rel
   // The shared path never waits, because its RAM read goes ahead of the chain. A candidate
   // that another commit takes away in this cycle is dropped on its way into the next register.
   assign flush_take = !expire_i.valid && flush_offer_i.valid && !busy_mask[flush_offer_i.thread];
-  assign pick_take = !expire_i.valid && !flush_take && (pick_request != '0);
+  assign pick_take = !expire_i.valid && !flush_take && pick_any;
 
   always_comb begin
     a_d       = a_q;
@@ -564,11 +519,11 @@ module adc_trk_rel
   // source is known.
   always_comb begin
     unique case (predicted_source)
-      SRC_SLOW: chain_onehot_d = decode(slow_next_q.thread);
-      SRC_CHAIN: chain_onehot_d = decode(chain_next_q.thread);
-      SRC_DIRECT0: chain_onehot_d = decode(direct_next_q[0].thread);
-      SRC_DIRECT1: chain_onehot_d = decode(direct_next_q[1].thread);
-      default: chain_onehot_d = decode('0);
+      SRC_SLOW: chain_onehot_d = thread_onehot(slow_next_q.thread);
+      SRC_CHAIN: chain_onehot_d = thread_onehot(chain_next_q.thread);
+      SRC_DIRECT0: chain_onehot_d = thread_onehot(direct_next_q[0].thread);
+      SRC_DIRECT1: chain_onehot_d = thread_onehot(direct_next_q[1].thread);
+      default: chain_onehot_d = thread_onehot('0);
     endcase
   end
 
@@ -697,10 +652,10 @@ module adc_trk_rel
     c_d = '0;
     slow_onehot_d = '0;
     pair_onehot_d = '0;
-    slow_next_d = pair_found ? next_of(pair_entry) : next_of(a_entry);
+    slow_next_d = pair_found ? entry_next(pair_entry) : entry_next(a_entry);
     if (a_grant) begin
       slow_onehot_d   = a_onehot_q;
-      pair_onehot_d   = decode(a_entry.next);
+      pair_onehot_d   = thread_onehot(a_entry.next);
       c_d.cand        = a_q;
       c_d.blocked     = !a_q.flush && slow_pending;
       c_d.older       = !a_q.flush && slow_older;
@@ -718,7 +673,7 @@ module adc_trk_rel
   always_comb begin
     chain_d = '0;
     chain_d.cand = cand_of(chain_entry, chain_next);
-    chain_next_d = next_of(chain_entry);
+    chain_next_d = entry_next(chain_entry);
     chain_d.cand.valid = chain_found && fire && (source == predicted_source) &&
                          !((source == SRC_SLOW) && c_q.pair && !pair_ok) &&
                          !(insert_written_i.valid &&
@@ -728,74 +683,47 @@ module adc_trk_rel
         CHAIN_INDEX_W'(1);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      direct_q[0]      <= '0;
-      direct_q[1]      <= '0;
-      a_q              <= '0;
-      a_onehot_q       <= '0;
-      a_retry_q        <= 1'b0;
-      retry_valid_q    <= 1'b0;
-      retry_onehot_q   <= '0;
-      c_q              <= '0;
-      chain_q          <= '0;
-      direct_onehot_q  <= '{default: '0};
-      chain_onehot_q   <= '0;
-      slow_onehot_q    <= '0;
-      pair_onehot_q    <= '0;
-      direct_next_q[0] <= '0;
-      direct_next_q[1] <= '0;
-      slow_next_q      <= '0;
-      chain_next_q     <= '0;
-    end else begin
-      direct_q[0]      <= direct_d[0];
-      direct_q[1]      <= direct_d[1];
-      a_q              <= a_d;
-      a_onehot_q       <= a_onehot_d;
-      a_retry_q        <= a_retry_d;
-      retry_valid_q    <= retry_valid_d;
-      retry_onehot_q   <= retry_onehot_d;
-      c_q              <= c_d;
-      chain_q          <= chain_d;
-      direct_onehot_q  <= direct_onehot_d;
-      chain_onehot_q   <= chain_onehot_d;
-      slow_onehot_q    <= slow_onehot_d;
-      pair_onehot_q    <= pair_onehot_d;
-      direct_next_q[0] <= direct_next_d[0];
-      direct_next_q[1] <= direct_next_d[1];
-      slow_next_q      <= slow_next_d;
-      chain_next_q     <= chain_next_d;
-    end
-  end
+  adc_trk_cand u_cand (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .table_i          (table_i),
+      .cmp_i            (cmp_i),
+      .cmp_outcome_i    (cmp_outcome_i),
+      .cmp_domain_i     (cmp_domain_i),
+      .cmp_query_stamp_i(cmp_query_stamp_i),
+      .cmp_pending_i    (direct_pending),
+      .cmp_older_i      (direct_older),
+      .direct_leave_i   (direct_leave),
+      .direct_join_i    (direct_join),
+      .direct_o         (direct_q),
+      .direct_onehot_o  (direct_onehot_q),
+      .direct_next_o    (direct_next_q),
+      .pick_i           (a_d),
+      .pick_onehot_i    (a_onehot_d),
+      .pick_retry_i     (a_retry_d),
+      .pick_o           (a_q),
+      .pick_onehot_o    (a_onehot_q),
+      .pick_retry_o     (a_retry_q),
+      .slow_i           (c_d),
+      .slow_onehot_i    (slow_onehot_d),
+      .pair_onehot_i    (pair_onehot_d),
+      .slow_next_i      (slow_next_d),
+      .slow_o           (c_q),
+      .slow_onehot_o    (slow_onehot_q),
+      .pair_onehot_o    (pair_onehot_q),
+      .slow_next_o      (slow_next_q),
+      .retry_valid_i    (retry_valid_d),
+      .retry_onehot_i   (retry_onehot_d),
+      .retry_valid_o    (retry_valid_q),
+      .retry_onehot_o   (retry_onehot_q),
+      .chain_i          (chain_d),
+      .chain_onehot_i   (chain_onehot_d),
+      .chain_next_i     (chain_next_d),
+      .chain_o          (chain_q),
+      .chain_onehot_o   (chain_onehot_q),
+      .chain_next_o     (chain_next_q)
+  );
 
-  // A successor copy that says valid must match the table, and one that says none may only
-  // miss a successor that is still running, which the chain would not take. The entries are
-  // passed in, so that the assertions read them sampled.
-  // Only some fields of these entries are read here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic next_current(thread_ref_t next, entry_t entry, entry_t successor);
-    if (next.valid) begin
-      return entry.next_valid && (entry.next == next.thread);
-    end
-    return !entry.next_valid || (successor.state == THR_RUNNING);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  thread_t slow_last;
-
-  assign slow_last = c_q.pair ? c_q.pair_thread : c_q.cand.thread;
-
-  `ADC_ASSERT(DirectNext0Current, direct_q[0].cand.valid |-> next_current(
-                                  direct_next_q[0], table_i[direct_q[0].cand.thread],
-                                  table_i[table_i[direct_q[0].cand.thread].next]))
-  `ADC_ASSERT(DirectNext1Current, direct_q[1].cand.valid |-> next_current(
-                                  direct_next_q[1], table_i[direct_q[1].cand.thread],
-                                  table_i[table_i[direct_q[1].cand.thread].next]))
-  `ADC_ASSERT(ChainNextCurrent, chain_q.cand.valid |-> next_current(
-                                chain_next_q, table_i[chain_q.cand.thread],
-                                table_i[table_i[chain_q.cand.thread].next]))
-  `ADC_ASSERT(SlowNextCurrent, c_q.cand.valid |-> next_current(slow_next_q, table_i[slow_last],
-                                                               table_i[table_i[slow_last].next]))
   `ADC_ASSERT(HeadsNextDirect0, heads_next(slot_next, slot_next_sel, cmp_i[0].thread
               ) == becomes_head(head_o, cmp_i[0].thread))
   `ADC_ASSERT(HeadsNextDirect1, heads_next(slot_next, slot_next_sel, cmp_i[1].thread
@@ -808,19 +736,9 @@ module adc_trk_rel
               ) == (unlink_o[0].valid && (unlink_o[0].thread == direct_q[0].cand.thread)))
   `ADC_ASSERT(UnlinkedDirect1, unlinked(source, source_thread, direct_q[1].cand.thread
               ) == (unlink_o[0].valid && (unlink_o[0].thread == direct_q[1].cand.thread)))
-  `ADC_ASSERT(OneHotThread, a_q.valid |-> (a_onehot_q == decode(a_q.thread)))
-  `ADC_ASSERT(OneHotDirect0, direct_q[0].cand.valid |-> (direct_onehot_q[0] == decode(
-                             direct_q[0].cand.thread)))
-  `ADC_ASSERT(OneHotDirect1, direct_q[1].cand.valid |-> (direct_onehot_q[1] == decode(
-                             direct_q[1].cand.thread)))
-  `ADC_ASSERT(OneHotChain, chain_q.cand.valid |-> (chain_onehot_q == decode(chain_q.cand.thread)))
-  `ADC_ASSERT(OneHotSlow, c_q.cand.valid |-> (slow_onehot_q == decode(c_q.cand.thread)))
-  `ADC_ASSERT(OneHotPair, (c_q.cand.valid && c_q.pair) |-> (pair_onehot_q == decode(c_q.pair_thread
-                          )))
   `ADC_NEVER(
       ChainReadCollision,
       (chain_record && a_needs_record[chain_next[THREAD_W-1]]) || (chain_context && a_needs_context))
-  `ADC_ASSERT(RetryOneHot, retry_valid_q |-> $onehot(retry_onehot_q))
   `ADC_COVER(CoverRetryPick, pick_take && retry_valid_q)
   `ADC_COVER(CoverChainGivesWay,
              predicted_valid && (chain_next_done || chain_next_quar) && chain_next_collide)

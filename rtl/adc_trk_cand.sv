@@ -1,0 +1,218 @@
+// Candidate registers of the release engine, each with a one-hot copy of its thread and a copy
+// of its thread's successor. The direct registers are loaded here from the completion ports,
+// and the other registers take the next state that adc_trk_rel computes. Assertions check the
+// copies against the thread table.
+module adc_trk_cand
+  import adc_pkg::*;
+  import adc_trk_pkg::*;
+(
+    input logic   clk_i,
+    input logic   rst_ni,
+    input entry_t table_i[NUM_THREADS],
+
+    // Direct registers
+    input  cmp_event_t   cmp_i            [2],
+    input  outcome_t     cmp_outcome_i    [2],
+    input  domain_t      cmp_domain_i     [2],
+    input  stamp_t       cmp_query_stamp_i[2],
+    input  logic         cmp_pending_i    [2],
+    input  logic         cmp_older_i      [2],
+    input  logic         direct_leave_i   [2],
+    input  logic         direct_join_i    [2],
+    output direct_t      direct_o         [2],
+    output thread_mask_t direct_onehot_o  [2],
+    output thread_ref_t  direct_next_o    [2],
+
+    // Shared path, pick and commit registers
+    input  cand_t        pick_i,
+    input  thread_mask_t pick_onehot_i,
+    input  logic         pick_retry_i,
+    output cand_t        pick_o,
+    output thread_mask_t pick_onehot_o,
+    output logic         pick_retry_o,
+    input  slow_t        slow_i,
+    input  thread_mask_t slow_onehot_i,
+    input  thread_mask_t pair_onehot_i,
+    input  thread_ref_t  slow_next_i,
+    output slow_t        slow_o,
+    output thread_mask_t slow_onehot_o,
+    output thread_mask_t pair_onehot_o,
+    output thread_ref_t  slow_next_o,
+
+    // Retry of a lost mask candidate
+    input  logic         retry_valid_i,
+    input  thread_mask_t retry_onehot_i,
+    output logic         retry_valid_o,
+    output thread_mask_t retry_onehot_o,
+
+    // Chain register
+    input  chain_t       chain_i,
+    input  thread_mask_t chain_onehot_i,
+    input  thread_ref_t  chain_next_i,
+    output chain_t       chain_o,
+    output thread_mask_t chain_onehot_o,
+    output thread_ref_t  chain_next_o
+);
+
+  `include "adc_assert.svh"
+
+  // Registers
+  direct_t      direct_q       [2];
+  direct_t      direct_d       [2];
+  thread_mask_t direct_onehot_q[2];
+  thread_mask_t direct_onehot_d[2];
+  thread_ref_t  direct_next_q  [2];
+  thread_ref_t  direct_next_d  [2];
+  cand_t        pick_q;
+  thread_mask_t pick_onehot_q;
+  logic         pick_retry_q;
+  slow_t        slow_q;
+  thread_mask_t slow_onehot_q;
+  thread_mask_t pair_onehot_q;
+  thread_ref_t  slow_next_q;
+  logic         retry_valid_q;
+  thread_mask_t retry_onehot_q;
+  chain_t       chain_q;
+  thread_mask_t chain_onehot_q;
+  thread_ref_t  chain_next_q;
+
+  // Successor of each direct candidate, selected by its one-hot copy
+  thread_ref_t  direct_follow  [2];
+
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      direct_follow[port] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (direct_onehot_q[port][t])
+          direct_follow[port] = direct_follow[port] | entry_next(table_i[t]);
+      end
+    end
+  end
+
+  // Direct loads
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      thread_t thread;
+      direct_d[port] = direct_q[port];
+      direct_onehot_d[port] = direct_onehot_q[port];
+      direct_next_d[port] = direct_follow[port];
+      if (direct_leave_i[port]) begin
+        direct_d[port].cand.valid = 1'b0;
+      end
+      thread = cmp_i[port].thread;
+      if (!direct_d[port].cand.valid && cmp_i[port].accept && direct_join_i[port]) begin
+        direct_d[port].cand.valid        = 1'b1;
+        direct_d[port].cand.thread       = thread;
+        direct_d[port].cand.domain       = cmp_domain_i[port];
+        direct_d[port].cand.stamp        = cmp_query_stamp_i[port];
+        direct_d[port].cand.cls          = table_i[thread].cls;
+        direct_d[port].cand.retag        = cmp_i[port].retag;
+        direct_d[port].cand.retag_domain = cmp_i[port].retag_domain;
+        direct_d[port].cand.synth        = 1'b0;
+        direct_d[port].cand.flush        = 1'b0;
+        direct_d[port].cand.expiry       = 1'b0;
+        direct_d[port].blocked           = cmp_pending_i[port];
+        direct_d[port].older             = cmp_older_i[port];
+        direct_d[port].outcome           = cmp_outcome_i[port];
+        direct_next_d[port]              = entry_next(table_i[thread]);
+        direct_onehot_d[port]            = thread_onehot(thread);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int port = 0; port < 2; port++) begin
+        direct_q[port]        <= '0;
+        direct_onehot_q[port] <= '0;
+        direct_next_q[port]   <= '0;
+      end
+      pick_q         <= '0;
+      pick_onehot_q  <= '0;
+      pick_retry_q   <= 1'b0;
+      slow_q         <= '0;
+      slow_onehot_q  <= '0;
+      pair_onehot_q  <= '0;
+      slow_next_q    <= '0;
+      retry_valid_q  <= 1'b0;
+      retry_onehot_q <= '0;
+      chain_q        <= '0;
+      chain_onehot_q <= '0;
+      chain_next_q   <= '0;
+    end else begin
+      direct_q        <= direct_d;
+      direct_onehot_q <= direct_onehot_d;
+      direct_next_q   <= direct_next_d;
+      pick_q          <= pick_i;
+      pick_onehot_q   <= pick_onehot_i;
+      pick_retry_q    <= pick_retry_i;
+      slow_q          <= slow_i;
+      slow_onehot_q   <= slow_onehot_i;
+      pair_onehot_q   <= pair_onehot_i;
+      slow_next_q     <= slow_next_i;
+      retry_valid_q   <= retry_valid_i;
+      retry_onehot_q  <= retry_onehot_i;
+      chain_q         <= chain_i;
+      chain_onehot_q  <= chain_onehot_i;
+      chain_next_q    <= chain_next_i;
+    end
+  end
+
+  assign direct_o        = direct_q;
+  assign direct_onehot_o = direct_onehot_q;
+  assign direct_next_o   = direct_next_q;
+  assign pick_o          = pick_q;
+  assign pick_onehot_o   = pick_onehot_q;
+  assign pick_retry_o    = pick_retry_q;
+  assign slow_o          = slow_q;
+  assign slow_onehot_o   = slow_onehot_q;
+  assign pair_onehot_o   = pair_onehot_q;
+  assign slow_next_o     = slow_next_q;
+  assign retry_valid_o   = retry_valid_q;
+  assign retry_onehot_o  = retry_onehot_q;
+  assign chain_o         = chain_q;
+  assign chain_onehot_o  = chain_onehot_q;
+  assign chain_next_o    = chain_next_q;
+
+  // A successor copy that says valid must match the table, and one that says none may only
+  // miss a successor that is still running, which the chain would not take. The entries are
+  // passed in, so that the assertions read them sampled.
+  // Only some fields of these entries are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic next_current(thread_ref_t next, entry_t entry, entry_t successor);
+    if (next.valid) begin
+      return entry.next_valid && (entry.next == next.thread);
+    end
+    return !entry.next_valid || (successor.state == THR_RUNNING);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  thread_t slow_last;
+
+  assign slow_last = slow_q.pair ? slow_q.pair_thread : slow_q.cand.thread;
+
+  `ADC_ASSERT(DirectNext0Current, direct_q[0].cand.valid |-> next_current(
+                                  direct_next_q[0], table_i[direct_q[0].cand.thread],
+                                  table_i[table_i[direct_q[0].cand.thread].next]))
+  `ADC_ASSERT(DirectNext1Current, direct_q[1].cand.valid |-> next_current(
+                                  direct_next_q[1], table_i[direct_q[1].cand.thread],
+                                  table_i[table_i[direct_q[1].cand.thread].next]))
+  `ADC_ASSERT(ChainNextCurrent, chain_q.cand.valid |-> next_current(
+                                chain_next_q, table_i[chain_q.cand.thread],
+                                table_i[table_i[chain_q.cand.thread].next]))
+  `ADC_ASSERT(SlowNextCurrent, slow_q.cand.valid |-> next_current(
+                               slow_next_q, table_i[slow_last], table_i[table_i[slow_last].next]))
+  `ADC_ASSERT(OneHotThread, pick_q.valid |-> (pick_onehot_q == thread_onehot(pick_q.thread)))
+  `ADC_ASSERT(OneHotDirect0, direct_q[0].cand.valid |-> (direct_onehot_q[0] == thread_onehot(
+                             direct_q[0].cand.thread)))
+  `ADC_ASSERT(OneHotDirect1, direct_q[1].cand.valid |-> (direct_onehot_q[1] == thread_onehot(
+                             direct_q[1].cand.thread)))
+  `ADC_ASSERT(OneHotChain, chain_q.cand.valid |-> (chain_onehot_q == thread_onehot(
+                           chain_q.cand.thread)))
+  `ADC_ASSERT(OneHotSlow, slow_q.cand.valid |-> (slow_onehot_q == thread_onehot(slow_q.cand.thread
+                          )))
+  `ADC_ASSERT(OneHotPair, (slow_q.cand.valid && slow_q.pair) |-> (pair_onehot_q == thread_onehot(
+                          slow_q.pair_thread)))
+  `ADC_ASSERT(RetryOneHot, retry_valid_q |-> $onehot(retry_onehot_q))
+
+endmodule
