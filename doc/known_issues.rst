@@ -157,6 +157,13 @@ Verification not yet done
        bound of 2 x 16 + 8 cycles that the design gives at that size.
        It passes because 18 steps leave too few heads waiting, and a
        deeper run can fail without a fault in the design.
+   * - The Murphi pipeline model with the retry of a lost mask
+       candidate has not been checked in full.
+     - ``make model`` on a machine at a load average of about 45 stopped
+       both models at ``MODEL_TIMEOUT`` (1,200 s), the pipeline model
+       after at least 400,000 states without an error. The figures are
+       in the models' README. The limit was not raised, and a run on an
+       idle machine is still to be made.
    * - The formal harness of the semaphore unit restricts its inputs.
      - Thread ends come in one slot, a core waits for the answer to a
        request before the next one, and sequence numbers stay below 16
@@ -237,11 +244,6 @@ Design weaknesses
 
    * - Issue
      - Reason
-   * - ``adc_trk_rel.sv`` holds about 680 lines of logic.
-     - The one-hot candidate copies and the parallel source compares of
-       the timing work, and then the retry of the progress bound, took
-       it past the team's guide of about 600 lines. The candidate registers with their copies are the part to
-       move into a module of their own.
    * - A flush can release drops of a domain ahead of an older packet
        re-tagged into it.
      - A flush cannot wait for a pending re-tag into its domain,
