@@ -75,6 +75,19 @@ Missed targets
        +90.2 and +71.3. The full design synthesized with these changes
        gives the figures of the entry above.
 
+       The tracker alone was synthesized three times more in the ingress
+       build. The previous RTL gave -139.0 again, so a run repeats
+       exactly. The first version of the retry (tracker chapter,
+       Progress bound) gave -254.7, on the same path from the
+       completion register into the shared-path register's one-hot
+       copy. The final version, with the retry selected after the
+       round-robin arbiter and the candidate registers in their own
+       module, gave +130.6. Its worst path runs from the shared-path
+       commit register through the busy mask and the pick into the
+       pick register, and no path from a completion register is among
+       its 500 worst endpoints. The full design has not been
+       synthesized with the retry.
+
 Failing tests
 -------------
 
