@@ -876,8 +876,11 @@ Model checking
 --------------
 
 The ordering protocol was model-checked in Murphi before the tracker and
-semaphore RTL was written, and ``make model`` runs the models. Both pass.
-They run at the smallest size at which requests collide.
+semaphore RTL was written, and ``make model`` runs the models. Both
+passed before the retry of a lost mask candidate was added to the
+pipeline model, and the run since then stopped at its time limit (see
+the known issues). They run at the smallest size at which requests
+collide.
 
 The message model has three threads, one domain and one semaphore. It
 covers the exchange between cores, tracker and semaphore unit:
@@ -894,7 +897,8 @@ The pipeline model has three threads and two domains and follows the
 tracker cycle by cycle with all its tables: the domain-table read and
 later write with its forwarding and write buffer, the dispatch link,
 the state update where completion and expiry meet, release selection
-with its one-cycle query, chaining, the chain limit and expiry pairing,
+with its one-cycle query, chaining, the chain limit, the retry of a
+lost mask candidate and expiry pairing,
 the re-tag inserter with its hold, and the turn engine. It checks the
 list structure (every packet in exactly one list, in stamp order, with
 consistent head, tail and table entries), record order including the
