@@ -57,7 +57,19 @@ The pickers choose exactly as the shared round-robin arbiter does, the
 first candidate at or after the position behind the last pick. Rather
 than a one-hot grant that is then encoded, they find the lowest
 candidate with a binary tree that carries the index up from the leaves,
-so a 256-way pick takes eight levels of two-way choices.
+so a 256-way pick takes eight levels of two-way choices. The join picker
+carries the semaphore of each candidate up the same tree, so the
+semaphore of its pick comes out with the index instead of through a
+256-way read behind it.
+
+Whether a pick is taken is decided late in its cycle (by the grant
+select, or by a join keeping its append slot), too late to steer 256
+position flops and 256 candidate flops. A picker therefore moves its
+position in the cycle after the pick, from a flag flop of its own and the
+register where its user keeps the index of the pick it took, and in that
+cycle the user masks the taken pick out of the candidates at the
+picker's input. The picks are the same as if the position had moved at
+once.
 
 State
 -----
@@ -184,7 +196,20 @@ A request taken in cycle *c* has its thread's ``thr_running_i``,
 *c*, so that no check path starts at an input port. It is checked in
 cycle *c* + 1 against that sample and against the unit's own state. An
 end of the thread applied in cycle *c* + 1 counts as the thread not
-running. If the request is accepted, the thread's slot records the
+running.
+
+The thread and the semaphore of a request are also registered one-hot
+at the handshake, and so is the thread of a release or skip. Each thread
+then checks a request against its own state (its pending slot, its
+``skipped`` flag, its end and a skip of its own in the same cycle), and
+only two signals are shared by all threads, whether the semaphore fails
+parity and whether the thread owns it. Both start at the table, so
+neither a thread decoder nor a 256-way read lies between the request
+register and the pending states. They come late in the cycle, so each
+reaches the threads through one gate per group of threads (eight groups,
+of 32 threads at full size), enabled by the request's group, which is
+also registered at the handshake. The outcome of a join reaches the
+threads in the same way. If the request is accepted, the thread's slot records the
 semaphore, its sequence number is written to the sequence RAM, and one
 of three things happens in cycle *c* + 1:
 
@@ -207,7 +232,11 @@ pickers below work the same way on registered candidates, because a
 of it. Every pick is checked again when it is used. The request
 path and the join step share one append per cycle. The request path
 goes first, and when a join had to wait the request channel is held not
-ready for one cycle so that the join gets its slot. The append itself is
+ready for one cycle so that the join gets its slot. A join that waits
+keeps its pick. Both the new pick and the join as it was are registered,
+and a registered flag chooses between them in the next cycle, because
+the request check decides too late to steer the join's 256 one-hot
+thread flops. The append itself is
 registered, so that the table is written from registered operands. An
 end of the thread in the append cycle stops the append, and a parity
 failure of the queue in that cycle turns it into ``GNT_ERR_PARITY``.
@@ -417,7 +446,9 @@ Counts and logs
 
 ``auto_release_count_o`` pulses once per automatically released
 semaphore. Ends can free several semaphores in one cycle, so the unit
-keeps a count of pulses still owed and sends one per cycle.
+keeps a count of pulses still owed and sends one per cycle. The number
+freed in a cycle is registered and added to that count in the next
+cycle, which gives the same pulses as adding it at once.
 
 A revoked semaphore waits for its ``ERR_SEM_REVOKE`` entry in a
 per-semaphore flag together with the thread, and is not granted again
@@ -531,6 +562,10 @@ ownership apart from the parity entry.
 
 One entry is reset per cycle, the lowest failing one first. Any other
 failing entry stays frozen under the rules above until its own cycle.
+The lowest failing entry is found by a tree of two-way choices and is
+also given as a one-hot vector, which resets the entry itself, while
+the index is compared with every thread's ``link_sem`` once, for both
+the unlinks and the owed grants.
 
 A word of the sequence RAM that fails parity is found when it is read
 for a grant, in the cycle after the perform stage. The grant is sent
@@ -794,9 +829,13 @@ the unit's line and branch coverage in the ingress build.
 Synthesis
 ---------
 
-The unit alone was synthesized for the ingress build at full size
-(``make synth-unit UNIT=adc_sem``), before and after the split, the
-sequence RAM and the index pickers.
+The unit alone is synthesized with ``make synth-unit UNIT=adc_sem``. It
+takes nothing from the build define, so the ingress run stands for both
+builds. The table compares the unit before and after the changes for
+timing described above (one-hot message registers with per-thread
+checks, grouped late checks, pickers that move after the pick, the join
+kept by a registered choice, the one-hot parity reset and the registered
+release count). The behaviour is unchanged, cycle for cycle.
 
 .. list-table::
    :header-rows: 1
@@ -807,38 +846,41 @@ sequence RAM and the index pickers.
      - After
      - Change
    * - Setup slack, slow corner
-     - -36.2 ps
-     - +77.5 ps
-     - +113.7 ps
+     - -76.1 ps
+     - +59.9 ps
+     - +136.0 ps
    * - Setup slack, fast corner
-     - 811.9 ps
-     - 811.8 ps
-     -
+     - 812.0 ps
+     - 794.3 ps
+     - -17.7 ps
    * - Hold slack, fast corner
      - 7.7 ps
-     - 7.7 ps
-     -
+     - 10.0 ps
+     - +2.3 ps
    * - Cells
-     - 122,870
-     - 91,446
-     - -31,424
+     - 96,365
+     - 98,270
+     - +1,905
    * - Flops
-     - 21,510
-     - 13,502
-     - -8,008
+     - 13,886
+     - 14,495
+     - +609
    * - Macros
-     - 0
      - 2
-     - +2
+     - 2
+     -
    * - Area
-     - 17,906 um2
-     - 13,968 um2
-     - -3,938 um2
+     - 14,449 um2
+     - 14,668 um2
+     - +219 um2
 
-Before the rework the worst paths ran through the join and unlink
-pickers and from the grant stage into the popped entry. Now the worst
-paths run from the thread ends into the automatic release count, from
-the release port into its stamp check, and through the unlink picker
-into its pointer. The layout estimate of the same run gives 2 ps of
-slack from the request check into the per-thread state and 17 ps from
-the sequence RAM through the parity check to ``sem_gnt_data_o``.
+In the full design the worst paths ran from the request register
+through a decode of its thread and the 256-way reads of the checks into
+every thread's pending state, and from the table into the same state.
+In the unit alone they ran from the parity trees through the grant
+select into the positions of the owed-grant picker. Now the worst paths
+run from the thread ends into the count of released semaphores, through
+the semaphore picker into the head read for the grant, through the join
+picker into the join registers, and from the table into the pending
+states. The worst of them has 59.9 ps to spare. The slack of single
+paths moved by up to 100 ps between runs after small changes of the RTL.

@@ -52,6 +52,11 @@ module adc_sem
 
   `include "adc_assert.svh"
 
+  // Threads are split into groups for the late checks, below
+  localparam int unsigned GROUPS = 8;
+  localparam int unsigned GROUP_THREADS = NUM_THREADS / GROUPS;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+
   // Input registers
   logic                   req_hold_q;
   logic                   rel_hold_q;
@@ -101,15 +106,26 @@ module adc_sem
   assign rel_match_in = thr_running_i[sem_rel_data_i.thread]
       && (thr_stamp_i[sem_rel_data_i.thread] == sem_rel_data_i.seq[STAMP_W-1:0]);
 
+  // The thread and semaphore of a message are also kept one-hot, so that the checks and the
+  // per-thread updates read them without a decoder behind the register.
+  thread_mask_t                req_hot_q;
+  logic         [  GROUPS-1:0] req_group_q;
+  logic         [NUM_SEMS-1:0] req_sem_hot_q;
+  thread_mask_t                rel_hot_q;
+
   always_ff @(posedge clk_i) begin
     if (sem_req_valid_i && sem_req_ready_o) begin
-      req_q        <= sem_req_data_i;
-      req_match_q  <= req_match_in;
-      req_turn_q   <= thr_turn_i[sem_req_data_i.thread];
-      req_passed_q <= thr_passed_i[sem_req_data_i.thread];
+      req_q         <= sem_req_data_i;
+      req_hot_q     <= NUM_THREADS'(1) << sem_req_data_i.thread;
+      req_group_q   <= GROUPS'(1) << sem_req_data_i.thread[THREAD_W-1-:GROUP_W];
+      req_sem_hot_q <= NUM_SEMS'(1) << sem_req_data_i.sem;
+      req_match_q   <= req_match_in;
+      req_turn_q    <= thr_turn_i[sem_req_data_i.thread];
+      req_passed_q  <= thr_passed_i[sem_req_data_i.thread];
     end
     if (sem_rel_valid_i && sem_rel_ready_o) begin
       rel_thread_q <= sem_rel_data_i.thread;
+      rel_hot_q    <= NUM_THREADS'(1) << sem_rel_data_i.thread;
       rel_sem_q    <= sem_rel_data_i.sem;
       rel_op_q     <= sem_rel_data_i.op;
       rel_match_q  <= rel_match_in;
@@ -167,6 +183,8 @@ module adc_sem
   logic         [NUM_SEMS-1:0] free_mask;
   logic                        clear_valid;
   sem_t                        clear_sem;
+  logic         [NUM_SEMS-1:0] clear_hot;
+  thread_mask_t                cleared;
 
   adc_sem_table u_table (
       .clk_i              (clk_i),
@@ -194,7 +212,9 @@ module adc_sem
       .append_sem_hot_i   (append_sem_hot_q),
       .free_i             (free_mask),
       .clear_valid_i      (clear_valid),
-      .clear_sem_i        (clear_sem)
+      .clear_sem_i        (clear_sem),
+      .clear_hot_i        (clear_hot),
+      .cleared_o          (cleared)
   );
 
   thread_mask_t queued;
@@ -211,16 +231,19 @@ module adc_sem
     end
   end
 
-  // Release and skip check
-  thread_t rel_thread;
-  sem_t    rel_sem;
-  logic    rel_match;
-  logic    rel_holds;
-  logic    rel_free;
-  logic    rel_not_held;
-  logic    rel_stale;
-  logic    skip_go;
-  logic    skip_cancel;
+  // Release and skip check. The skip terms are formed per thread, because every thread's
+  // pending state depends on them.
+  thread_t      rel_thread;
+  sem_t         rel_sem;
+  logic         rel_match;
+  logic         rel_holds;
+  logic         rel_free;
+  logic         rel_not_held;
+  logic         rel_stale;
+  logic         skip_go;
+  logic         skip_cancel;
+  thread_mask_t skip_here;
+  thread_mask_t cancel_here;
 
   assign rel_thread = rel_thread_q;
   assign rel_sem = rel_sem_q;
@@ -231,44 +254,66 @@ module adc_sem
       && rel_holds;
   assign rel_not_held = rel_valid_q && rel_match && (rel_op_q == SEM_RELEASE)
       && !parity_fail[rel_sem] && !rel_holds;
-  assign skip_go = rel_valid_q && rel_match && (rel_op_q == SEM_SKIP) && !rel_passed_q
-      && !skipped_q[rel_thread];
-  assign skip_cancel = skip_go
-      && ((pend_q[rel_thread] == PEND_WAIT) || (pend_q[rel_thread] == PEND_READY));
 
-  // Request check
-  thread_t req_thread;
-  sem_t    req_sem;
-  logic    req_ordered;
-  logic    req_match;
-  logic    req_passed;
-  logic    req_ok;
-  logic    req_held;
-  logic    req_to_parity;
-  logic    req_join;
-  logic    req_append;
-  logic    req_defer;
-  logic    req_wait;
-  logic    req_reject;
-  reject_t reject_entry;
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      skip_here[t] = rel_valid_q && rel_hot_q[t] && rel_match_q && !ending[t]
+          && (rel_op_q == SEM_SKIP) && !rel_passed_q && !skipped_q[t];
+      cancel_here[t] = skip_here[t] && ((pend_q[t] == PEND_WAIT) || (pend_q[t] == PEND_READY));
+    end
+  end
+
+  assign skip_go = |skip_here;
+  assign skip_cancel = |cancel_here;
+
+  // Request check. The thread checks are made per thread and only their OR is global. The
+  // semaphore checks are the only global terms of a thread's next state, and they start at the
+  // table.
+  thread_t                     req_thread;
+  sem_t                        req_sem;
+  logic                        req_ordered;
+  logic                        req_match;
+  logic                        req_may_join;
+  thread_mask_t                req_free;
+  logic         [NUM_SEMS-1:0] req_owner_is;
+  logic                        req_sem_fail;
+  logic                        req_sem_held;
+  logic                        req_sem_clear;
+  logic                        req_ok;
+  logic                        req_to_parity;
+  logic                        req_append;
+  logic                        req_defer;
+  logic                        req_wait;
+  logic                        req_reject;
+  reject_t                     reject_entry;
 
   assign req_thread = req_q.thread;
   assign req_sem = req_q.sem;
   assign req_ordered = req_q.mode == SEM_ORDERED;
   assign req_match = req_match_q && !ends_now(req_thread, end_q);
+  assign req_may_join = !req_ordered || req_turn_q;
 
   // A skip checked in the same cycle counts first
-  assign req_passed = req_passed_q || skipped_q[req_thread]
-      || (skip_go && (rel_thread == req_thread));
-  assign req_held = owned[req_sem] && (owner[req_sem] == req_thread);
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      req_free[t] = req_valid_q && req_hot_q[t] && req_match_q && !ending[t]
+          && (pend_q[t] == PEND_NONE)
+          && !(req_ordered && (req_passed_q || skipped_q[t] || skip_here[t]));
+    end
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      req_owner_is[s] = owned[s] && (owner[s] == req_thread);
+    end
+  end
 
-  assign req_ok = req_valid_q && req_match && (pend_q[req_thread] == PEND_NONE)
-      && !(req_ordered && req_passed) && (parity_fail[req_sem] || !req_held);
-  assign req_to_parity = req_ok && parity_fail[req_sem];
-  assign req_join = req_ok && !parity_fail[req_sem] && (!req_ordered || req_turn_q);
-  assign req_append = req_join && !linked[req_thread];
-  assign req_defer = req_join && linked[req_thread];
-  assign req_wait = req_ok && !parity_fail[req_sem] && req_ordered && !req_turn_q;
+  assign req_sem_fail = (parity_fail & req_sem_hot_q) != '0;
+  assign req_sem_held = (req_owner_is & req_sem_hot_q) != '0;
+  assign req_sem_clear = !req_sem_fail && !req_sem_held;
+
+  assign req_ok = (req_free != '0) && (req_sem_fail || !req_sem_held);
+  assign req_to_parity = (req_free != '0) && req_sem_fail;
+  assign req_append = ((req_free & ~linked) != '0) && req_sem_clear && req_may_join;
+  assign req_defer = ((req_free & linked) != '0) && req_sem_clear && req_may_join;
+  assign req_wait = (req_free != '0) && req_sem_clear && !req_may_join;
   assign req_reject = req_valid_q && !req_ok;
 
   always_comb begin
@@ -280,65 +325,91 @@ module adc_sem
   end
 
   // Join of waiting requests whose turn has come
-  logic         join_valid_q;
-  thread_t      join_thread_q;
-  sem_t         join_sem_q;
-  thread_mask_t join_cand_d;
-  thread_mask_t join_cand_q;
-  logic         join_pick_valid;
-  thread_t      join_pick;
-  logic         join_load;
-  logic         join_alive;
-  logic         join_to_parity;
-  logic         join_append;
+  join_slot_t                join_new_q;
+  join_slot_t                join_old_q;
+  logic                      join_load_q;
+  join_slot_t                join_slot;
+  logic                      join_valid;
+  thread_t                   join_thread;
+  thread_mask_t              join_hot;
+  sem_t                      join_sem;
+  logic                      join_fail;
+  logic         [GROUPS-1:0] join_group;
+  thread_mask_t              join_cand_d;
+  thread_mask_t              join_cand_q;
+  logic                      join_taken_q;
+  thread_mask_t              join_req;
+  join_slot_t                join_pick;
+  logic                      join_load;
+  thread_mask_t              join_here;
+  logic                      join_alive;
+  logic                      join_append;
 
-  // The thread pickers work on candidates registered a cycle earlier, and each pick is checked
-  // again when it is used. The semaphore is read at the pick, because a ready request keeps it
-  // until it joins or is cancelled, and a cancelled thread cannot be ready again one cycle later.
+  // A join that loses its append slot keeps it for the next cycle. Both the new pick and the
+  // slot as it was are registered, and a registered flag chooses, because the decision to keep
+  // the slot comes too late to steer every bit of it. The thread is decoded behind the choice,
+  // which is shorter than a decode behind the picker.
+  assign join_slot   = join_load_q ? join_new_q : join_old_q;
+  assign join_valid  = join_slot.valid;
+  assign join_thread = join_slot.thread;
+  assign join_hot    = join_valid ? (NUM_THREADS'(1) << join_thread) : '0;
+  assign join_sem    = join_slot.sem;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      join_here[t] = join_hot[t] && (pend_q[t] == PEND_READY) && !ending[t] && !cancel_here[t];
+    end
+  end
+
+  // The pick taken in the previous cycle is kept out of this cycle's pick, and the one in the
+  // slot out of the next.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       join_cand_d[t] = (pend_q[t] == PEND_READY) && !linked[t];
     end
-    if (join_valid_q) begin
-      join_cand_d[join_thread_q] = 1'b0;
-    end
-    if (join_load && join_pick_valid) begin
-      join_cand_d[join_pick] = 1'b0;
-    end
+    join_cand_d &= ~join_hot;
   end
 
-  assign join_alive = join_valid_q && (pend_q[join_thread_q] == PEND_READY) && !ends_now(
-      join_thread_q, end_q
-  ) && !(skip_cancel && (rel_thread == join_thread_q));
-  assign join_to_parity = join_alive && parity_fail[join_sem_q];
-  assign join_lost = join_alive && !parity_fail[join_sem_q] && req_append;
-  assign join_append = join_alive && !parity_fail[join_sem_q] && !req_append;
+  assign join_req = join_cand_q & ~(join_taken_q ? (NUM_THREADS'(1) << join_new_q.thread) : '0);
+
+  assign join_alive = join_here != '0;
+  assign join_fail = parity_fail[join_sem];
+  assign join_group = join_valid ? (GROUPS'(1) << join_thread[THREAD_W-1-:GROUP_W]) : '0;
+  assign join_lost = join_alive && !join_fail && req_append;
+  assign join_append = join_alive && !join_fail && !req_append;
   assign join_load = !join_lost;
 
+  // The picker carries each candidate's semaphore up its tree beside the index. The semaphore is
+  // taken at the pick, because a ready request keeps it until it joins or is cancelled, and a
+  // cancelled thread cannot be ready again one cycle later.
   adc_sem_pick #(
-      .N(NUM_THREADS)
+      .N     (NUM_THREADS),
+      .DATA_W(SEM_W)
   ) u_join_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (join_cand_q),
-      .accept_i(join_load),
-      .valid_o (join_pick_valid),
-      .index_o (join_pick)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (join_req),
+      .data_i       (pend_sem_q),
+      .taken_i      (join_taken_q),
+      .taken_index_i(join_new_q.thread),
+      .valid_o      (join_pick.valid),
+      .index_o      (join_pick.thread),
+      .data_o       (join_pick.sem)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      join_cand_q   <= '0;
-      join_valid_q  <= 1'b0;
-      join_thread_q <= '0;
-      join_sem_q    <= '0;
+      join_cand_q  <= '0;
+      join_load_q  <= 1'b1;
+      join_taken_q <= 1'b0;
+      join_new_q   <= '0;
+      join_old_q   <= '0;
     end else begin
-      join_cand_q <= join_cand_d;
-      if (join_load) begin
-        join_valid_q  <= join_pick_valid;
-        join_thread_q <= join_pick;
-        join_sem_q    <= pend_sem_q[join_pick];
-      end
+      join_cand_q  <= join_cand_d;
+      join_load_q  <= join_load;
+      join_taken_q <= join_load && join_pick.valid;
+      join_new_q   <= join_pick;
+      join_old_q   <= join_slot;
     end
   end
 
@@ -353,9 +424,9 @@ module adc_sem
       append_sem_hot_q <= NUM_SEMS'(1);
     end else begin
       append_valid_q  <= req_append || join_append;
-      append_thread_q <= req_append ? req_thread : join_thread_q;
-      append_sem_q    <= req_append ? req_sem : join_sem_q;
-      append_sem_hot_q <= NUM_SEMS'(1) << (req_append ? req_sem : join_sem_q);
+      append_thread_q <= req_append ? req_thread : join_thread;
+      append_sem_q    <= req_append ? req_sem : join_sem;
+      append_sem_hot_q <= NUM_SEMS'(1) << (req_append ? req_sem : join_sem);
     end
   end
 
@@ -386,8 +457,7 @@ module adc_sem
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      parity_hit[t] = clear_valid && linked[t] && (link_sem[t] == clear_sem)
-          && (pend_q[t] == PEND_QUEUED);
+      parity_hit[t] = cleared[t] && (pend_q[t] == PEND_QUEUED);
     end
   end
 
@@ -442,62 +512,94 @@ module adc_sem
       .grant_count_o  (grant_count_o)
   );
 
-  // Per-thread next state
+  // Per-thread next state. A thread's update depends on its own state and its one-hot select
+  // bits. The table reaches it only through the semaphore checks of the request and the join,
+  // which come last.
+  thread_mask_t grant_here;
+  thread_mask_t owed_here;
+  thread_mask_t append_fail_here;
+
+  // The semaphore checks of the request and the join's outcome are late, so each reaches the
+  // threads through one gate per group of threads, which keeps every late net to one group.
+  logic [GROUPS-1:0] req_fail_to;
+  logic [GROUPS-1:0] req_held_to;
+  logic [GROUPS-1:0] join_fail_to;
+  logic [GROUPS-1:0] join_lost_to;
+
+  assign req_fail_to  = req_sem_fail ? req_group_q : '0;
+  assign req_held_to  = req_sem_held ? req_group_q : '0;
+  assign join_fail_to = join_fail ? join_group : '0;
+  assign join_lost_to = req_append ? join_group : '0;
+
   always_comb begin
-    pend_d        = pend_q;
-    pend_sem_d    = pend_sem_q;
-    pend_parity_d = pend_parity_q;
-    skipped_d     = skipped_q;
-
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (pend_q[t] == PEND_WAIT && thr_turn_i[t]) begin
-        pend_d[t] = PEND_READY;
-      end
+      grant_here[t] = grant_live && (grant_head == thread_t'(t));
+      owed_here[t] = owed_live && (owed_thread == thread_t'(t));
+      append_fail_here[t] = append_to_parity && (append_thread_q == thread_t'(t));
     end
+  end
 
-    if (grant_live) begin
-      pend_d[grant_head] = PEND_NONE;
-    end
-    if (owed_live) begin
-      pend_d[owed_thread] = PEND_NONE;
-    end
-
-    if (join_append) begin
-      pend_d[join_thread_q] = PEND_QUEUED;
-    end else if (join_to_parity) begin
-      pend_d[join_thread_q]        = PEND_OWED;
-      pend_parity_d[join_thread_q] = 1'b1;
-    end
-
-    if (skip_go) begin
-      skipped_d[rel_thread] = 1'b1;
-    end
-    if (skip_cancel) begin
-      pend_d[rel_thread]        = PEND_OWED;
-      pend_parity_d[rel_thread] = 1'b0;
-    end
-
-    if (req_ok) begin
-      pend_sem_d[req_thread]    = req_sem;
-      pend_parity_d[req_thread] = 1'b1;
-      if (req_to_parity) begin
-        pend_d[req_thread] = PEND_OWED;
-      end else if (req_append) begin
-        pend_d[req_thread] = PEND_QUEUED;
-      end else if (req_defer) begin
-        pend_d[req_thread] = PEND_READY;
-      end else begin
-        pend_d[req_thread] = PEND_WAIT;
-      end
-    end
-
-    if (append_to_parity) begin
-      pend_d[append_thread_q]        = PEND_OWED;
-      pend_parity_d[append_thread_q] = 1'b1;
-    end
-
+  always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (parity_hit[t]) begin
+      pend_d[t]        = pend_q[t];
+      pend_sem_d[t]    = pend_sem_q[t];
+      pend_parity_d[t] = pend_parity_q[t];
+      skipped_d[t]     = skipped_q[t] || skip_here[t];
+
+      case (pend_q[t])
+        PEND_NONE: begin
+          // The semaphore and flag are written for a rejected request too, because they are
+          // only read while a request is pending.
+          if (req_free[t]) begin
+            pend_sem_d[t]    = req_sem;
+            pend_parity_d[t] = 1'b1;
+            if (req_fail_to[t/GROUP_THREADS]) begin
+              pend_d[t] = PEND_OWED;
+            end else if (req_held_to[t/GROUP_THREADS]) begin
+              pend_d[t] = PEND_NONE;
+            end else if (!req_may_join) begin
+              pend_d[t] = PEND_WAIT;
+            end else if (linked[t]) begin
+              pend_d[t] = PEND_READY;
+            end else begin
+              pend_d[t] = PEND_QUEUED;
+            end
+          end
+        end
+        PEND_WAIT: begin
+          if (cancel_here[t]) begin
+            pend_d[t]        = PEND_OWED;
+            pend_parity_d[t] = 1'b0;
+          end else if (thr_turn_i[t]) begin
+            pend_d[t] = PEND_READY;
+          end
+        end
+        PEND_READY: begin
+          if (cancel_here[t]) begin
+            pend_d[t]        = PEND_OWED;
+            pend_parity_d[t] = 1'b0;
+          end else if (join_here[t] && join_fail_to[t/GROUP_THREADS]) begin
+            pend_d[t]        = PEND_OWED;
+            pend_parity_d[t] = 1'b1;
+          end else if (join_here[t] && !join_lost_to[t/GROUP_THREADS]) begin
+            pend_d[t] = PEND_QUEUED;
+          end
+        end
+        PEND_QUEUED: begin
+          if (grant_here[t]) begin
+            pend_d[t] = PEND_NONE;
+          end
+        end
+        PEND_OWED: begin
+          if (owed_here[t]) begin
+            pend_d[t] = PEND_NONE;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      if (append_fail_here[t] || parity_hit[t]) begin
         pend_d[t]        = PEND_OWED;
         pend_parity_d[t] = 1'b1;
       end
@@ -560,6 +662,7 @@ module adc_sem
       .free_o              (free_mask),
       .clear_valid_o       (clear_valid),
       .clear_sem_o         (clear_sem),
+      .clear_hot_o         (clear_hot),
       .revoke_pend_o       (revoke_pend),
       .req_event_i         (req_event),
       .rel_event_i         (rel_event),
@@ -589,7 +692,12 @@ module adc_sem
                                  ({req_to_parity, req_append, req_defer, req_wait}))
   `ADC_NEVER(QueuedNotLinked, (queued & ~linked & ~appending) != '0)
   `ADC_NEVER(TwoAppends, req_append && join_append)
-  `ADC_NEVER(JoinSemMoved, join_alive && (join_sem_q != pend_sem_q[join_thread_q]))
+  `ADC_ASSERT(RequestHot, req_valid_q |-> (req_hot_q == (NUM_THREADS'(1) << req_thread)))
+  `ADC_ASSERT(RequestSemHot, req_valid_q |-> (req_sem_hot_q == (NUM_SEMS'(1) << req_sem)))
+  `ADC_ASSERT(RequestGroup,
+              req_valid_q |-> (req_group_q == (GROUPS'(1) << req_thread[THREAD_W-1-:GROUP_W])))
+  `ADC_ASSERT(ReleaseHot, rel_valid_q |-> (rel_hot_q == (NUM_THREADS'(1) << rel_thread)))
+  `ADC_NEVER(JoinSemMoved, join_alive && (join_sem != pend_sem_q[join_thread]))
   `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped_q[rel_thread]))
 
   `ADC_COVER(SkipCancels, skip_cancel)

@@ -82,6 +82,9 @@ module adc_sem_grant
   sem_t                           sem_pick;
   thread_mask_t                   owed_cand_d;
   thread_mask_t                   owed_cand_q;
+  logic                           sem_taken_q;
+  logic                           owed_taken_q;
+  thread_mask_t                   owed_req;
   logic                           owed_valid;
   thread_t                        owed_pick;
   logic         [    SOURCES-1:0] source_req;
@@ -118,13 +121,15 @@ module adc_sem_grant
       sem_cand[grant_sem_q] = 1'b0;
     end
     owed_cand_d = owed_i & ~ending_i;
-    if (grant_valid_q && grant_source_q[SRC_OWED]) begin
+    if (owed_taken_q) begin
       owed_cand_d[grant_thread_q] = 1'b0;
     end
-    if (select_go && source_pick[SRC_OWED]) begin
-      owed_cand_d[owed_pick] = 1'b0;
-    end
   end
+
+  // The owed grant in flight is kept out of this cycle's pick here rather than at the
+  // registered candidates, because the select decides too late to mask every thread. Each
+  // picker's taken flag has a flop of its own, which drives its positions directly.
+  assign owed_req = owed_cand_q & ~(owed_taken_q ? (NUM_THREADS'(1) << grant_thread_q) : '0);
 
   assign source_req[SRC_SEM] = sem_valid;
   // A reject of a second request for the semaphore of a pending request carries the same
@@ -151,23 +156,33 @@ module adc_sem_grant
   adc_sem_pick #(
       .N(NUM_SEMS)
   ) u_sem_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (sem_cand),
-      .accept_i(select_go && source_pick[SRC_SEM]),
-      .valid_o (sem_valid),
-      .index_o (sem_pick)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (sem_cand),
+      .data_i       ('{default: '0}),
+      .taken_i      (sem_taken_q),
+      .taken_index_i(grant_sem_q),
+      .valid_o      (sem_valid),
+      .index_o      (sem_pick),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .data_o       ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   adc_sem_pick #(
       .N(NUM_THREADS)
   ) u_owed_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (owed_cand_q),
-      .accept_i(select_go && source_pick[SRC_OWED]),
-      .valid_o (owed_valid),
-      .index_o (owed_pick)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (owed_req),
+      .data_i       ('{default: '0}),
+      .taken_i      (owed_taken_q),
+      .taken_index_i(grant_thread_q),
+      .valid_o      (owed_valid),
+      .index_o      (owed_pick),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .data_o       ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -175,6 +190,8 @@ module adc_sem_grant
       owed_cand_q    <= '0;
       grant_valid_q  <= 1'b0;
       grant_source_q <= '0;
+      sem_taken_q    <= 1'b0;
+      owed_taken_q   <= 1'b0;
       grant_sem_q    <= '0;
       grant_thread_q <= '0;
       grant_head_q   <= '0;
@@ -182,6 +199,8 @@ module adc_sem_grant
       owed_cand_q    <= owed_cand_d;
       grant_valid_q  <= select_go;
       grant_source_q <= source_pick;
+      sem_taken_q    <= select_go && source_pick[SRC_SEM];
+      owed_taken_q   <= select_go && source_pick[SRC_OWED];
       grant_sem_q    <= sem_pick;
       grant_thread_q <= owed_pick;
       grant_head_q   <= head_i[sem_pick];

@@ -35,6 +35,7 @@ module adc_sem_log
     output logic [NUM_SEMS-1:0] free_o,
     output logic                clear_valid_o,
     output sem_t                clear_sem_o,
+    output logic [NUM_SEMS-1:0] clear_hot_o,
 
     // Entries waiting to be logged keep their semaphore from being granted
     output logic [NUM_SEMS-1:0] revoke_pend_o,
@@ -65,6 +66,8 @@ module adc_sem_log
   logic    [  AUTO_W-1:0] auto_pend_q;
   logic    [  AUTO_W-1:0] auto_pend_d;
   logic    [  AUTO_W-1:0] auto_add;
+  logic    [  AUTO_W-1:0] auto_add_q;
+  logic    [  AUTO_W-1:0] auto_owed;
 
   // A GNT_OK grant whose number fails parity gives its semaphore back one cycle after the read,
   // and its thread never counts or revokes it. If the thread ends in the cycle of the read, the
@@ -130,6 +133,10 @@ module adc_sem_log
     end
   end
 
+  // The count of a cycle is added to the pulses still owed in the next cycle, so that no adder
+  // lies behind the count. The pulses are the same as with the sum taken at once.
+  assign auto_owed = auto_pend_q + auto_add_q;
+
   always_comb begin
     auto_add = AUTO_W'(held_go && held_complete_q);
     for (int s = 0; s < NUM_SEMS; s++) begin
@@ -139,18 +146,6 @@ module adc_sem_log
 
   assign free_o = (end_free | seq_free | (held_q ? (NUM_SEMS'(1) << held_sem_q) : '0)
       | (rel_free_i ? (NUM_SEMS'(1) << rel_sem_i) : '0)) & ~parity_fail_i;
-
-  // Lowest failing entry is reset
-  always_comb begin
-    clear_valid_o = 1'b0;
-    clear_sem_o   = '0;
-    for (int s = NUM_SEMS - 1; s >= 0; s--) begin
-      if (parity_fail_i[s]) begin
-        clear_valid_o = 1'b1;
-        clear_sem_o   = sem_t'(s);
-      end
-    end
-  end
 
   // One parity or revoke entry per cycle, lowest semaphore first, parity before revoke. It uses
   // slot 1 in a cycle without a release or skip error, because the request path is too late to
@@ -185,6 +180,26 @@ module adc_sem_log
     end
     return {found[0], index[0]};
   endfunction
+
+  // Positions above a set flag, in log2 levels
+  function automatic logic [NUM_SEMS-1:0] above_set(logic [NUM_SEMS-1:0] flags);
+    logic [NUM_SEMS-1:0] acc;
+    acc = flags;
+    for (int shift = 1; shift < int'(NUM_SEMS); shift = shift * 2) begin
+      acc = acc | (acc << shift);
+    end
+    return acc << 1;
+  endfunction
+
+  // Lowest failing entry is reset. It is found by the tree and also given one-hot, which the
+  // table takes for the entry itself, because a compare of the index on every entry does not fit
+  // behind the parity trees.
+  logic [SEM_W:0] clear_first;
+
+  assign clear_first   = lowest_sem(parity_fail_i);
+  assign clear_valid_o = clear_first[SEM_W];
+  assign clear_sem_o   = clear_first[SEM_W-1:0];
+  assign clear_hot_o   = parity_fail_i & ~above_set(parity_fail_i);
 
   logic [SEM_W:0] parity_first;
   logic [SEM_W:0] revoke_first;
@@ -225,14 +240,12 @@ module adc_sem_log
       revoke_pend_d[held_sem_q]   = 1'b1;
       revoke_thread_d[held_sem_q] = held_thread_q;
     end
-    if (clear_valid_o) begin
-      parity_log_d[clear_sem_o] = 1'b1;
-    end
+    parity_log_d |= clear_hot_o;
     if (seq_fail_q) begin
       parity_log_d[seq_fail_sem_q] = 1'b1;
     end
 
-    auto_pend_d = auto_pend_q + auto_add - AUTO_W'(auto_pend_q != '0);
+    auto_pend_d = auto_owed - AUTO_W'(auto_owed != '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -241,6 +254,7 @@ module adc_sem_log
       revoke_thread_q      <= '{default: '0};
       parity_log_q         <= '0;
       auto_pend_q          <= '0;
+      auto_add_q           <= '0;
       err_q                <= '{default: err_event_t'('0)};
       auto_release_count_o <= 1'b0;
     end else begin
@@ -248,15 +262,17 @@ module adc_sem_log
       revoke_thread_q      <= revoke_thread_d;
       parity_log_q         <= parity_log_d;
       auto_pend_q          <= auto_pend_d;
+      auto_add_q           <= auto_add;
       err_q                <= err_d;
-      auto_release_count_o <= auto_pend_q != '0;
+      auto_release_count_o <= auto_owed != '0;
     end
   end
 
   assign err_o = err_q;
   assign revoke_pend_o = revoke_pend_q;
 
-  `ADC_NEVER(AutoCountOverflow, 32'(auto_pend_q) + 32'(auto_add) >= (32'(1) << AUTO_W))
+  `ADC_NEVER(AutoCountOverflow,
+             32'(auto_pend_q) + 32'(auto_add_q) + 32'(auto_add) >= (32'(1) << AUTO_W))
 
   `ADC_COVER(ParityReset, clear_valid_o)
   `ADC_COVER(LogWaits, report_lost_o)

@@ -25,6 +25,13 @@ package adc_sem_pkg;
     sem_gnt_t grant;
   } out_grant_t;
 
+  // Thread picked to join its queue, with the semaphore of its request
+  typedef struct packed {
+    logic    valid;
+    thread_t thread;
+    sem_t    sem;
+  } join_slot_t;
+
   // Sequence number read for a grant, and whether it failed parity
   typedef struct packed {
     logic fail;

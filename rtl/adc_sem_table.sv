@@ -50,8 +50,12 @@ module adc_sem_table
     input logic [NUM_SEMS-1:0] free_i,
 
     // Reset of one entry after a parity failure
-    input logic clear_valid_i,
-    input sem_t clear_sem_i
+    input logic                clear_valid_i,
+    input sem_t                clear_sem_i,
+    input logic [NUM_SEMS-1:0] clear_hot_i,
+
+    // Nodes linked to the entry that is reset
+    output thread_mask_t cleared_o
 );
 
   `include "adc_assert.svh"
@@ -230,7 +234,7 @@ module adc_sem_table
 
       // An entry that is not written keeps its parity bit, so a failure stays visible until
       // its clear.
-      if (clear_valid_i && (clear_sem_i == sem_t'(s))) begin
+      if (clear_hot_i[s]) begin
         entry_d[s] = '0;
       end else if (touched) begin
         entry.parity = entry.owned ^ owner_parity ^ entry.waiting ^ head_parity ^ tail_parity;
@@ -269,12 +273,12 @@ module adc_sem_table
       end
     end
 
-    if (clear_valid_i) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (linked_q[t] && (link_sem_q[t] == clear_sem_i)) begin
-          linked_d[t] = 1'b0;
-        end
-      end
+    linked_d &= ~cleared_o;
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      cleared_o[t] = clear_valid_i && linked_q[t] && (link_sem_q[t] == clear_sem_i);
     end
   end
 
@@ -322,6 +326,7 @@ module adc_sem_table
               unlink_valid_i |-> (unlink_thread_hot_i == (NUM_THREADS'(1) << unlink_thread_i)))
   `ADC_ASSERT(UnlinkSemHot, unlink_valid_i |-> (unlink_sem_hot_i == (NUM_SEMS'(1) << unlink_sem_i)))
   `ADC_ASSERT(AppendSemHot, append_valid_i |-> (append_sem_hot_i == (NUM_SEMS'(1) << append_sem_i)))
+  `ADC_ASSERT(ClearHot, clear_hot_i == (clear_valid_i ? (NUM_SEMS'(1) << clear_sem_i) : '0))
   `ADC_ASSERT(OpsKnown, !$isunknown({pop_valid_i, unlink_valid_i, append_valid_i, free_i,
                                      clear_valid_i}))
 

@@ -32,6 +32,7 @@ module adc_sem_unlink
 
   thread_mask_t                unlink_cand_d;
   thread_mask_t                unlink_cand_q;
+  thread_mask_t                unlink_req;
   logic                        unlink_pick_valid;
   thread_t                     unlink_pick;
   logic                        unlink_pick_valid_q;
@@ -42,12 +43,10 @@ module adc_sem_unlink
   sem_t                        unlink_sem_q;
   logic         [NUM_SEMS-1:0] unlink_sem_hot_q;
 
-  // Nodes in flight are kept out of the candidates
+  // Nodes in flight are kept out of the candidates. The pick of the previous cycle is kept out
+  // at the picker's input, because the pick comes too late to mask every registered candidate.
   always_comb begin
     unlink_cand_d = linked_i & ~queued_i;
-    if (unlink_pick_valid) begin
-      unlink_cand_d[unlink_pick] = 1'b0;
-    end
     if (unlink_pick_valid_q) begin
       unlink_cand_d[unlink_pick_q] = 1'b0;
     end
@@ -56,15 +55,23 @@ module adc_sem_unlink
     end
   end
 
+  assign unlink_req = unlink_cand_q
+      & ~(unlink_pick_valid_q ? (NUM_THREADS'(1) << unlink_pick_q) : '0);
+
   adc_sem_pick #(
       .N(NUM_THREADS)
   ) u_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (unlink_cand_q),
-      .accept_i(1'b1),
-      .valid_o (unlink_pick_valid),
-      .index_o (unlink_pick)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (unlink_req),
+      .data_i       ('{default: '0}),
+      .taken_i      (unlink_pick_valid_q),
+      .taken_index_i(unlink_pick_q),
+      .valid_o      (unlink_pick_valid),
+      .index_o      (unlink_pick),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .data_o       ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
