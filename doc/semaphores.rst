@@ -820,6 +820,13 @@ parity bit of a word of the sequence RAM.
    * - ``reset_traffic``
      - Reset in mid-traffic, then a request in the first cycle after it.
 
+The directed tests reach every cover property of the unit. On seeds 1
+and 2 at full size, ``SkipCancels`` is hit by ``request_errors`` and
+``seq_parity``, ``DeferredJoin`` by ``unlink_burst`` and
+``random_ends``, ``SeqParityGrant`` and ``SeqParityFree`` by
+``seq_parity`` and ``seq_parity_end``, and ``FourEnds`` by
+``unlink_burst``.
+
 All seventeen tests pass in the simulator on seeds 1 and 2 at full size
 and on seed 1 at the reduced size, and under Verilator with
 ``--x-initial unique`` and random reset values on seeds 1 to 4 at full
