@@ -20,6 +20,8 @@ task automatic run_part();
     "throughput": throughput_run(0);
     "throughput_retag": throughput_run(1);
     "latency": test_latency();
+    "sem_turn_link": test_sem_turn_link();
+    "reset_every_port": test_reset_every_port();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_errors
@@ -39,6 +41,7 @@ task automatic run_part();
     "parity_sem": test_parity_sem();
     "regs": test_regs();
     "stamp_guard": test_stamp_guard();
+    "sem_four_ends": test_sem_four_ends();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_sems

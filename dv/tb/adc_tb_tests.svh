@@ -371,6 +371,7 @@ function automatic int unsigned note_latency(adc_packet packets[$], int unsigned
 endfunction
 
 `include "adc_tb_tests_err.svh"
+`include "adc_tb_tests_race.svh"
 
 task automatic run_test();
   case (test_name)
@@ -385,6 +386,9 @@ task automatic run_test();
     "throughput": throughput_run(0);
     "throughput_retag": throughput_run(1);
     "latency": test_latency();
+    "sem_turn_link": test_sem_turn_link();
+    "sem_four_ends": test_sem_four_ends();
+    "reset_every_port": test_reset_every_port();
     default: begin
       bit found;
       run_error_test(found);
