@@ -203,30 +203,32 @@ Verification not yet done
        random values (``-initreg``), as the RTL runs do. Only the reset
        check starts from X. It holds the data inputs at 0, every valid
        low and every downstream ready high.
-   * - Error log entries that find the log full are checked only
-       through the counters.
+   * - In the random tests, error log entries that find the log full
+       are checked only through the counters.
      - The testbench reads one entry per four cycles over APB. Tests
        with a higher error rate overflow the log (in the last full run
        ``malformed``, ``bad_completions``, ``hang_random``,
        ``sem_ordered``, ``sem_ordered_reuse``, ``wdog_limit_lower``,
-       ``torture`` and ``expiry_storm``), and the model cannot tell
-       which events were left out. Every entry that was read is still
-       matched, and every counter is compared exactly.
+       ``torture`` and ``expiry_storm``). The interface says what a full
+       log does, but not in which cycle each kind of event reaches the
+       log after the handshake or expiry that causes it, so the model
+       cannot tell which events were left out when events and pops meet
+       near a full log. Every entry that was read is still matched, and
+       every counter is compared exactly. The directed test
+       ``errlog_full`` spaces its events and stops the reader, so there
+       every kept and every dropped entry is predicted.
    * - A semaphore revoke by a flush is optional in the model.
-     - The model does not know the cycle in which the flush revokes a
-       running thread, so a grant delivered after that may or may not be
-       revoked. Only the parity tests flush.
+     - The specification revokes a running entry as its flush drop is
+       released, which the ports do not show, and the interface gives no
+       cycle from which a revoked thread counts as ended. A release of
+       the semaphore by the thread near that cycle may or may not come
+       first, so the model takes the revoke entry as optional. The test
+       ``sem_four_ends``, where no release races the revoke, checks the
+       revoke count exactly. Only that test and the parity tests flush.
    * - Parity errors in the semaphore unit's sequence RAM have no
        top-level test.
      - They are tested only in the semaphore unit's testbench
        (``tb_sem seq_parity_end`` and its neighbours).
-   * - No top-level test makes an ordered semaphore request from a new
-       thread whose predecessor passed while its link was being written.
-     - The review of the delayed link asked for one. The unit test
-       ``tb_trk link_turn`` checks that the turn reaches the new thread
-       when its predecessor skips in either link stage, and the
-       semaphore unit reads only that flag, but the request itself was
-       not driven.
    * - Planted fault m02 is waived.
      - It changes the reset value of the watchdog's enable flag, which
        only gates threads that are armed, and arming is reset with it.

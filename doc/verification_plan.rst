@@ -96,7 +96,7 @@ from the second cycle after its completion handshake or expiry cycle,
 as the interface document gives it. Each message therefore has one
 expected answer and one expected log entry or none.
 
-Every test except ``regs`` also reads the error log while it runs. The
+Every test except ``regs`` and ``errlog_full`` reads the error log while it runs. The
 APB agent polls ``ERRLOG_STATUS`` whenever it is otherwise idle, then
 reads and pops each entry. Each entry must match an event that the model
 expects, by kind, thread and ``AUX``, and at the end of the test every
@@ -109,7 +109,10 @@ descriptor waiting for dispatch, because the thread can already be
 linked to it. The agent reads one entry per four cycles. Tests with
 more error events than that overflow the log, and the events that found
 it full are then checked only through the counters, which the model
-predicts exactly for every kind.
+predicts exactly for every kind. The model cannot tell which events
+those were, because the interface gives no cycle in which each kind of
+event reaches the log. The directed test ``errlog_full`` stops the
+reader instead and predicts every kept and every dropped entry.
 
 Unit testbenches
 ----------------
@@ -275,12 +278,43 @@ measures the targets, and the second the errors, semaphores and resets.
    * - ``sem_timeout_holding``
      - Expiry while holding an ordered semaphore, and while waiting for
        one.
+   * - ``sem_turn_link``
+     - A new thread makes an ordered request in the cycle after its
+       dispatch, while the head of its domain passes from ten cycles
+       before that dispatch to three after it, which takes in the link's
+       check and write cycles. The head either completes holding the
+       semaphore or releases it and skips. The grant must be ``GNT_OK``,
+       must not overtake the head, and must come within 24 cycles of the
+       later of the request and the pass, which a turn left behind would
+       only meet through the watchdog.
+   * - ``sem_four_ends``
+     - Completions on both ports, an expiry and a flush revoke whose
+       thread ends reach the semaphore unit in one cycle. The four
+       threads hold or wait for semaphores with waiters behind them. The
+       flush is swept over 13 cycles around the expiry, and the test
+       fails unless one cycle shows all four end slots valid at the
+       semaphore unit's ``thread_end_i``. Every trial must count two
+       revokes.
    * - ``reset_traffic``
      - Reset under full traffic, then a register access, a descriptor
        and a completion in the first cycle after reset.
+   * - ``reset_every_port``
+     - Three resets, each with at least half the threads busy and every
+       port active in the 16 cycles before it: the three descriptor
+       streams, the dispatch bus, both completion ports, the semaphore
+       request, release and grant channels, the record stream and APB
+       writes of ``STARVE_LIMIT`` and ``IRQ_ENABLE``. The reset values of
+       the registers, counters and error log are read while the domain
+       table initializes.
    * - ``regs``
      - Register map, counters against the model, interrupt and error log
        from the top.
+   * - ``errlog_full``
+     - 43 wrong-port completions with the log reader stopped, spaced so
+       that the log takes them in handshake order. The first 32 entries,
+       then two more after two pops, must read back in order, and the
+       other nine must be dropped, counted and flagged in ``OVERFLOW``
+       and ``IRQ_STATUS``.
    * - ``parity_domain``
      - A domain-table parity error found by a dispatch into a domain with
        three running entries, which are flushed in list order.

@@ -42,6 +42,7 @@ task automatic run_part();
     "regs": test_regs();
     "stamp_guard": test_stamp_guard();
     "sem_four_ends": test_sem_four_ends();
+    "errlog_full": test_errlog_full();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_sems

@@ -389,6 +389,7 @@ task automatic run_test();
     "sem_turn_link": test_sem_turn_link();
     "sem_four_ends": test_sem_four_ends();
     "reset_every_port": test_reset_every_port();
+    "errlog_full": test_errlog_full();
     default: begin
       bit found;
       run_error_test(found);

@@ -424,3 +424,103 @@ task automatic test_reset_every_port();
   end
   finish_traffic();
 endtask
+
+// Error log filled past its 32 entries with the reader stopped. The first 32 events stay in
+// order, later ones are counted and dropped with OVERFLOW set, and each pop makes room for
+// one more. The events are wrong-port completions of running threads, spaced so that their
+// order in the log is their handshake order.
+localparam int unsigned LOG_DEPTH = 32;
+
+function automatic logic [APB_DATA_W-1:0] log_word(adc_packet packet);
+  return {4'(ERR_WRONG_PORT), 4'b0, 8'(packet.thread), 16'(packet.domain())};
+endfunction
+
+task automatic wrong_port_events(adc_packet runners[$], int unsigned count, ref adc_packet sent[$]);
+  for (int i = 0; i < count; i++) begin
+    adc_packet packet;
+    packet = runners[sent.size() % runners.size()];
+    env.cluster.send_completion(!packet.thread[THREAD_W-1], plain_completion(packet, OP_ENQUEUE, 0), cycle + 1);
+    sent.push_back(packet);
+    step(8);
+  end
+  step(16);
+endtask
+
+task automatic read_log_entries(int unsigned count, adc_packet expected[$], string label);
+  for (int i = 0; i < count; i++) begin
+    logic [APB_DATA_W-1:0] data;
+    err_log_t entry;
+    reg_read(REG_ERRLOG_DATA, data);
+    if (data !== log_word(expected[i]))
+      adc_tb_report::error($sformatf("%s: log entry %0d reads %h, expected %h (%s)", label, i, data, log_word(expected[i]),
+                                     expected[i].name()));
+    entry.kind = err_kind_e'(data[31:28]);
+    entry.reserved = data[27:24];
+    entry.thread = thread_t'(data[23:16]);
+    entry.aux = data[15:0];
+    env.model.on_log_entry(entry, cycle);
+    reg_write(REG_ERRLOG_POP, 0);
+  end
+endtask
+
+task automatic test_errlog_full();
+  adc_packet runners[$];
+  adc_packet sent[$];
+  adc_packet kept[$];
+  logic [APB_DATA_W-1:0] overflow_irq;
+  directed_mode();
+  cfg.check_log = 0;
+  bring_up();
+  for (int i = 0; i < 8; i++) fill_domain(40 + i, 1, runners);
+  reg_expect(REG_ERRLOG_STATUS, 0, "ERRLOG_STATUS before the events");
+  overflow_irq = (32'h1 << ERR_WRONG_PORT) | (32'h1 << 16);
+
+  // Forty events into an empty log: 32 stay, 8 are dropped
+  wrong_port_events(runners, LOG_DEPTH + 8, sent);
+  reg_expect(REG_ERRLOG_STATUS, 32'h100 | LOG_DEPTH, "ERRLOG_STATUS after 40 events");
+  reg_expect(REG_CNT_ERR + 4 * ERR_WRONG_PORT, LOG_DEPTH + 8, "CNT_ERR wrong port after 40 events");
+  reg_expect(REG_IRQ_STATUS, overflow_irq, "IRQ_STATUS after the overflow");
+
+  // Two pops make room for two of the next three events
+  for (int i = 0; i < 2; i++) kept.push_back(sent[i]);
+  read_log_entries(2, kept, "first two");
+  reg_expect(REG_ERRLOG_STATUS, 32'h100 | (LOG_DEPTH - 2), "ERRLOG_STATUS after two pops");
+  wrong_port_events(runners, 3, sent);
+  reg_expect(REG_ERRLOG_STATUS, 32'h100 | LOG_DEPTH, "ERRLOG_STATUS after three more events");
+  kept.delete();
+  for (int i = 2; i < LOG_DEPTH; i++) kept.push_back(sent[i]);
+  kept.push_back(sent[LOG_DEPTH + 8]);
+  kept.push_back(sent[LOG_DEPTH + 9]);
+  read_log_entries(LOG_DEPTH, kept, "full log");
+
+  // Empty log: DATA reads 0, a pop does nothing, OVERFLOW stays until cleared
+  reg_expect(REG_ERRLOG_STATUS, 32'h100, "ERRLOG_STATUS with the log read out");
+  reg_expect(REG_ERRLOG_DATA, 0, "ERRLOG_DATA of the empty log");
+  reg_write(REG_ERRLOG_POP, 0);
+  reg_write(REG_ERRLOG_STATUS, 32'h100);
+  reg_expect(REG_ERRLOG_STATUS, 0, "ERRLOG_STATUS after OVERFLOW was cleared");
+  reg_write(REG_IRQ_STATUS, overflow_irq);
+  reg_expect(REG_IRQ_STATUS, 0, "IRQ_STATUS after clearing");
+
+  // The nine dropped events are the only ones the model still holds
+  kept.delete();
+  for (int i = LOG_DEPTH; i < LOG_DEPTH + 8; i++) kept.push_back(sent[i]);
+  kept.push_back(sent[LOG_DEPTH + 10]);
+  foreach (kept[i]) begin
+    int found;
+    err_log_t entry;
+    entry.kind = ERR_WRONG_PORT;
+    entry.reserved = '0;
+    entry.thread = kept[i].thread;
+    entry.aux = 16'(kept[i].domain());
+    found = -1;
+    foreach (env.model.log_expected[j]) if (found < 0 && env.model.log_expected[j].fits(entry)) found = j;
+    if (found < 0) adc_tb_report::error($sformatf("dropped event of %s is not among the unread events", kept[i].name()));
+    else env.model.log_expected.delete(found);
+  end
+  if (env.model.log_expected.size() != 0)
+    adc_tb_report::error($sformatf("%0d unread events besides the 9 dropped", env.model.log_expected.size()));
+  measure("errlog_entries_read", $sformatf("%0d", env.model.log_read));
+  foreach (runners[i]) finish_after(runners[i], 0, plain_completion(runners[i], OP_ENQUEUE, 1));
+  finish_traffic();
+endtask
