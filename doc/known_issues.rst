@@ -132,9 +132,8 @@ Verification not yet done
        now runs the top-level tests on the team simulator only.
    * - Some cover points are not reached by any test and are excluded
        with a reason in ``dv/cov/exclusions.txt``.
-     - No test provokes ``ERR_TAIL``, ends four threads in one cycle
-       (``FourEnds``), reaches the flush case ``CoverFlushEmpty``, or
-       resets the block during register traffic.
+     - No test provokes ``ERR_TAIL`` or reaches the flush case
+       ``CoverFlushEmpty``.
    * - The chain-limit cover point is inferred, not read from the
        design.
      - The tracker has no signal for a chained commit, so the sampler

@@ -640,11 +640,14 @@ reason in ``dv/cov/exclusions.txt``:
 * ``ERR_PARITY_CONTEXT``, ``ERR_PARITY_SEM`` and the parity grant
   status, which only the unit testbenches inject,
 * ``ERR_TAIL``, which no test provokes,
-* reset with every port active, because the reset test makes no
-  register access in the cycles before its reset (reset with at least
-  half the threads in flight is hit twice in each build),
-* the RTL cover properties ``FourEnds`` (semaphore unit) and
-  ``CoverFlushEmpty`` (flush), which no test reaches.
+* the RTL cover property ``CoverFlushEmpty`` (flush), which no test
+  reaches.
+
+Two points excluded in that run are reached now. ``reset_every_port``
+hits ``cg_reset.reset_by_load.every_port_x_heavy`` (three times) and
+``sem_four_ends`` hits ``FourEnds`` (once), as coverage images of the
+ingress build with only these two tests showed. They were not yet part
+of a full ``make coverage`` run.
 
 The run took 68 minutes of wall time and 73
 minutes of CPU time on a machine whose load average stayed near 70, of
