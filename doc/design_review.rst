@@ -282,9 +282,11 @@ worked through and nothing was found.
        or L2 belongs to a change that L1 saw and gave to the new entry.
        The tail keeps its own turn flag after it passed, as after every
        step, and the semaphore unit takes no ordered request from a
-       thread that has passed. A top-level test with an ordered request
-       at once from the new thread was not added.
-     - ``tb_trk link_turn``, ``tb_trk turn``, tracker pipeline model
+       thread that has passed. The top-level test drives an ordered
+       request from the new thread in the cycle after its dispatch,
+       with the head passing from ten cycles before to three after.
+     - ``tb_trk link_turn``, ``tb_trk turn``, ``tb_top sem_turn_link``,
+       tracker pipeline model
    * - 24
      - The dispatch is presented one cycle later, four cycles after the
        link handshake. With another cycle added in the dispatcher, its
