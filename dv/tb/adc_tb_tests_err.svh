@@ -936,13 +936,15 @@ endtask
 `include "adc_tb_tests_murphi.svh"
 `include "adc_tb_parity.svh"
 
-// Parity error in a domain-table entry while other domains keep their traffic
+// Parity error in a domain-table entry while other domains keep their traffic. The revoked
+// threads are freed by their late completions alone, so that each one is sent.
 task automatic test_parity_domain();
   adc_packet victims[$];
   adc_packet trigger;
   int unsigned domain;
   int unsigned id;
   logic [APB_DATA_W-1:0] count;
+  cfg.auto_quar_release = 0;
   cfg.packets = 1500;
   cfg.domain_lo = 0;
   cfg.domain_hi = 63;
@@ -991,7 +993,8 @@ endtask
 
 // Parity error in the record of a domain's head entry, with running entries behind it.
 // The entry completes behind an older running packet, so its record is read from the
-// RAM when the older one leaves and the entry becomes the head.
+// RAM when the older one leaves and the entry becomes the head. As above, only the late
+// completions free the revoked threads.
 task automatic test_parity_head();
   adc_packet older;
   adc_packet head;
@@ -999,6 +1002,7 @@ task automatic test_parity_head();
   int unsigned domain;
   int unsigned id;
   logic [APB_DATA_W-1:0] count;
+  cfg.auto_quar_release = 0;
   cfg.packets = 1500;
   cfg.domain_hi = 63;
   cfg.retag_pct = 0;
@@ -1169,6 +1173,275 @@ task automatic test_parity_sem();
   finish_traffic();
 endtask
 
+// Hands a hung or waiting thread a new program
+task automatic resume(adc_packet packet, action_t steps[$]);
+  env.cluster.ctx[packet.thread].steps.delete();
+  env.cluster.ctx[packet.thread].block = BLOCK_NONE;
+  env.cluster.give(packet.thread, steps);
+endtask
+
+function automatic bit request_taken(adc_packet packet, sem_t sem);
+  foreach (env.semchk.pending[i])
+    if (env.semchk.pending[i].packet == packet && env.semchk.pending[i].req.sem == sem) return 1;
+  return 0;
+endfunction
+
+task automatic wait_request(adc_packet packet, sem_t sem, int unsigned limit = 2000);
+  cycle_t start;
+  start = cycle;
+  while (!request_taken(packet, sem)) begin
+    if (cycle - start > limit) begin
+      finish_test($sformatf("request of %s for semaphore %0d not taken within %0d cycles", packet.name(), sem, limit));
+      return;
+    end
+    step();
+  end
+endtask
+
+// Parity error in the stored sequence number of an ordered request that waits for its
+// turn. Its grant goes out as GNT_ERR_PARITY to the right thread, the semaphore goes to
+// the next waiter, and the background traffic on other semaphores carries on.
+task automatic test_parity_seq();
+  adc_packet holder;
+  adc_packet older;
+  adc_packet requester;
+  adc_packet waiter;
+  action_t steps[$];
+  int unsigned id;
+  sem_t victim;
+  sem_gnt_t gnt;
+  cycle_t start;
+  cycle_t parity_cycle;
+  int unsigned grants_before;
+  cfg.packets = 2500;
+  cfg.source_valid_pct = 50;
+  cfg.domain_hi = 63;
+  cfg.retag_pct = 0;
+  cfg.run_min = 1;
+  cfg.run_max = 80;
+  cfg.sem_pct = 30;
+  cfg.sem_count = NUM_SEMS / 2;
+  cfg.wdog_limit = 3000;
+  bring_up();
+  reg_write(REG_IRQ_ENABLE, 32'h1 << ERR_PARITY_SEM);
+  while (env.model.dispatch_count[0] + env.model.dispatch_count[1] + env.model.dispatch_count[2] < 300) step();
+  victim = sem_t'(NUM_SEMS - 1);
+
+  // The holder keeps the semaphore until told to release it
+  id = env.source.push(CLASS_DATA, 107);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, victim, SEM_UNORDERED));
+  steps.push_back(env.cluster.simple(ACT_HANG));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, holder, 20000);
+  while (env.semchk.owner[victim] == null || env.semchk.owner[victim].packet != holder) step();
+
+  // An older packet of domain 106 runs, so the ordered request behind it waits for its turn
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 106);
+  steps.push_back(env.cluster.simple(ACT_HANG));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, older, 20000);
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 106);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, victim, SEM_ORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, victim, SEM_ORDERED));
+  steps.push_back(env.cluster.wait_action(20));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, requester, 20000);
+  wait_request(requester, victim);
+
+  // The number is written in the cycle after the request is checked
+  step(10);
+  if (!request_taken(requester, victim)) adc_tb_report::error($sformatf("the ordered request of %s was answered before its turn", requester.name()));
+  if (!flip_seq_entry(requester.thread)) begin
+    finish_test("parity injection path not given");
+    return;
+  end
+  env.semchk.parity_injected = 1;
+  env.model.log_exact(ERR_PARITY_SEM, '0, victim);
+
+  // The turn reaches the requester, which joins the queue behind the holder
+  steps.delete();
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.ctx[older.thread].cmp = plain_completion(older, OP_ENQUEUE, 1);
+  resume(older, steps);
+  wait_released(older, 2000);
+  step(20);
+
+  // A second waiter from another domain queues behind the requester
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 108);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, victim, SEM_UNORDERED));
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, victim, SEM_UNORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, waiter, 20000);
+  wait_request(waiter, victim);
+  step(10);
+
+  // The holder releases, and the grant to the requester reads the bad number
+  steps.delete();
+  steps.push_back(env.cluster.sem_action(ACT_RELEASE, victim, SEM_UNORDERED));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.ctx[holder.thread].cmp = plain_completion(holder, OP_ENQUEUE, 2);
+  resume(holder, steps);
+  start = cycle;
+  while (!(vif.sem_gnt_valid && vif.sem_gnt_ready && vif.sem_gnt_data.status == GNT_ERR_PARITY)) begin
+    if (cycle - start > 2000) begin
+      finish_test("no GNT_ERR_PARITY grant within 2000 cycles of the holder's release");
+      return;
+    end
+    step();
+  end
+  gnt = vif.sem_gnt_data;
+  parity_cycle = cycle;
+  grants_before = env.semchk.grants_ok;
+  if (gnt.thread != requester.thread || gnt.sem != victim || gnt.seq != requester.seq)
+    adc_tb_report::error($sformatf("GNT_ERR_PARITY went to thread %0d seq %0d semaphore %0d, expected %s on semaphore %0d",
+                                   gnt.thread, gnt.seq, gnt.sem, requester.name(), victim));
+  expect_interrupt(32'h1 << ERR_PARITY_SEM, "a sequence RAM parity error");
+
+  // The semaphore is free again and goes to the next waiter
+  wait_released(waiter, 2000);
+  wait_released(requester, 2000);
+  wait_released(holder, 2000);
+  if (env.semchk.grants_error[GNT_ERR_PARITY] != 1)
+    adc_tb_report::error($sformatf("%0d GNT_ERR_PARITY grants, expected one", env.semchk.grants_error[GNT_ERR_PARITY]));
+  if (env.semchk.owner[victim] == null || env.semchk.owner[victim].packet != waiter)
+    adc_tb_report::error($sformatf("%s was not granted the semaphore after the parity error", waiter.name()));
+  else measure("parity_seq_next_grant_cycles", $sformatf("%0d", env.semchk.owner[victim].grant_cycle - parity_cycle));
+  if (env.semchk.grants_ok <= grants_before)
+    adc_tb_report::error("no semaphore was granted after the parity error");
+  else measure("parity_seq_grants_after", $sformatf("%0d", env.semchk.grants_ok - grants_before));
+  reg_write(REG_IRQ_ENABLE, 0);
+  finish_traffic();
+endtask
+
+// A domain-table entry that names a thread of the domain other than its tail, with good
+// parity. The next dispatch into the domain logs ERR_TAIL and flushes it. Round 0 names
+// the running head, round 1 a finished entry behind it. The revoked threads are freed by
+// their late completions alone.
+task automatic test_tail_error();
+  cfg.auto_quar_release = 0;
+  cfg.packets = 2000;
+  cfg.domain_hi = 63;
+  cfg.retag_pct = 0;
+  cfg.run_min = 1;
+  cfg.run_max = 80;
+  cfg.wdog_limit = 3000;
+  bring_up();
+  reg_write(REG_IRQ_ENABLE, (32'h1 << ERR_TAIL) | (32'h1 << ERR_FLUSH));
+  while (env.model.dispatch_count[0] + env.model.dispatch_count[1] + env.model.dispatch_count[2] < 300) step();
+
+  for (int round = 0; round < 2; round++) begin
+    adc_packet entries[$];
+    adc_packet trigger;
+    action_t steps[$];
+    int unsigned domain;
+    int unsigned id;
+    thread_t named;
+    logic [THREAD_W:0] old_data;
+    domain = 112 + round;
+    for (int i = 0; i < 3; i++) begin
+      adc_packet packet;
+      id = env.source.push(CLASS_DATA, domain);
+      if (i == 1) quick_plan(id, 2);
+      else hang_plan(id);
+      wait_dispatch(id, packet, 20000);
+      entries.push_back(packet);
+    end
+    while (entries[1].state != PKT_DONE) step();
+    step(10);
+
+    named = entries[round].thread;
+    env.model.flush_domain[domain] = 1;
+    if (!write_domain_tail(domain, named, old_data)) begin
+      finish_test("domain-table entry not found or not laid out as valid and tail");
+      return;
+    end
+    if (old_data != {1'b1, entries[2].thread})
+      adc_tb_report::error($sformatf("domain %0d table entry held valid %0d tail %0d before the write, expected tail %0d",
+                                     domain, old_data[THREAD_W], old_data[THREAD_W-1:0], entries[2].thread));
+    env.model.log_exact(ERR_TAIL, named, domain);
+    env.model.log_exact(ERR_FLUSH, named, domain);
+
+    // The dispatch that reads the entry waits for the flush, then starts the domain afresh
+    id = env.source.push(CLASS_DATA, domain);
+    quick_plan(id, 5);
+    wait_dispatch(id, trigger, 20000);
+    foreach (entries[i]) begin
+      wait_released(entries[i], 5000);
+      if (entries[i].records_seen != 1 || !entries[i].flushed)
+        adc_tb_report::error($sformatf("%s: expected one flush drop", entries[i].name()));
+    end
+    wait_released(trigger, 5000);
+    if (trigger.flushed) adc_tb_report::error($sformatf("%s, dispatched after the flush started, was flushed", trigger.name()));
+    for (int i = 1; i < entries.size(); i++)
+      if (entries[i].first_record_cycle <= entries[i-1].first_record_cycle)
+        adc_tb_report::error($sformatf("flush drops out of list order: %s before %s", entries[i].name(), entries[i-1].name()));
+    if (trigger.first_record_cycle <= entries[2].first_record_cycle)
+      adc_tb_report::error($sformatf("%s left ahead of the flush drops of its domain", trigger.name()));
+    expect_interrupt((32'h1 << ERR_TAIL) | (32'h1 << ERR_FLUSH), $sformatf("a tail error (round %0d)", round));
+
+    // Late completions of the revoked threads, then their status bits are cleared
+    unhang(entries[0], plain_completion(entries[0], OP_ENQUEUE, 1));
+    unhang(entries[2], plain_completion(entries[2], OP_ENQUEUE, 1));
+    while (!entries[0].late_seen || !entries[2].late_seen) step();
+    step(10);
+    reg_write(REG_IRQ_STATUS, 32'h1 << ERR_LATE);
+  end
+  reg_write(REG_IRQ_ENABLE, 0);
+  finish_traffic();
+endtask
+
+// A domain-table parity error in a domain with nothing in flight: the flush finds no head.
+// Round 0 uses a domain whose packets have all left, round 1 one not used since reset.
+task automatic test_flush_empty();
+  cfg.packets = 1500;
+  cfg.domain_hi = 63;
+  cfg.retag_pct = 0;
+  cfg.run_min = 1;
+  cfg.run_max = 80;
+  cfg.wdog_limit = 3000;
+  bring_up();
+  reg_write(REG_IRQ_ENABLE, (32'h1 << ERR_PARITY_DOMAIN) | (32'h1 << ERR_FLUSH));
+  while (env.model.dispatch_count[0] + env.model.dispatch_count[1] + env.model.dispatch_count[2] < 300) step();
+
+  for (int round = 0; round < 2; round++) begin
+    adc_packet trigger;
+    int unsigned domain;
+    int unsigned id;
+    domain = 114 + round;
+    if (round == 0) begin
+      adc_packet earlier[2];
+      int unsigned ids[2];
+      foreach (ids[i]) begin
+        ids[i] = env.source.push(CLASS_DATA, domain);
+        quick_plan(ids[i], 2);
+      end
+      foreach (ids[i]) wait_dispatch(ids[i], earlier[i], 20000);
+      foreach (earlier[i]) wait_released(earlier[i]);
+      step(10);
+    end
+    env.model.flush_domain[domain] = 1;
+    if (!flip_domain_entry(domain)) begin
+      finish_test("parity injection path not given");
+      return;
+    end
+    id = env.source.push(CLASS_DATA, domain);
+    quick_plan(id, 5);
+    wait_dispatch(id, trigger, 20000);
+    env.model.log_exact(ERR_PARITY_DOMAIN, trigger.thread, domain);
+    env.model.log_exact(ERR_FLUSH, trigger.thread, domain);
+    wait_released(trigger, 5000);
+    if (trigger.flushed) adc_tb_report::error($sformatf("%s was flushed from a domain that was empty", trigger.name()));
+    expect_interrupt((32'h1 << ERR_PARITY_DOMAIN) | (32'h1 << ERR_FLUSH), $sformatf("a parity error in an empty domain (round %0d)", round));
+  end
+  reg_write(REG_IRQ_ENABLE, 0);
+  finish_traffic();
+endtask
+
 // Data descriptors wait behind control and timer ones for at most STARVE_LIMIT dispatches
 task automatic test_starvation();
   int unsigned limits[3] = '{4, 0, 8};
@@ -1331,6 +1604,9 @@ task automatic run_error_test(output bit found);
     "parity_head": test_parity_head();
     "parity_context": test_parity_context();
     "parity_sem": test_parity_sem();
+    "parity_seq": test_parity_seq();
+    "tail_error": test_tail_error();
+    "flush_empty": test_flush_empty();
     "torture": test_torture();
     "expiry_storm": test_expiry_storm();
     "load_balance": test_load_balance();
