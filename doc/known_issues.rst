@@ -216,10 +216,6 @@ Verification not yet done
      - The model does not know the cycle in which the flush revokes a
        running thread, so a grant delivered after that may or may not be
        revoked. Only the parity tests flush.
-   * - Parity errors in the semaphore unit's sequence RAM have no
-       top-level test.
-     - They are tested only in the semaphore unit's testbench
-       (``tb_sem seq_parity_end`` and its neighbours).
    * - No top-level test makes an ordered semaphore request from a new
        thread whose predecessor passed while its link was being written.
      - The review of the delayed link asked for one. The unit test
@@ -259,7 +255,10 @@ Design weaknesses
        a thread has one pending request, so software should take any
        ``GNT_ERR_PARITY`` to its thread as the answer to that request.
        The random unit tests do not inject this error, only the directed
-       tests ``seq_parity`` and ``seq_parity_end`` do.
+       unit tests ``seq_parity`` and ``seq_parity_end`` and the top-level
+       test ``parity_seq`` do. All of them flip the parity bit alone, so
+       the number in the grant is still right and no test sends a grant
+       with a wrong number.
    * - A done head can wait more than 8 cycles with the output ready
        while re-tags into its domain go on.
      - In a proof trace at 16 threads a done head of one domain was not

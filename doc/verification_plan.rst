@@ -297,6 +297,24 @@ measures the targets, and the second the errors, semaphores and resets.
        ``GNT_ERR_PARITY``, ``ERR_PARITY_SEM`` raises the interrupt, and
        the semaphore is granted to a new request afterwards while random
        semaphore traffic continues on the others.
+   * - ``parity_seq``
+     - A parity error on the stored sequence number of an ordered request
+       that waits for its turn behind a running packet of its domain.
+       Once the turn comes and the holder releases, the grant goes out as
+       ``GNT_ERR_PARITY`` to that thread with its own number,
+       ``ERR_PARITY_SEM`` raises the interrupt, and the waiter queued
+       behind it gets the semaphore.
+   * - ``tail_error``
+     - A domain-table entry rewritten with good parity to name the
+       running head, then a finished middle entry, of a domain with three
+       entries. The next dispatch into the domain logs ``ERR_TAIL`` and
+       ``ERR_FLUSH`` with the named thread, the three entries leave as
+       flush drops in list order, and the dispatch follows them as the
+       new head.
+   * - ``flush_empty``
+     - A domain-table parity error in a domain whose packets have all
+       left, and in one not used since reset. The flush finds no head,
+       and the dispatch that found the error leaves normally.
    * - ``long``
      - Every outcome, hangs, bad completions, semaphores and
        backpressure. ``make test`` runs it with 20,000 packets in the
@@ -306,9 +324,12 @@ measures the targets, and the second the errors, semaphores and resets.
 Parity errors are injected in the tracker and semaphore unit
 testbenches (``tb_trk parity_head``, ``parity_domain``,
 ``parity_context`` and ``tb_sem parity``), where a bit of a stored entry
-can be flipped directly, and in the four top-level ``parity`` tests,
-which flip a bit of the RAM or flop array through its instance path
-while random traffic runs in other domains.
+can be flipped directly, and in the top-level ``parity`` tests,
+``tail_error`` and ``flush_empty``, which flip a bit of the RAM or flop
+array through its instance path while random traffic runs in other
+domains. ``tail_error`` rewrites a whole domain-table entry instead and
+flips its parity bit once for every data bit it changes, so the entry
+still passes its check whichever sense of parity the RAM wrapper uses.
 
 Model cases
 -----------
