@@ -125,16 +125,23 @@ Verification not yet done
        unit tests, which carry no covergroup bins, and the report was
        not rerun. In the same run four RTL cover properties of the split
        semaphore unit had no hit (``DeferredJoin``, ``SkipCancels``,
-       ``SeqParityGrant``, ``SeqParityFree``), and no test reaches them
-       yet. The report must judge only the full-size builds, and those
-       points need tests or listed reasons, before the stage joins CI.
+       ``SeqParityGrant``, ``SeqParityFree``). The top-level test
+       ``parity_seq``, added since, hit the last two once each in a
+       Verilator coverage run of the ingress error image, and no test
+       reaches the first two yet. The report must judge only the
+       full-size builds, and those points need tests or listed reasons,
+       before the stage joins CI.
        Because the top-level Verilator runs moved into this stage, CI
        now runs the top-level tests on the team simulator only.
    * - Some cover points are not reached by any test and are excluded
        with a reason in ``dv/cov/exclusions.txt``.
-     - No test provokes ``ERR_TAIL``, ends four threads in one cycle
-       (``FourEnds``), reaches the flush case ``CoverFlushEmpty``, or
-       resets the block during register traffic.
+     - No test ends four threads in one cycle (``FourEnds``) or resets
+       the block during register traffic. The exclusions of ``ERR_TAIL``
+       (``cg_error.cp_kind.tail``) and of ``CoverFlushEmpty`` are still
+       in the file, although the top-level tests ``tail_error`` and
+       ``flush_empty`` now reach them. Each hit its point twice in a
+       Verilator coverage run of the ingress error image, and ``make
+       coverage`` has not been run with them yet.
    * - The chain-limit cover point is inferred, not read from the
        design.
      - The tracker has no signal for a chained commit, so the sampler

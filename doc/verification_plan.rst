@@ -633,6 +633,13 @@ reason in ``dv/cov/exclusions.txt``:
 * the RTL cover properties ``FourEnds`` (semaphore unit) and
   ``CoverFlushEmpty`` (flush), which no test reaches.
 
+The tests ``parity_seq``, ``tail_error`` and ``flush_empty`` came later
+and are not in these figures. In a Verilator coverage run of the ingress
+error image on those tests alone, ``tail_error`` hit ``ERR_TAIL`` and
+``flush_empty`` hit ``CoverFlushEmpty``, twice each, and ``parity_seq``
+hit ``ERR_PARITY_SEM``, the parity grant status and the semaphore unit's
+``SeqParityGrant`` and ``SeqParityFree`` once each.
+
 The run took 68 minutes of wall time and 73
 minutes of CPU time on a machine whose load average stayed near 70, of
 which the 73 test runs took about 6 minutes and the builds the rest.
