@@ -303,7 +303,9 @@ measures the targets, and the second the errors, semaphores and resets.
        Once the turn comes and the holder releases, the grant goes out as
        ``GNT_ERR_PARITY`` to that thread with its own number,
        ``ERR_PARITY_SEM`` raises the interrupt, and the waiter queued
-       behind it gets the semaphore.
+       behind it gets the semaphore. Then the same error on a request
+       that a skip cancels while it waits, whose owed grant goes out as
+       ``GNT_ERR_PARITY`` in place of ``GNT_ERR_REQUEST``.
    * - ``tail_error``
      - A domain-table entry rewritten with good parity to name the
        running head, then a finished middle entry, of a domain with three

@@ -1198,9 +1198,25 @@ task automatic wait_request(adc_packet packet, sem_t sem, int unsigned limit = 2
   end
 endtask
 
+// Waits for the handshake of a GNT_ERR_PARITY grant and returns it
+task automatic wait_parity_grant(output sem_gnt_t gnt, input string label);
+  cycle_t start;
+  start = cycle;
+  gnt = '0;
+  while (!(vif.sem_gnt_valid && vif.sem_gnt_ready && vif.sem_gnt_data.status == GNT_ERR_PARITY)) begin
+    if (cycle - start > 2000) begin
+      finish_test($sformatf("no GNT_ERR_PARITY grant within 2000 cycles of %s", label));
+      return;
+    end
+    step();
+  end
+  gnt = vif.sem_gnt_data;
+endtask
+
 // Parity error in the stored sequence number of an ordered request that waits for its
 // turn. Its grant goes out as GNT_ERR_PARITY to the right thread, the semaphore goes to
-// the next waiter, and the background traffic on other semaphores carries on.
+// the next waiter, and the background traffic on other semaphores carries on. The second
+// case breaks the number of a request that a skip then cancels.
 task automatic test_parity_seq();
   adc_packet holder;
   adc_packet older;
@@ -1210,8 +1226,9 @@ task automatic test_parity_seq();
   int unsigned id;
   sem_t victim;
   sem_gnt_t gnt;
-  cycle_t start;
   cycle_t parity_cycle;
+  int unsigned request_errors;
+  int unsigned skip_aux[$];
   int unsigned grants_before;
   cfg.packets = 2500;
   cfg.source_valid_pct = 50;
@@ -1286,15 +1303,7 @@ task automatic test_parity_seq();
   steps.push_back(env.cluster.simple(ACT_COMPLETE));
   env.cluster.ctx[holder.thread].cmp = plain_completion(holder, OP_ENQUEUE, 2);
   resume(holder, steps);
-  start = cycle;
-  while (!(vif.sem_gnt_valid && vif.sem_gnt_ready && vif.sem_gnt_data.status == GNT_ERR_PARITY)) begin
-    if (cycle - start > 2000) begin
-      finish_test("no GNT_ERR_PARITY grant within 2000 cycles of the holder's release");
-      return;
-    end
-    step();
-  end
-  gnt = vif.sem_gnt_data;
+  wait_parity_grant(gnt, "the holder's release");
   parity_cycle = cycle;
   grants_before = env.semchk.grants_ok;
   if (gnt.thread != requester.thread || gnt.sem != victim || gnt.seq != requester.seq)
@@ -1314,6 +1323,52 @@ task automatic test_parity_seq();
   if (env.semchk.grants_ok <= grants_before)
     adc_tb_report::error("no semaphore was granted after the parity error");
   else measure("parity_seq_grants_after", $sformatf("%0d", env.semchk.grants_ok - grants_before));
+
+  // A skip cancels an ordered request that waits for its turn. The owed error grant reads
+  // the bad number and goes out as GNT_ERR_PARITY in place of GNT_ERR_REQUEST.
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 109);
+  steps.push_back(env.cluster.simple(ACT_HANG));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, older, 20000);
+  steps.delete();
+  id = env.source.push(CLASS_DATA, 109);
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST_NOWAIT, victim, SEM_ORDERED));
+  steps.push_back(env.cluster.wait_action(40));
+  steps.push_back(env.cluster.sem_action(ACT_SKIP, sem_t'(1), SEM_UNORDERED));
+  steps.push_back(env.cluster.wait_action(60));
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.plan(id, steps);
+  wait_dispatch(id, requester, 20000);
+  wait_request(requester, victim);
+  step(10);
+  if (requester.skip_cycle >= 0) adc_tb_report::error($sformatf("%s skipped before the injection", requester.name()));
+  if (!flip_seq_entry(requester.thread)) begin
+    finish_test("parity injection path not given");
+    return;
+  end
+  request_errors = env.semchk.grants_error[GNT_ERR_REQUEST];
+  env.model.log_exact(ERR_PARITY_SEM, '0, victim);
+
+  // The skip's own semaphore field is not used, so the entry names the cancelled request's
+  skip_aux.push_back(victim);
+  env.model.log_event(1 << ERR_SEM_REQUEST, requester.thread, skip_aux);
+  wait_parity_grant(gnt, "a skip that cancels a waiting request");
+  if (gnt.thread != requester.thread || gnt.sem != victim || gnt.seq != requester.seq)
+    adc_tb_report::error($sformatf("GNT_ERR_PARITY went to thread %0d seq %0d semaphore %0d, expected %s on semaphore %0d",
+                                   gnt.thread, gnt.seq, gnt.sem, requester.name(), victim));
+  if (requester.skip_cycle < 0) adc_tb_report::error($sformatf("GNT_ERR_PARITY to %s came before its skip", requester.name()));
+  expect_interrupt((32'h1 << ERR_PARITY_SEM) | (32'h1 << ERR_SEM_REQUEST), "a sequence RAM parity error on an owed grant");
+  steps.delete();
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.ctx[older.thread].cmp = plain_completion(older, OP_ENQUEUE, 3);
+  resume(older, steps);
+  wait_released(older, 2000);
+  wait_released(requester, 2000);
+  if (env.semchk.grants_error[GNT_ERR_PARITY] != 2)
+    adc_tb_report::error($sformatf("%0d GNT_ERR_PARITY grants, expected two", env.semchk.grants_error[GNT_ERR_PARITY]));
+  if (env.semchk.grants_error[GNT_ERR_REQUEST] != request_errors)
+    adc_tb_report::error("the cancelled request also got GNT_ERR_REQUEST");
   reg_write(REG_IRQ_ENABLE, 0);
   finish_traffic();
 endtask
