@@ -125,15 +125,14 @@ Verification not yet done
        unit tests, which carry no covergroup bins, and the report was
        not rerun. In the same run four RTL cover properties of the split
        semaphore unit had no hit (``DeferredJoin``, ``SkipCancels``,
-       ``SeqParityGrant``, ``SeqParityFree``), and no test reaches them
-       yet. The report must judge only the full-size builds, and those
-       points need tests or listed reasons, before the stage joins CI.
+       ``SeqParityGrant``, ``SeqParityFree``). The top-level test
+       ``parity_seq``, added since, hit the last two once each in a
+       Verilator coverage run of the ingress error image, and no test
+       reaches the first two yet. The report must judge only the
+       full-size builds, and those points need tests or listed reasons,
+       before the stage joins CI.
        Because the top-level Verilator runs moved into this stage, CI
        now runs the top-level tests on the team simulator only.
-   * - Some cover points are not reached by any test and are excluded
-       with a reason in ``dv/cov/exclusions.txt``.
-     - No test provokes ``ERR_TAIL`` or reaches the flush case
-       ``CoverFlushEmpty``.
    * - The chain-limit cover point is inferred, not read from the
        design.
      - The tracker has no signal for a chained commit, so the sampler
@@ -224,10 +223,6 @@ Verification not yet done
        first, so the model takes the revoke entry as optional. The test
        ``sem_four_ends``, where no release races the revoke, checks the
        revoke count exactly. Only that test and the parity tests flush.
-   * - Parity errors in the semaphore unit's sequence RAM have no
-       top-level test.
-     - They are tested only in the semaphore unit's testbench
-       (``tb_sem seq_parity_end`` and its neighbours).
    * - Planted fault m02 is waived.
      - It changes the reset value of the watchdog's enable flag, which
        only gates threads that are armed, and arming is reset with it.
@@ -260,7 +255,10 @@ Design weaknesses
        a thread has one pending request, so software should take any
        ``GNT_ERR_PARITY`` to its thread as the answer to that request.
        The random unit tests do not inject this error, only the directed
-       tests ``seq_parity`` and ``seq_parity_end`` do.
+       unit tests ``seq_parity`` and ``seq_parity_end`` and the top-level
+       test ``parity_seq`` do. All of them flip the parity bit alone, so
+       the number in the grant is still right and no test sends a grant
+       with a wrong number.
    * - A done head can wait more than 8 cycles with the output ready
        while re-tags into its domain go on.
      - In a proof trace at 16 threads a done head of one domain was not
