@@ -130,16 +130,14 @@ Verification not yet done
        unit tests, which carry no covergroup bins, and the report was
        not rerun. In the same run four RTL cover properties of the split
        semaphore unit had no hit (``DeferredJoin``, ``SkipCancels``,
-       ``SeqParityGrant``, ``SeqParityFree``), and no test reaches them
-       yet. The report must judge only the full-size builds, and those
-       points need tests or listed reasons, before the stage joins CI.
+       ``SeqParityGrant``, ``SeqParityFree``). The top-level test
+       ``parity_seq``, added since, hit the last two once each in a
+       Verilator coverage run of the ingress error image, and no test
+       reaches the first two yet. The report must judge only the
+       full-size builds, and those points need tests or listed reasons,
+       before the stage joins CI.
        Because the top-level Verilator runs moved into this stage, CI
        now runs the top-level tests on the team simulator only.
-   * - Some cover points are not reached by any test and are excluded
-       with a reason in ``dv/cov/exclusions.txt``.
-     - No test provokes ``ERR_TAIL``, ends four threads in one cycle
-       (``FourEnds``), reaches the flush case ``CoverFlushEmpty``, or
-       resets the block during register traffic.
    * - The chain-limit cover point is inferred, not read from the
        design.
      - The tracker has no signal for a chained commit, so the sampler
@@ -218,30 +216,28 @@ Verification not yet done
        random values (``-initreg``), as the RTL runs do. Only the reset
        check starts from X. It holds the data inputs at 0, every valid
        low and every downstream ready high.
-   * - Error log entries that find the log full are checked only
-       through the counters.
+   * - In the random tests, error log entries that find the log full
+       are checked only through the counters.
      - The testbench reads one entry per four cycles over APB. Tests
        with a higher error rate overflow the log (in the last full run
        ``malformed``, ``bad_completions``, ``hang_random``,
        ``sem_ordered``, ``sem_ordered_reuse``, ``wdog_limit_lower``,
-       ``torture`` and ``expiry_storm``), and the model cannot tell
-       which events were left out. Every entry that was read is still
-       matched, and every counter is compared exactly.
+       ``torture`` and ``expiry_storm``). The interface says what a full
+       log does, but not in which cycle each kind of event reaches the
+       log after the handshake or expiry that causes it, so the model
+       cannot tell which events were left out when events and pops meet
+       near a full log. Every entry that was read is still matched, and
+       every counter is compared exactly. The directed test
+       ``errlog_full`` spaces its events and stops the reader, so there
+       every kept and every dropped entry is predicted.
    * - A semaphore revoke by a flush is optional in the model.
-     - The model does not know the cycle in which the flush revokes a
-       running thread, so a grant delivered after that may or may not be
-       revoked. Only the parity tests flush.
-   * - Parity errors in the semaphore unit's sequence RAM have no
-       top-level test.
-     - They are tested only in the semaphore unit's testbench
-       (``tb_sem seq_parity_end`` and its neighbours).
-   * - No top-level test makes an ordered semaphore request from a new
-       thread whose predecessor passed while its link was being written.
-     - The review of the delayed link asked for one. The unit test
-       ``tb_trk link_turn`` checks that the turn reaches the new thread
-       when its predecessor skips in either link stage, and the
-       semaphore unit reads only that flag, but the request itself was
-       not driven.
+     - The specification revokes a running entry as its flush drop is
+       released, which the ports do not show, and the interface gives no
+       cycle from which a revoked thread counts as ended. A release of
+       the semaphore by the thread near that cycle may or may not come
+       first, so the model takes the revoke entry as optional. The test
+       ``sem_four_ends``, where no release races the revoke, checks the
+       revoke count exactly. Only that test and the parity tests flush.
    * - Planted fault m02 is waived.
      - It changes the reset value of the watchdog's enable flag, which
        only gates threads that are armed, and arming is reset with it.
@@ -269,7 +265,10 @@ Design weaknesses
        a thread has one pending request, so software should take any
        ``GNT_ERR_PARITY`` to its thread as the answer to that request.
        The random unit tests do not inject this error, only the directed
-       tests ``seq_parity`` and ``seq_parity_end`` do.
+       unit tests ``seq_parity`` and ``seq_parity_end`` and the top-level
+       test ``parity_seq`` do. All of them flip the parity bit alone, so
+       the number in the grant is still right and no test sends a grant
+       with a wrong number.
    * - A finished head has no bound while re-tags into its domain are
        pending, and none when its own re-tag waits for the inserter.
      - The inserter holds the whole domain for each insertion, younger

@@ -96,7 +96,7 @@ from the second cycle after its completion handshake or expiry cycle,
 as the interface document gives it. Each message therefore has one
 expected answer and one expected log entry or none.
 
-Every test except ``regs`` also reads the error log while it runs. The
+Every test except ``regs`` and ``errlog_full`` reads the error log while it runs. The
 APB agent polls ``ERRLOG_STATUS`` whenever it is otherwise idle, then
 reads and pops each entry. Each entry must match an event that the model
 expects, by kind, thread and ``AUX``, and at the end of the test every
@@ -109,7 +109,10 @@ descriptor waiting for dispatch, because the thread can already be
 linked to it. The agent reads one entry per four cycles. Tests with
 more error events than that overflow the log, and the events that found
 it full are then checked only through the counters, which the model
-predicts exactly for every kind.
+predicts exactly for every kind. The model cannot tell which events
+those were, because the interface gives no cycle in which each kind of
+event reaches the log. The directed test ``errlog_full`` stops the
+reader instead and predicts every kept and every dropped entry.
 
 Unit testbenches
 ----------------
@@ -275,12 +278,43 @@ measures the targets, and the second the errors, semaphores and resets.
    * - ``sem_timeout_holding``
      - Expiry while holding an ordered semaphore, and while waiting for
        one.
+   * - ``sem_turn_link``
+     - A new thread makes an ordered request in the cycle after its
+       dispatch, while the head of its domain passes from ten cycles
+       before that dispatch to three after it, which takes in the link's
+       check and write cycles. The head either completes holding the
+       semaphore or releases it and skips. The grant must be ``GNT_OK``,
+       must not overtake the head, and must come within 24 cycles of the
+       later of the request and the pass, which a turn left behind would
+       only meet through the watchdog.
+   * - ``sem_four_ends``
+     - Completions on both ports, an expiry and a flush revoke whose
+       thread ends reach the semaphore unit in one cycle. The four
+       threads hold or wait for semaphores with waiters behind them. The
+       flush is swept over 13 cycles around the expiry, and the test
+       fails unless one cycle shows all four end slots valid at the
+       semaphore unit's ``thread_end_i``. Every trial must count two
+       revokes.
    * - ``reset_traffic``
      - Reset under full traffic, then a register access, a descriptor
        and a completion in the first cycle after reset.
+   * - ``reset_every_port``
+     - Three resets, each with at least half the threads busy and every
+       port active in the 16 cycles before it: the three descriptor
+       streams, the dispatch bus, both completion ports, the semaphore
+       request, release and grant channels, the record stream and APB
+       writes of ``STARVE_LIMIT`` and ``IRQ_ENABLE``. The reset values of
+       the registers, counters and error log are read while the domain
+       table initializes.
    * - ``regs``
      - Register map, counters against the model, interrupt and error log
        from the top.
+   * - ``errlog_full``
+     - 43 wrong-port completions with the log reader stopped, spaced so
+       that the log takes them in handshake order. The first 32 entries,
+       then two more after two pops, must read back in order, and the
+       other nine must be dropped, counted and flagged in ``OVERFLOW``
+       and ``IRQ_STATUS``.
    * - ``parity_domain``
      - A domain-table parity error found by a dispatch into a domain with
        three running entries, which are flushed in list order.
@@ -297,6 +331,26 @@ measures the targets, and the second the errors, semaphores and resets.
        ``GNT_ERR_PARITY``, ``ERR_PARITY_SEM`` raises the interrupt, and
        the semaphore is granted to a new request afterwards while random
        semaphore traffic continues on the others.
+   * - ``parity_seq``
+     - A parity error on the stored sequence number of an ordered request
+       that waits for its turn behind a running packet of its domain.
+       Once the turn comes and the holder releases, the grant goes out as
+       ``GNT_ERR_PARITY`` to that thread with its own number,
+       ``ERR_PARITY_SEM`` raises the interrupt, and the waiter queued
+       behind it gets the semaphore. Then the same error on a request
+       that a skip cancels while it waits, whose owed grant goes out as
+       ``GNT_ERR_PARITY`` in place of ``GNT_ERR_REQUEST``.
+   * - ``tail_error``
+     - A domain-table entry rewritten with good parity to name the
+       running head, then a finished middle entry, of a domain with three
+       entries. The next dispatch into the domain logs ``ERR_TAIL`` and
+       ``ERR_FLUSH`` with the named thread, the three entries leave as
+       flush drops in list order, and the dispatch follows them as the
+       new head.
+   * - ``flush_empty``
+     - A domain-table parity error in a domain whose packets have all
+       left, and in one not used since reset. The flush finds no head,
+       and the dispatch that found the error leaves normally.
    * - ``long``
      - Every outcome, hangs, bad completions, semaphores and
        backpressure. ``make test`` runs it with 20,000 packets in the
@@ -306,9 +360,12 @@ measures the targets, and the second the errors, semaphores and resets.
 Parity errors are injected in the tracker and semaphore unit
 testbenches (``tb_trk parity_head``, ``parity_domain``,
 ``parity_context`` and ``tb_sem parity``), where a bit of a stored entry
-can be flipped directly, and in the four top-level ``parity`` tests,
-which flip a bit of the RAM or flop array through its instance path
-while random traffic runs in other domains.
+can be flipped directly, and in the top-level ``parity`` tests,
+``tail_error`` and ``flush_empty``, which flip a bit of the RAM or flop
+array through its instance path while random traffic runs in other
+domains. ``tail_error`` rewrites a whole domain-table entry instead and
+flips its parity bit once for every data bit it changes, so the entry
+still passes its check whichever sense of parity the RAM wrapper uses.
 
 Model cases
 -----------
@@ -606,11 +663,21 @@ reason in ``dv/cov/exclusions.txt``:
 * ``ERR_PARITY_CONTEXT``, ``ERR_PARITY_SEM`` and the parity grant
   status, which only the unit testbenches inject,
 * ``ERR_TAIL``, which no test provokes,
-* reset with every port active, because the reset test makes no
-  register access in the cycles before its reset (reset with at least
-  half the threads in flight is hit twice in each build),
-* the RTL cover properties ``FourEnds`` (semaphore unit) and
-  ``CoverFlushEmpty`` (flush), which no test reaches.
+* the RTL cover property ``CoverFlushEmpty`` (flush), which no test
+  reaches.
+
+Two points excluded in that run are reached now. ``reset_every_port``
+hits ``cg_reset.reset_by_load.every_port_x_heavy`` (three times) and
+``sem_four_ends`` hits ``FourEnds`` (once), as coverage images of the
+ingress build with only these two tests showed. They were not yet part
+of a full ``make coverage`` run.
+
+The tests ``parity_seq``, ``tail_error`` and ``flush_empty`` came later
+and are not in these figures. In a Verilator coverage run of the ingress
+error image on those tests alone, ``tail_error`` hit ``ERR_TAIL`` and
+``flush_empty`` hit ``CoverFlushEmpty``, twice each, and ``parity_seq``
+hit ``ERR_PARITY_SEM``, the parity grant status and the semaphore unit's
+``SeqParityGrant`` and ``SeqParityFree`` once each.
 
 The run took 68 minutes of wall time and 73
 minutes of CPU time on a machine whose load average stayed near 70, of

@@ -20,6 +20,8 @@ task automatic run_part();
     "throughput": throughput_run(0);
     "throughput_retag": throughput_run(1);
     "latency": test_latency();
+    "sem_turn_link": test_sem_turn_link();
+    "reset_every_port": test_reset_every_port();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_errors
@@ -37,8 +39,13 @@ task automatic run_part();
     "parity_head": test_parity_head();
     "parity_context": test_parity_context();
     "parity_sem": test_parity_sem();
+    "parity_seq": test_parity_seq();
+    "tail_error": test_tail_error();
+    "flush_empty": test_flush_empty();
     "regs": test_regs();
     "stamp_guard": test_stamp_guard();
+    "sem_four_ends": test_sem_four_ends();
+    "errlog_full": test_errlog_full();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_sems
