@@ -2,7 +2,7 @@
 # Fails unless every tool the flow calls is on PATH, and prints their versions
 set -euo pipefail
 status=0
-for tool in verilator verilator_coverage slang verible-verilog-format gatesyn poppy sby yosys yosys-abc yices-smt2; do
+for tool in verilator verilator_coverage slang verible-verilog-format gatesyn poppy sby yosys yosys-abc yices-smt2 btormc; do
   if ! command -v "$tool" >/dev/null; then
     echo "missing tool: $tool" >&2
     status=1
