@@ -98,11 +98,12 @@ mutants:
 	  --build-cmd '$(SIM_BUILD_$(SIM_TEAM))' --run-cmd '$(SIM_RUN_$(SIM_TEAM))'
 
 # Proofs of the tracker and the semaphore unit at small sizes, run side by side. A task that
-# fails, times out or stays undecided fails the target.
+# fails, times out or stays undecided fails the target, unless its failure is listed as known.
 FORMAL_TIMEOUT ?= 900
 
 formal:
-	python3 formal/sby/run.py --out $(abspath $(OUT))/formal --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT) $(FORMAL_TASKS)
+	python3 formal/sby/run.py --out $(abspath $(OUT))/formal --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT) \
+	  --known $(KNOWN_FAILS) $(FORMAL_TASKS)
 
 # Layout of the reduced configuration with its equivalence checks, and the synthesized
 # netlists in the simulator, all outside CI

@@ -247,11 +247,24 @@ module fv_sem
     end
   end
 
+  // A request waiting for a semaphore that another thread holds
+  logic contended;
+
+  always_comb begin
+    contended = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (req_open_q[t] && held_q[req_sem_q[t]] && (holder_q[req_sem_q[t]] != thread_t'(t))) begin
+        contended = 1'b1;
+      end
+    end
+  end
+
   // Reachability
   always_comb begin
     if (rst_ni && started_q) begin
       cover (gnt_ok && gnt_current && req_ordered_q[gnt_thread]);
       cover (gnt_ok && gnt_current && granted_q[gnt_sem] && !held_q[gnt_sem]);
+      cover (contended);
     end
   end
 

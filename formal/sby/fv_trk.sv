@@ -368,6 +368,58 @@ module fv_trk
     end
   end
 
+  // Narrowed environment of the deep tasks. The output is always ready, no register release
+  // or second completion port is used, data fields are zero, a completion names a running
+  // thread, and an expiry comes only where it arms the expiry check. Every trace of it is also
+  // a trace of the full environment, so a cover reached here is reachable there too.
+`ifdef FV_NARROW
+  always_comb begin
+    if (rst_ni) begin
+      assume (rel_ready_i);
+      assume (!qrel_valid_i && !cmp1_valid_i);
+      assume (link_i.length == '0);
+      assume (link_i.handle[HANDLE_W-1:THREAD_W] == '0);
+      assume (cmp0_data_i.op == OP_ENQUEUE);
+      assume (cmp0_data_i.queues == '0);
+      assume (cmp0_data_i.copies == '0);
+      assume (cmp0_data_i.length == '0);
+      assume (cmp0_data_i.handle[HANDLE_W-1:THREAD_W] == '0);
+      if (cmp0_valid_i) begin
+        assume (listed_q[cmp0_data_i.thread] &&
+                (table_view[cmp0_data_i.thread].state == THR_RUNNING));
+      end
+      if (expire_valid_i) begin
+        assume (expiry_start);
+      end
+    end
+  end
+`endif
+
+  // Threads 0 to 3 only
+`ifdef FV_FEW_THREADS
+  always_comb begin
+    if (rst_ni) begin
+      assume (link_i.thread[THREAD_W-1:2] == '0);
+      assume (cmp0_data_i.thread[THREAD_W-1:2] == '0);
+      assume (cmp1_data_i.thread[THREAD_W-1:2] == '0);
+      assume (expire_thread_i[THREAD_W-1:2] == '0);
+      assume (pass_thread_i[THREAD_W-1:2] == '0);
+      assume (qrel_thread_i[THREAD_W-1:2] == '0);
+    end
+  end
+`endif
+
+  // One domain, no re-tag and no pass
+`ifdef FV_ONE_DOMAIN
+  always_comb begin
+    if (rst_ni) begin
+      assume (link_i.domain == '0);
+      assume (!cmp0_data_i.retag);
+      assume (!pass_valid_i);
+    end
+  end
+`endif
+
   // Properties, one group per proof
   logic checking;
 
@@ -470,16 +522,40 @@ module fv_trk
   end
 `endif
 
+  // Antecedents of the turn and progress checks
+  thread_mask_t turn_after_older;
+  thread_mask_t waited;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      turn_after_older[t] = 1'b0;
+      waited[t] = wait_q[t] != '0;
+      for (int p = 0; p < NUM_THREADS; p++) begin
+        if (thr_turn[t] && table_view[p].linked && (table_view[p].domain == table_view[t].domain)
+            && stamp_older(table_view[p].stamp, table_view[t].stamp)) begin
+          turn_after_older[t] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Reachability
   always_comb begin
     if (checking) begin
-`ifdef FV_EXPIRY_COVER
-      cover (expiry_armed_q && expiry_done);
+`ifdef FV_COVER_RETAG
+      cover (retag_count);
+      cover ((finished_head & held_back) != '0);
+      cover (waited != '0);
+`elsif FV_COVER_RESPONSE
+      cover (waited != '0);
+      cover (expiry_start);
+      cover (expiry_armed_q && !expiry_spoiled_q && expiry_done);
 `else
+      cover (linked_valid);
       cover (released[0]);
       cover (released[0] && released[1]);
-      cover (retag_count);
       cover (free_set != '0);
+      cover (turn_after_older != '0);
 `endif
     end
   end

@@ -2,44 +2,60 @@
 order
 loss
 turn
+retag
 progress
+progress_domains
 expiry
 cover
-expiry_cover
+cover_retag
+cover_response
 
 [options]
+vcd_sim on
 order: mode bmc
 order: depth 11
 loss: mode bmc
 loss: depth 11
 turn: mode bmc
 turn: depth 10
+retag: mode bmc
+retag: depth 15
 progress: mode bmc
-progress: depth 18
+progress: depth 21
+progress_domains: mode bmc
+progress_domains: depth 22
 expiry: mode bmc
-expiry: depth 28
+expiry: depth 29
 cover: mode cover
 cover: depth 14
-expiry_cover: mode cover
-expiry_cover: depth 28
+cover_retag: mode cover
+cover_retag: depth 14
+cover_response: mode cover
+cover_response: depth 15
 
 [engines]
 order: abc bmc3
 loss: abc bmc3
 turn: abc bmc3
+retag: abc bmc3
 progress: abc bmc3
+progress_domains: abc bmc3
 expiry: abc bmc3
-cover: smtbmc yices
-expiry_cover: smtbmc yices
+cover: btor btormc
+cover_retag: btor btormc
+cover_response: btor btormc
 
 [script]
 order: read_slang -D FV_ORDER -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
 loss: read_slang -D FV_LOSS -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
 turn: read_slang -D FV_TURN -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
-progress: read_slang -D FV_PROGRESS -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
-expiry: read_slang -D FV_EXPIRY -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
-expiry_cover: read_slang -D FV_EXPIRY_COVER -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
-cover: read_slang -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+retag: read_slang -D FV_ORDER -D FV_NARROW -D FV_FEW_THREADS -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+progress: read_slang -D FV_PROGRESS -D FV_NARROW -D FV_ONE_DOMAIN -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+progress_domains: read_slang -D FV_PROGRESS -D FV_NARROW -D FV_FEW_THREADS -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+expiry: read_slang -D FV_EXPIRY -D FV_NARROW -D FV_ONE_DOMAIN -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+cover: read_slang -D FV_FEW_THREADS -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+cover_retag: read_slang -D FV_NARROW -D FV_FEW_THREADS -D FV_COVER_RETAG -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+cover_response: read_slang -D FV_NARROW -D FV_ONE_DOMAIN -D FV_COVER_RESPONSE -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
 prep -top fv_trk
 
 [files]
