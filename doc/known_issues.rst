@@ -106,6 +106,21 @@ so that they run in every CI run without failing it.
        (tracker chapter, Commit), so no bound has been derived yet. The
        specification states none either. Until one is derived and
        stated, these runs stay listed.
+   * - ``make formal``, task ``trk progress_domains``
+     - The head progress check fails in step 21 in the narrowed
+       environment with 4 threads and all 4 domains. In the trace, the
+       head of domain 2 (stamp 13) finishes in step 13 with a re-tag into
+       domain 0, where a younger packet (stamp 15) is linked. It is not
+       committed by step 21, with ``rel_ready_i`` high and no other
+       packet's re-tag into domain 0 pending, while the younger packet
+       leaves domain 0 by its own re-tag and a third packet is linked
+       there. A trial run that used only completions of running threads
+       showed the same pattern, and that head was committed 8 cycles
+       after it finished, four cycles after the younger packet had left
+       the target domain. The bound of 8 cycles is the harness's
+       own, as the specification states none (see the entry on
+       ``HeadProgress`` above). The same check in one domain, without
+       re-tags, passes to depth 21.
 
 Verification not yet done
 -------------------------
@@ -140,28 +155,29 @@ Verification not yet done
      - The tracker has no signal for a chained commit, so the sampler
        counts runs of releases of one domain in consecutive cycles,
        which a direct release can also extend.
-   * - The formal proofs are bounded and shallow, and the expiry bound
-       is not proved.
-     - The tracker is checked at 16 threads and 4 domains to 10 or 11
-       steps from reset (18 for the head progress bound), and the
-       semaphore unit at 4 threads and 2 semaphores to 11 steps. The
-       first release can come in step 9, so few commits are covered. A
-       breach of the re-tag hold needs about 13 steps, and a planted
-       fault that disables the hold was not caught by the order task to
-       depth 12, so the re-tag hold rests on simulation.
-       No unbounded proof finished, because PDR did not converge on
-       either unit in runs of 5 to 10 minutes. The expiry task can only
-       fail after about 26 steps, because an expiry arms only once a
-       head and a done successor are linked (around step 10) and the
-       bound adds 16. In the last run it passed all 28 steps with the
-       ``abc bmc3`` engine, but its reachability is not shown: the cover
-       of an armed expiry that reaches its bound was moved out of the
-       ``cover`` task into ``expiry_cover`` (depth 28), which is not in
-       the default task list because it had not passed step 13 after
-       ten minutes. The expiry proof may therefore hold vacuously, and
-       the successor bound after an expiry rests on simulation (the
-       ``expiry_latency`` test, and the ``ExpiryProgress`` assertion
-       while no other domain has a finished head).
+   * - The formal proofs are bounded, and the deep ones run in a
+       narrowed environment.
+     - Every task is a bounded check from reset, at 16 threads and 4
+       domains for the tracker and 4 threads and 2 semaphores for the
+       semaphore unit. No unbounded proof finished, because PDR did not
+       converge on either unit in runs of 5 to 10 minutes. The tasks in
+       the full environment are shallow: order and loss run to 11 steps,
+       turn to 10 and semaphore ownership to 11, while the first release
+       comes in step 10, so they see only the first commits. The deeper
+       tasks (re-tag hold to 15 steps, head progress to 21 and 22,
+       expiry to 29) assume that the output is always ready, that no
+       register release or second completion port is used, that a
+       completion names a running thread and that data fields are zero,
+       and some of them use only 4 threads or one domain
+       (``formal/sby/README.rst``, Environment). What they prove holds
+       only for the traces those assumptions leave. A planted fault that
+       disables the re-tag hold fails the ``retag`` task in step 13, but
+       the hold itself is checked only in that narrowed environment with
+       4 threads, to 15 steps. The expiry and head progress tasks end in the first
+       or second step in which their bound can be broken, so they check
+       only responses that start in the earliest one or two cycles
+       possible (an expiry armed in step 12, a head waiting from step
+       11 or 12).
    * - The formal harness of the semaphore unit restricts its inputs.
      - Thread ends come in one slot, a core waits for the answer to a
        request before the next one, and sequence numbers stay below 16
@@ -267,8 +283,9 @@ Design weaknesses
        packets were re-tagged into its domain in that time, and the
        inserter held the domain twice. The cause of the first cycles of
        the wait has not been traced. The progress property leaves out
-       heads whose domain has a re-tag pending, and holds with a bound
-       of 8 cycles for the others.
+       heads whose domain has a re-tag pending. For the others it holds
+       with a bound of 8 cycles in one domain to 21 steps, and fails in
+       four domains (Failing tests, ``trk progress_domains``).
    * - Under load, the successor of an expired head can wait more than
        16 cycles.
      - In ``tb_trk`` ``random`` (256 threads, seed 1) the bound

@@ -688,9 +688,10 @@ that left its list without moving to the re-tag inserter.
        not passed. Together these give the ordered-grant rule, because a
        thread that has passed stays passed while it runs.
    * - Progress
-     - A finished head, with no re-tag into its domain pending, is
-       committed within ``PROGRESS_BOUND`` cycles while ``rel_ready_i``
-       stays high (8 in the proof, ``NUM_THREADS`` + 8 in simulation).
+     - A finished head, with no re-tag of another packet into its
+       effective domain pending, is committed within ``PROGRESS_BOUND``
+       cycles while ``rel_ready_i`` stays high (8 in the proof,
+       ``NUM_THREADS`` + 8 in simulation).
        The done successor of an expiring head is committed within 16
        cycles of the expiry input while ``rel_ready_i`` is high, no
        re-tag into its domain is pending and no other domain has a
@@ -699,6 +700,64 @@ that left its list without moving to the re-tag inserter.
 The proofs are bounded. The tracker runs with 4 cores of 4 threads (the
 fewest threads it builds with) and 4 domains, so its domain table is
 ready 5 cycles after reset. The semaphore unit runs with 2 cores of 2
-threads and 2 semaphores. Depths, engines and results are in
-``formal/sby/README.rst``. A task that fails, times out or stays
-undecided fails ``make formal``.
+threads and 2 semaphores. A task of depth N checks the steps 0 to N-1
+after reset. A bounded response can first be broken a whole bound after
+it starts counting, so each such task runs at least to that step, and a cover
+task shows that the start is reached in time. For example, an expiry
+arms the check in step 12 at the earliest and the successor bound can
+first be broken in step 28, so the expiry task runs to depth 29.
+
+The shallow tasks drive the unit's inputs as freely as its neighbours
+allow. The deep ones add assumptions that narrow the search: the output
+is always ready, one completion port and no register release are used,
+completions name running threads and data fields are zero, and some
+tasks use only 4 threads or one domain. A cover reached under these
+assumptions is also reachable without them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 20 20
+
+   * - Task
+     - Property
+     - Inputs
+     - Depth
+   * - ``trk order``
+     - Order
+     - free
+     - 11
+   * - ``trk loss``
+     - Nothing lost or duplicated
+     - free
+     - 11
+   * - ``trk turn``
+     - Exclusive ownership (turn)
+     - free
+     - 10
+   * - ``trk retag``
+     - Order, with the re-tag hold
+     - narrowed, 4 threads
+     - 15
+   * - ``trk progress``
+     - Progress of a finished head
+     - narrowed, one domain
+     - 21
+   * - ``trk progress_domains``
+     - Progress of a finished head
+     - narrowed, 4 threads
+     - 22 (fails in step 21, listed in ``dv/known_fails.txt``)
+   * - ``trk expiry``
+     - Progress after an expiry
+     - narrowed, one domain
+     - 29
+   * - ``sem owner``
+     - Exclusive ownership (grants)
+     - free
+     - 11
+
+The cover tasks ``trk cover`` (depth 14), ``trk cover_retag`` (14),
+``trk cover_response`` (15) and ``sem cover`` (12) reach the antecedent
+of every assertion above. Engines, results and the first step of each
+cover are in ``formal/sby/README.rst``. A task that fails, times out or
+stays undecided fails ``make formal``, except a failure listed in
+``dv/known_fails.txt``.
