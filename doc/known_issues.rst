@@ -109,15 +109,14 @@ so that they run in every CI run without failing it.
    * - ``make formal``, task ``trk progress_domains``
      - The head progress check fails in step 21 in the narrowed
        environment with 4 threads and all 4 domains. In the trace, the
-       head of domain 2 (stamp 13) finishes in step 13 with a re-tag into
+       head of domain 2 (stamp 13) finishes in step 12 with a re-tag into
        domain 0, where a younger packet (stamp 15) is linked. It is not
        committed by step 21, with ``rel_ready_i`` high and no other
        packet's re-tag into domain 0 pending, while the younger packet
        leaves domain 0 by its own re-tag and a third packet is linked
-       there. A trial run that used only completions of running threads
-       showed the same pattern, and that head was committed 8 cycles
-       after it finished, four cycles after the younger packet had left
-       the target domain. The bound of 8 cycles is the harness's
+       there. A trial run without passes showed the same pattern, and
+       there the head was committed 8 cycles after it finished, four
+       cycles after the younger packet had left the target domain. The bound of 8 cycles is the harness's
        own, as the specification states none (see the entry on
        ``HeadProgress`` above). The same check in one domain, without
        re-tags, passes to depth 21.

@@ -114,7 +114,7 @@ flops, which with the other changes took the flop count from 62,293 to 56,926 (i
 |---|---|---|
 | Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` | `make test` |
 | Line and branch coverage, Verilator | egress 98.9% of lines, 98.3% of branches; the stage fails as a whole (see `doc/known_issues.rst`) and is not yet in CI | `make coverage` |
-| Formal proofs (bounded, sizes and depths in `formal/sby/README.rst`) | 11 of 12 tasks pass and one listed known failure fails: tracker order and loss to 11 steps, turn to 10, re-tag hold to 15, head progress to 21 in one domain (to 22 over four domains fails in step 21, listed), expiry bound to 29, three reachability covers to 14 and 15; semaphore ownership to 11, cover to 12 (13 minutes at `JOBS=2` on a loaded machine) | `make formal` |
+| Formal proofs (bounded, sizes and depths in `formal/sby/README.rst`) | 11 of 12 tasks pass and one listed known failure fails: tracker order and loss to 11 steps, turn to 10, re-tag hold to 15, head progress to 21 in one domain (to 22 over four domains fails in step 21, listed), expiry bound to 29, three reachability covers to 14 and 15; semaphore ownership to 11, cover to 12 (9.7 minutes at `JOBS=2` on a loaded machine) | `make formal` |
 | Planted faults | 30 rows: 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 | Ordering protocol models | the pipeline model with the delayed link write passes (3,632,143 states, 3,874 s on a heavily loaded machine, so past the five-minute guide there; not yet timed on an idle one); the message model is unchanged and was not run again | `make model` |
 
