@@ -111,6 +111,23 @@ so that they run in every CI run without failing it.
        chapter, Progress bound), and the same runs pass on the team
        simulator. They have not been rerun under Verilator since, so
        they stay listed for ``make coverage`` until they are.
+   * - ``make formal``, task ``trk progress_domains``
+     - The head progress check fails in step 21 in the narrowed
+       environment with 4 threads and all 4 domains. In the trace, the
+       head of domain 2 (stamp 13) finishes in step 12 with a re-tag into
+       domain 0, where a younger packet (stamp 15) is linked. It is not
+       committed by step 21, with ``rel_ready_i`` high and no other
+       packet's re-tag into domain 0 pending, while the younger packet
+       leaves domain 0 by its own re-tag and a third packet is linked
+       there. A trial run without passes showed the same pattern, and
+       there the head was committed 8 cycles after it finished, four
+       cycles after the younger packet had left the target domain. The bound of 8 cycles is the harness's
+       own and tighter than the specification's 2 x ``NUM_THREADS`` + 8
+       (40 at this size), which no bounded run reaches within the time
+       limit. The specification's bound also leaves out a head whose
+       own re-tag waits for the inserter, which may be the case here
+       (Design weaknesses). The same check in one domain, without
+       re-tags, passes to depth 21.
 
 Verification not yet done
 -------------------------
@@ -143,31 +160,29 @@ Verification not yet done
      - The tracker has no signal for a chained commit, so the sampler
        counts runs of releases of one domain in consecutive cycles,
        which a direct release can also extend.
-   * - The formal proofs are bounded and shallow, and the expiry bound
-       is not proved.
-     - The tracker is checked at 16 threads and 4 domains to 10 or 11
-       steps from reset (18 for the head progress bound), and the
-       semaphore unit at 4 threads and 2 semaphores to 11 steps. The
-       first release can come in step 9, so few commits are covered. A
-       breach of the re-tag hold needs about 13 steps, and a planted
-       fault that disables the hold was not caught by the order task to
-       depth 12, so the re-tag hold rests on simulation.
-       No unbounded proof finished, because PDR did not converge on
-       either unit in runs of 5 to 10 minutes. The expiry task can only
-       fail after about 26 steps, because an expiry arms only once a
-       head and a done successor are linked (around step 10) and the
-       bound adds 16. In the last run it passed all 28 steps with the
-       ``abc bmc3`` engine, but its reachability is not shown: the cover
-       of an armed expiry that reaches its bound was moved out of the
-       ``cover`` task into ``expiry_cover`` (depth 28), which is not in
-       the default task list because it had not passed step 13 after
-       ten minutes. The expiry proof may therefore hold vacuously, and
-       the successor bound after an expiry rests on simulation (the
-       ``expiry_latency`` test and the ``ExpiryProgress`` assertion).
-       The progress task checks 8 cycles at 16 threads, below the
-       bound of 2 x 16 + 8 cycles that the design gives at that size.
-       It passes because 18 steps leave too few heads waiting, and a
-       deeper run can fail without a fault in the design.
+   * - The formal proofs are bounded, and the deep ones run in a
+       narrowed environment.
+     - Every task is a bounded check from reset, at 16 threads and 4
+       domains for the tracker and 4 threads and 2 semaphores for the
+       semaphore unit. No unbounded proof finished, because PDR did not
+       converge on either unit in runs of 5 to 10 minutes. The tasks in
+       the full environment are shallow: order and loss run to 11 steps,
+       turn to 10 and semaphore ownership to 11, while the first release
+       comes in step 10, so they see only the first commits. The deeper
+       tasks (re-tag hold to 15 steps, head progress to 21 and 22,
+       expiry to 29) assume that the output is always ready, that no
+       register release or second completion port is used, that a
+       completion names a running thread and that data fields are zero,
+       and some of them use only 4 threads or one domain
+       (``formal/sby/README.rst``, Environment). What they prove holds
+       only for the traces those assumptions leave. A planted fault that
+       disables the re-tag hold fails the ``retag`` task in step 13, but
+       the hold itself is checked only in that narrowed environment with
+       4 threads, to 15 steps. The expiry and head progress tasks end in the first
+       or second step in which their bound can be broken, so they check
+       only responses that start in the earliest one or two cycles
+       possible (an expiry armed in step 12, a head waiting from step
+       11 or 12).
    * - The Murphi pipeline model with the retry of a lost mask
        candidate has not been checked in full.
      - ``make model`` on a machine at a load average of about 45 stopped
@@ -280,7 +295,9 @@ Design weaknesses
        cycles while two younger packets were re-tagged into its domain.
        The bound of the specification (Release engine) leaves out both
        cases. ``HeadProgress`` leaves out the first and still checks
-       the second, which has not fired in any run so far.
+       the second, which has not fired in any run so far. The formal
+       task ``trk progress_domains`` fails on a head with a re-tag
+       (Failing tests).
    * - A re-tagged successor never chains, and a chain stops while a
        re-tag into its domain is pending.
      - Such packets take the mask path, about two cycles more. Order is
