@@ -114,7 +114,7 @@ flops, which with the other changes took the flop count from 62,293 to 56,926 (i
 |---|---|---|
 | Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` | `make test` |
 | Line and branch coverage, Verilator | egress 98.9% of lines, 98.3% of branches; the stage fails as a whole (see `doc/known_issues.rst`) and is not yet in CI | `make coverage` |
-| Formal proofs (bounded, sizes and depths in `formal/sby/README.rst`) | 8 of 8 tasks pass: tracker order, loss and progress to 11, 11 and 18 steps, turn to 10, expiry bound to 28, reachability cover to 14; semaphore ownership to 11, cover to 12 (253 s wall time on 8 cores) | `make formal` |
+| Formal proofs (bounded, sizes and depths in `formal/sby/README.rst`) | 8 of 8 tasks pass: tracker order, loss and progress to 11, 11 and 18 steps, turn to 10, expiry bound to 28, reachability cover to 14; semaphore ownership to 11, cover to 12 (253 s wall time on 8 cores); the six tracker tasks pass again on the RTL with the retry | `make formal` |
 | Planted faults | 30 rows: 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 | Ordering protocol models | the pipeline model with the retry of a lost mask candidate has not finished: both models stopped at the 1,200 s limit on a heavily loaded machine, the pipeline model after at least 400,000 states without an error (see `formal/murphi/README.rst`); the version before the retry passed with 3,632,143 states | `make model` |
 
