@@ -91,26 +91,9 @@ Missed targets
 Failing tests
 -------------
 
-These tests stay in their lists and are named in ``dv/known_fails.txt``,
-so that they run in every CI run without failing it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``random`` (egress, seed 12), ``malformed`` (ingress, 61),
-       ``throughput`` (ingress, 81), ``throughput_retag`` (egress, 82),
-       ``wdog_limit_lower`` (egress, 191) and ``expiry_storm`` (egress,
-       263) under Verilator in ``make coverage``.
-     - The progress assertion ``HeadProgress`` fired in these runs
-       because a mask candidate that lost the slot waited for the
-       round-robin pick to come round again. The release engine now
-       retries such a candidate and has a derived bound (tracker
-       chapter, Progress bound), and the same runs pass on the team
-       simulator. They have not been rerun under Verilator since, so
-       they stay listed for ``make coverage`` until they are.
+A failing test stays in its list and is named in ``dv/known_fails.txt``,
+so that it runs in every CI run without failing it. No test is listed
+at present.
 
 Verification not yet done
 -------------------------
