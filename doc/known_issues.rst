@@ -85,8 +85,15 @@ Missed targets
        module, gave +130.6. Its worst path runs from the shared-path
        commit register through the busy mask and the pick into the
        pick register, and no path from a completion register is among
-       its 500 worst endpoints. The full design has not been
-       synthesized with the retry.
+       its 500 worst endpoints. The full ingress design with the final
+       version gave -169.5 at the slow corner, with 107 failing
+       endpoints: 96 in the error log from the APB address input, 8 in
+       the thread table from the registered expiry thread and 3 from
+       the inserter's hold. No endpoint of the release engine fails
+       there (worst +29.0, the pick register's one-hot copy from the
+       registered expiry thread), and no path from a completion
+       register is among the 500 worst endpoints. The egress build was
+       not synthesized.
 
 Failing tests
 -------------
