@@ -85,8 +85,15 @@ Missed targets
        module, gave +130.6. Its worst path runs from the shared-path
        commit register through the busy mask and the pick into the
        pick register, and no path from a completion register is among
-       its 500 worst endpoints. The full design has not been
-       synthesized with the retry.
+       its 500 worst endpoints. The full ingress design with the final
+       version gave -169.5 at the slow corner, with 107 failing
+       endpoints: 96 in the error log from the APB address input, 8 in
+       the thread table from the registered expiry thread and 3 from
+       the inserter's hold. No endpoint of the release engine fails
+       there (worst +29.0, the pick register's one-hot copy from the
+       registered expiry thread), and no path from a completion
+       register is among the 500 worst endpoints. The egress build was
+       not synthesized.
 
 Failing tests
 -------------
@@ -100,17 +107,6 @@ so that they run in every CI run without failing it.
 
    * - Test
      - Reason
-   * - ``random`` (egress, seed 12), ``malformed`` (ingress, 61),
-       ``throughput`` (ingress, 81), ``throughput_retag`` (egress, 82),
-       ``wdog_limit_lower`` (egress, 191) and ``expiry_storm`` (egress,
-       263) under Verilator in ``make coverage``.
-     - The progress assertion ``HeadProgress`` fired in these runs
-       because a mask candidate that lost the slot waited for the
-       round-robin pick to come round again. The release engine now
-       retries such a candidate and has a derived bound (tracker
-       chapter, Progress bound), and the same runs pass on the team
-       simulator. They have not been rerun under Verilator since, so
-       they stay listed for ``make coverage`` until they are.
    * - ``make formal``, task ``trk progress_domains``
      - The head progress check fails in step 21 in the narrowed
        environment with 4 threads and all 4 domains. In the trace, the
