@@ -719,6 +719,14 @@ are these:
 X then belongs to B, is linked, and has its re-tag cleared. It gets the
 turn if it becomes head or if p has the turn and has passed.
 
+The predecessor and the head are registered at the end of I0 twice, as
+binary threads and as the one-hot match vectors. I1 reads p's entry and
+h's stamp through the vectors, as an AND-OR over all entries. A decoder
+of the binary thread would otherwise sit in front of X's turn and tail
+flags, which reach every entry of the table, and in front of the wait
+for the side-write buffer. The binary threads name p and h in the
+insertion event and give the flush its head.
+
 While B is held, L1 stalls on links into B, commits of B's packets are
 refused, and no other insertion starts into B. Candidates of B that
 were chosen before the hold are dropped from their registers when the

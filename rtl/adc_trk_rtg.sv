@@ -41,16 +41,18 @@ module adc_trk_rtg
     FIND_DONE
   } state_e;
 
-  state_e  state_q;
-  state_e  state_d;
-  thread_t thread_q;
-  domain_t domain_q;
-  domain_t hold_domain_q;
-  stamp_t  stamp_q;
-  logic    pred_found_q;
-  thread_t pred_q;
-  logic    head_found_q;
-  thread_t head_q;
+  state_e       state_q;
+  state_e       state_d;
+  thread_t      thread_q;
+  domain_t      domain_q;
+  domain_t      hold_domain_q;
+  stamp_t       stamp_q;
+  logic         pred_found_q;
+  thread_t      pred_q;
+  thread_mask_t pred_hot_q;
+  logic         head_found_q;
+  thread_t      head_q;
+  thread_mask_t head_hot_q;
 
   // Compare port: predecessor and head of the domain, from flops
   thread_mask_t pred_match;
@@ -74,14 +76,26 @@ module adc_trk_rtg
   end
 
   // Links written in I1
+  // The predecessor's entry and the head's stamp are selected by the one-hot match vectors,
+  // as an AND-OR over all entries, so that no decoder of the binary thread sits in front of
+  // the insertion's turn and tail.
   // Only some fields of this entry are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t pred_entry;
   /* verilator lint_on UNUSEDSIGNAL */
+  stamp_t head_stamp;
   logic   needs_side;
   logic   write_done;
 
-  assign pred_entry = table_i[pred_q];
+  always_comb begin
+    pred_entry = '0;
+    head_stamp = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      pred_entry = pred_entry | (table_i[t] & {$bits(entry_t) {pred_hot_q[t]}});
+      head_stamp = head_stamp | (table_i[t].stamp & {STAMP_W{head_hot_q[t]}});
+    end
+  end
+
   assign needs_side = pred_found_q ? pred_entry.tail : !head_found_q;
   assign write_done = (state_q == INSERT_WRITE) && (!needs_side || side_ready_i);
 
@@ -102,7 +116,7 @@ module adc_trk_rtg
     end else if (head_found_q) begin
       insert_o.next         = head_q;
       insert_o.next_valid   = 1'b1;
-      insert_o.succ_stamp   = table_i[head_q].stamp;
+      insert_o.succ_stamp   = head_stamp;
       insert_o.head         = 1'b1;
       insert_o.turn         = 1'b1;
       insert_o.has_old_head = 1'b1;
@@ -162,8 +176,10 @@ module adc_trk_rtg
       stamp_q       <= '0;
       pred_found_q  <= 1'b0;
       pred_q        <= '0;
+      pred_hot_q    <= '0;
       head_found_q  <= 1'b0;
       head_q        <= '0;
+      head_hot_q    <= '0;
     end else begin
       state_q <= state_d;
       if (start_i && ready_o) begin
@@ -177,8 +193,10 @@ module adc_trk_rtg
       if ((state_q == INSERT_MATCH) || (state_q == FIND_MATCH)) begin
         pred_found_q <= (state_q == INSERT_MATCH) && (pred_match != '0);
         pred_q       <= onehot_index(pred_match);
+        pred_hot_q   <= pred_match;
         head_found_q <= head_match != '0;
         head_q       <= onehot_index(head_match);
+        head_hot_q   <= head_match;
       end
     end
   end
@@ -188,6 +206,8 @@ module adc_trk_rtg
   `ADC_ASSERT(OnePredecessor, (state_q == INSERT_MATCH) |-> $onehot0(pred_match))
   `ADC_ASSERT(OneHead, ((state_q == INSERT_MATCH) || (state_q == FIND_MATCH)) |-> $onehot0
                        (head_match))
+  `ADC_NEVER(PredHotDiffers, pred_found_q && (pred_hot_q != (thread_mask_t'(1) << pred_q)))
+  `ADC_NEVER(HeadHotDiffers, head_found_q && (head_hot_q != (thread_mask_t'(1) << head_q)))
   `ADC_NEVER(InsertedTwice, (state_q == INSERT_MATCH) && table_i[thread_q].linked)
   `ADC_COVER(CoverInsertHead, write_done && !pred_found_q && head_found_q)
   `ADC_COVER(CoverInsertTail, write_done && pred_found_q && pred_entry.tail)
