@@ -757,6 +757,12 @@ because the commit moves the turn on in that cycle anyway. The flag of a
 thread is cleared when it is picked and when its entry leaves the list,
 so no step can act on a thread that was released and dispatched again.
 
+The picked thread stays a one-hot vector, the grant of the round-robin
+pick, and is never encoded. The grant clears the thread's flag in the
+table, selects its stamp, and is registered for the step, which reads
+the thread's entry through it as an AND-OR over all entries. This keeps
+a decoder out of the path from the pending flags back into the table.
+
 ``thr_turn_o`` is the turn flag of running threads and ``thr_passed_o``
 the passed flag.
 

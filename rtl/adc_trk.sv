@@ -143,7 +143,7 @@ module adc_trk
   side_write_t                       flush_side;
   err_event_t                        flush_event;
   logic                              flush_event_ack;
-  thread_ref_t                       turn_taken;
+  thread_mask_t                      turn_taken;
   thread_ref_t                       turn_set;
 
   // Expiry stage

@@ -21,7 +21,7 @@ module adc_trk_tab
     input  thread_ref_t   retire_i    [          2],
     input  insert_event_t insert_i,
     input  thread_ref_t   turn_set_i,
-    input  thread_ref_t   turn_taken_i,
+    input  thread_mask_t  turn_taken_i,
     input  thread_mask_t  park_i,
     input  logic          unpark_i,
     output entry_t        table_o     [NUM_THREADS],
@@ -175,7 +175,7 @@ module adc_trk_tab
       // A turn step is owed whenever a listed entry newly holds the turn and has passed
       old_ready = old_entry.linked && old_entry.turn && old_entry.passed;
       entry.turn_pending = entry.linked &&
-          ((old_entry.turn_pending && !(turn_taken_i.valid && (turn_taken_i.thread == t))) ||
+          ((old_entry.turn_pending && !turn_taken_i[i]) ||
            (entry.turn && entry.passed && !old_ready));
 
       table_d[i] = entry;
