@@ -8,8 +8,10 @@ budgets. Each row gives a failing case that was shown, its severity, the
 fix now in the design (or the reason for none), and the test or run that
 covers it. Rows 1 to 10 come from the review of the first plan, rows
 11 to 16 from the review of the semaphore, re-tag and release rules that
-followed it, and rows 17 to 24 from the review of the change that writes
-the dispatch link into the thread table one cycle after its check.
+followed it, rows 17 to 24 from the review of the change that writes
+the dispatch link into the thread table one cycle after its check, and
+rows 25 to 36 from the review of the planned retry of a shared-path
+candidate that loses the slot.
 
 A test is named by its bench and its name: ``tb_trk retag`` is the
 test ``retag`` of the tracker's unit testbench, which ``make test`` runs
@@ -296,3 +298,244 @@ worked through and nothing was found.
        on this change with the dispatcher as it was, and must be run
        again with any change that lengthens the dispatcher.
      - ``tb_top throughput``, ``tb_top throughput_retag``
+   * - 25
+     - The retried thread H is taken by a flush while it waits for its
+       retry pick. In cycle c, H loses the slot to the chain and enters
+       the retry register. In c + 1 a flush of H's domain offers H, and
+       the flush take goes ahead of the pick. In c + 2 an expiry is
+       applied, so no pick is made. In c + 3 the flush commits H from
+       the commit register, and a retry pick gated only by the table
+       takes H again, because the table still shows H as a linked
+       finished head until the end of the cycle. No leave check
+       covers a new pick against the slot of its own cycle. The flush
+       ends in c + 4 and releases its hold in c + 5, where H commits a
+       second time from a freed thread.
+     - low
+     - No fault as written, because the releasable mask of the Release
+       engine section leaves out every thread in a candidate register.
+       The RTL vector ``releasable`` lacks that term, though, and a
+       retry gated by it alone duplicates H. The retry pick must use
+       ``pick_request`` (releasable and not busy), and an assertion must
+       check that a retry never picks a busy thread.
+     - ``tb_trk retry_flush`` (to be written): a flush of the retried
+       thread's domain that takes it before its retry pick, with an
+       expiry in the cycle after
+   * - 26
+     - Two losses in a row. A retry cannot lose to another candidate,
+       but it can fail for other reasons. A query hold parks it, and a
+       parity error in its record flushes its domain. Both are covered,
+       because the parked head leaves the mask until the re-tag goes
+       away, and the flush releases H. The skid is not covered. The
+       plan does not say whether a cycle with the skid full counts as a
+       loss. If it does, the register rotates in a run of skid-full
+       cycles. The candidate that loses in c is picked in c + 1 while
+       the next one loses, so no thread loses its place. An expiry
+       applied in c + 1 stops that pick, and the candidate that loses in
+       c + 1 then finds the register still full. If a skid-full cycle is
+       not a loss, every such cycle sends one candidate behind the
+       pointer, which under multicast backpressure can repeat without a
+       bound. The count of ``HeadProgress`` restarts after a
+       ``rel_ready_i`` low cycle, so no assertion fires in either case.
+     - low
+     - Count a skid-full cycle as a loss. A loss that finds the register
+       full drops its candidate back to the mask, which only costs it
+       its place and needs ``rel_ready_i`` low in the cycle before.
+       The plan should state both rules.
+     - ``tb_trk retry_skid`` (to be written): ``rel_ready_i`` low for
+       two and for five cycles under a full mask, with an expiry applied
+       in the second skid-full cycle
+   * - 27
+     - A finished head H that re-tags to B, where older packets of B
+       are in flight, is picked in cycle p. In p + 1 a direct candidate
+       of another domain hands its own re-tag to the inserter, so the
+       inserter is busy in p + 2 and p + 3. In p + 2 H cannot commit.
+       That is not a loss under the plan, so H is dropped with the
+       pointer already past it and is picked again only after a full
+       round, where the inserter can be busy again. The plan leaves
+       this wait out in words ("its commit does not wait for the
+       inserter"). ``HeadProgress`` does not, because ``held_back``
+       ignores the thread's own re-tag. With 10% re-tags at full load a
+       second round can take the wait past 2 x NUM_THREADS + 8 with the
+       output ready and no re-tag into H's domains pending. Step 1 of the
+       bound ("a direct candidate commits or leaves in its first
+       cycle") does not hold for such a direct candidate either, which
+       stays in its register.
+     - high
+     - A candidate that goes to the inserter and finds it busy counts
+       as a loss and enters the retry register, which records that it
+       goes to the inserter. While that retry is in the register or on
+       the shared path, no other source may hand a packet to the
+       inserter. The retry can still find the inserter busy when the
+       previous insertion waits for the side-write buffer. It is then
+       kept once more, and the bound gains the buffer wait. If this is
+       not done, the bound and the property must leave out heads that
+       wait for the inserter with their own re-tag, from the first
+       refusal until they commit.
+     - ``tb_top throughput_retag`` with ``HeadProgress`` at the new
+       bound, and ``tb_trk retry_insert_busy`` (to be written): a
+       re-tag head whose commit finds the inserter busy, under a full
+       mask
+   * - 28
+     - The bound leaves out, for H alone, an older pending re-tag into
+       its domain, a wait for the inserter, a flush and ``rel_ready_i``
+       low. ``HeadProgress`` leaves out ``rel_ready_i`` low and every
+       pending re-tag into H's effective domain, which covers the first
+       two (the insertion hold ends in I1, when the packet stops being
+       pending). It does not leave out a flush. A flush of any domain
+       takes the shared path instead of the pick in up to one cycle of
+       three, and a flush of H's re-tag target keeps H from committing
+       until the flush ends, which takes three cycles or more per
+       entry. Also, "expiry cycles not counted" needs a counter that
+       pauses. The present form, a repetition of ``eligible``, restarts
+       on every gap.
+     - medium
+     - ``HeadProgress`` must count cycles in which H is a finished
+       head, pausing for every applied expiry (the tracker's applied
+       expiry, one cycle after ``expire_valid_i``), restarting after a
+       ``rel_ready_i`` low cycle or a pending re-tag into H's effective
+       domain, and not counting while any flush runs. The tracker
+       chapter must list the same exclusions beside the bound.
+     - ``tb_trk random``, ``tb_top random``, ``tb_trk parity_head``
+       with a flush under load
+   * - 29
+     - ``ExpiryProgress`` without its exemption for other domains'
+       finished heads. Head E of domain A runs, its successor S is
+       done, and ``expire_valid_i`` and E's completion handshake are
+       both in cycle x. The assertion arms on S in x, because E is
+       still running in the table. The completion wins, so no expiry is
+       applied. E becomes done in x + 1 and is taken directly. In x + 2
+       a retry, a shared-path candidate while the retry register is
+       full, or the chain within its limit takes the slot, so E goes to
+       the mask and waits up to 2 x NUM_THREADS + 8 cycles, and S with
+       it. ``rel_ready_i`` is high and no re-tag is pending, so the
+       assertion fires. For an applied expiry the plan's claim holds:
+       the expiry enters the query stage in x + 2 (nothing waits there
+       any more) and commits first in x + 3 with S.
+     - medium
+     - No design fault. The specification's 16 cycles are for expiries
+       that take effect. ``ExpiryProgress`` must arm on the applied
+       expiry of a head, in x + 1, and check the successor then.
+     - ``tb_trk expire_vs_completion_busy`` (to be written): a
+       completion in the expiry cycle of a head with a finished
+       successor while other domains fill the mask
+   * - 30
+     - A chain is not formed when its read collides with the shared
+       path. Domain A has a run of finished packets, and one other head
+       X (domain B, with a running successor) is on the same record
+       port. In cycle t the chain commits a(i) while X, picked in
+       t - 1, reads the RAM, so a(i+1) is not chained. In t + 1 X
+       commits and a(i+1) is picked. In t + 2 the slot is empty,
+       because nothing was picked in t. a(i+1) commits in t + 3. Each
+       such collision costs one slot and two cycles of A. Under full
+       load the slot is filled by other picks, but with a pick on the
+       path in every cycle about half of A's chain steps break, and A's
+       run leaves at about two packets per round instead of one per
+       cycle, which the specification's Release engine section states.
+       A direct candidate that loses adds its finished successors to
+       the same case. No throughput run was made on the plan.
+     - medium
+     - Let the shared path read first only for an expiry, a retry, or
+       while the retry register is full. A normal pick whose read
+       collides with the chain enters the retry register as its one
+       loss, and the chain reads. A flush candidate is dropped there
+       and offered again. The bound's count is unchanged, because each
+       normal pick still loses at most once. The sentence
+       on chains in the specification must then say that a chain can
+       also stop for a retry.
+     - ``tb_top throughput`` and ``tb_top throughput_retag`` (figures
+       against 0.95), and ``tb_trk chain_collide`` (to be written): a
+       run of 40 finished packets in one domain on one record port
+       while lone heads of other domains on that port finish, counting
+       empty slots while work is pending
+   * - 31
+     - A direct candidate that could commit but loses goes to the mask,
+       and its finished successor waits for it. Heads of A and B finish
+       on both ports in cycle 0. Direct 0 commits in 2, direct 1 loses
+       and is picked in 3, commits in 5, and its beat is in cycle 6
+       instead of 4. Its successor follows it.
+     - none
+     - No fault. The enqueue latency is measured with the release engine
+       otherwise idle, and ``tb_top latency`` finishes one domain at a
+       time, lone packets and chains. Within one domain a direct
+       candidate meets no other candidate, because it is either the
+       head already or becomes head through the slot, where the chain
+       lookup still sees it running. The extra cycles under load are
+       stated in the plan.
+     - ``tb_top latency``, ``tb_trk latency``
+   * - 32
+     - An expiry meets the retry. The retried thread is done or
+       quarantined, so it cannot expire itself. An expiry of another
+       head applied in c, the loss cycle, stops the pick of c, and the
+       expired head commits first in c + 2. An expiry applied in c + 1
+       delays the retry pick to c + 2 and keeps the register full, so
+       the candidates in the shared path still win. An expiry of H's
+       running successor stops one pick without an expiry take. If H's
+       retry commits in the cycle the successor's expiry is applied, the
+       successor becomes head through the slot and takes the expiry
+       path, and the chain does not read it, because it is still
+       running in the flops.
+     - none
+     - No fault. Each applied expiry costs one pick cycle, which the
+       bound adds.
+     - ``tb_trk expiry_latency``, ``tb_trk retry_expiry`` (to be
+       written): expiries applied in the loss cycle and in the retry
+       pick cycle, of another head and of the retried thread's successor
+   * - 33
+     - The retried thread is the tail, and a link behind it is in L2
+       while it is in the query stage or commits. Its successor copy
+       misses the new entry for one cycle, which is the case the Commit
+       section already covers (the entry is running and cannot chain),
+       and a commit in L2 shows in the unlink, so the new entry becomes
+       the head. A pair unlinks only the successor of an expired head,
+       which is never a head, while a retried thread always is.
+     - none
+     - No fault. A retried commit is an ordinary shared-path commit for
+       the link and the pair.
+     - ``tb_trk link_release_race``, ``tb_trk link_head_gone``
+   * - 34
+     - An insertion is written into the retried thread's domain B. I1 in
+       the retry pick cycle drops the pick through the written-domain
+       check, I1 in the query stage drops it through the leave check,
+       and the hold refuses it at commit. When the packet lands ahead of
+       H, H is no longer the head and its retry is cleared at the pick.
+       When it lands behind H, H only loses its place. The inserted
+       packet was pending until I1, so ``HeadProgress`` restarts there.
+     - none
+     - No fault, as long as the retry pick goes through the same
+       written-domain check as a normal pick.
+     - ``tb_trk retag``, ``tb_trk retry_insert`` (to be written): an
+       insertion ahead of and behind a thread waiting in the retry
+       register, in each of its three cycles
+   * - 35
+     - The steps of the bound were checked. A normal pick moves the
+       pointer past its thread, so a thread that requests without a
+       break sees at most NUM_THREADS - 1 normal picks before its own. A
+       retry has nothing ahead of it at commit but the full skid,
+       because an expiry uses the same register. With the skid empty,
+       only one candidate can lose per cycle, and none while the
+       register is full. With H in
+       the mask in m, the pick comes by m + 2 x NUM_THREADS and the
+       commit by m + 2 x NUM_THREADS + 5, which leaves one cycle spare.
+       Three facts are missing in the text. An expiry or a flush take
+       can hold the register full for several cycles. A retry that is
+       cleared costs its pick cycle, not a normal pick. A pick that an
+       insertion drops still moves the pointer, but only for a thread
+       of the written domain.
+     - low
+     - No fault. The three facts should be added to the proof in the
+       tracker chapter.
+     - ``tb_trk random``, ``tb_top random`` with ``HeadProgress``
+   * - 36
+     - The checks that would see a breach of the bound do not reach it.
+       The formal progress task runs the tracker at 16 threads to depth
+       18, and the bound there is 40 cycles, so it cannot fail. The
+       pipeline model checks only that a draining tracker makes some
+       progress every 16 cycles, which a starved head among busy others
+       passes.
+     - low
+     - The model should get the retry register, the new commit order and
+       a wait count for each finished head with the exclusions of row 28
+       (14 cycles at 3 threads). The verification plan must say that
+       the formal task checks the bound only as far as its depth, and
+       that the bound rests on the model and on simulation.
+     - ``make model``, ``make formal`` (task ``trk progress``)
