@@ -639,74 +639,6 @@ cycles more through the mask, and a chain breaks more often while the
 shared path reads. The throughput and latency targets are met (see the
 README).
 
-Progress bound (planned change)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-With the rules above a shared-path candidate that loses the slot is
-dropped, and its thread waits until the round-robin pick comes round
-again. Under full load the same thread can lose on every pick. In
-``random`` (egress, seed 12) thread 24 was picked five times in 264
-cycles and lost the slot each time. We plan three changes, so that a
-finished head goes through at most one round of the pick and one retry:
-
-* Retry. A mask candidate in the shared-path commit register that could
-  commit but loses the slot is kept in a one-entry retry register (its
-  thread, one-hot). The next pick takes only that thread, does not move
-  the round-robin pointer, and marks the candidate as a retry. A retried
-  candidate, and every shared-path candidate while the retry register
-  is full, goes ahead of the chain and the direct candidates. A retry
-  whose thread is no longer releasable at its pick is cleared.
-* The shared path reads first. Its RAM read in the query stage is never
-  refused, and a chain whose read would collide with it is not formed
-  (its successor goes to the mask). The shared-path register therefore
-  never waits, and an expiry never overwrites a pick.
-* A direct candidate that could commit but loses the slot leaves its
-  register and goes to the mask, as a losing chain candidate does.
-
-The commit order becomes: an expiry on the shared path; the shared path
-if its candidate is a retry or the retry register is full; the chain
-within its limit; the shared path if the flag is set; direct 0;
-direct 1; the shared path; the chain past its limit.
-
-The bound follows for a finished head H while ``rel_ready_i`` is high,
-no older pending re-tag into its domain holds it back, its commit does
-not wait for the inserter, and no flush runs:
-
-#. H is in the mask one cycle after it becomes such a head. A direct or
-   chain candidate commits or leaves in its first cycle, and a parked
-   head is unparked in the cycle after its re-tag went away. The skid
-   is empty from the second cycle with ``rel_ready_i`` high.
-#. A pick is made in every cycle without an applied expiry. A normal
-   pick moves the pointer past its thread, so at most NUM_THREADS - 1
-   normal picks come before H's. Only a normal pick can lose, because a
-   retry and every shared-path candidate while the retry register is
-   full win the slot. So at most NUM_THREADS + 1 retry picks (the two
-   picks already in the shared path included) come before H's pick,
-   which is made within 2 x NUM_THREADS + 1 pick cycles.
-#. H commits 2 cycles after its pick, or loses, is picked again in the
-   cycle after and commits 3 cycles later, 5 cycles in all. The table
-   shows the commit one cycle after it.
-
-H therefore leaves its list within 2 x NUM_THREADS + 8 cycles (520 at
-256 threads), plus one cycle for every expiry applied in that time.
-``CHAIN_LIMIT`` does not enter, because the chain can only take the slot
-from a candidate that comes back ahead of it. The expiry path is not
-changed: an expired head goes first at commit with its paired successor
-3 cycles after the expiry input, so the successor that was finished
-without a re-tag at the expiry still leaves within 16 cycles under any
-load. A run of finished successors can be NUM_THREADS - 1 long and
-leaves at one per cycle, so the 16 cycles of the requirement can only
-apply to the first of them.
-
-The change touches the commit order and its copy in the predicted
-commit of the chain lookup, the pick and its pointer, the RAM read
-priority, the leave rule of the direct registers, the Murphi pipeline
-model, and the properties ``HeadProgress`` (bound 2 x NUM_THREADS + 8,
-expiry cycles not counted) and ``ExpiryProgress`` (no exemption for
-other domains' finished heads). A direct candidate that loses now takes
-three cycles more through the mask, and a chain breaks more often while
-the shared path is busy.
-
 Output skid
 ~~~~~~~~~~~
 
