@@ -14,6 +14,9 @@ import run_tests  # noqa: E402
 
 LINE_GOAL = 90.0
 BRANCH_GOAL = 90.0
+# Builds judged against the goals. The reduced builds of the unit tests count toward the RTL
+# cover properties and are shown for information, but have no covergroups and no goal.
+JUDGED = ("ingress", "egress")
 INFO_KEYS = ("TN", "SF", "FN", "FNDA", "FNF", "FNH", "DA", "LF", "LH", "BRDA", "BRF", "BRH")
 
 
@@ -61,23 +64,51 @@ def read_known(path):
         return {line.split("#", 1)[0].strip() for line in handle} - {""}
 
 
+def run_log(out, entry):
+    return os.path.join(out, "logs", run_tests.test_name(entry).replace(":", "_") + ".log")
+
+
+def check_run(out, entry, known):
+    """A listed run must have left its log with a pass verdict. A listed known failure may fail,
+    and its coverage file then counts only if the run got as far as writing it."""
+    name = run_tests.test_name(entry)
+    log = run_log(out, entry)
+    if not os.path.isfile(log):
+        return f"{name}: no run log {log}"
+    with open(log, encoding="utf-8", errors="replace") as handle:
+        output = handle.read().split("\n", 1)[-1]
+    good, reason = run_tests.verdict(entry, 0, output)
+    if good or name in known:
+        return ""
+    return f"{name}: {reason} ({log})"
+
+
 def coverage_files(out, lists, known):
-    """The coverage file of every listed run, by build; a missing one fails the stage unless its
-    test is a listed known failure, whose run may end before the file is written."""
+    """The coverage file of every listed run, by build. A missing file, a missing log or a run
+    without its pass line fails the stage unless the test is a listed known failure."""
     by_build = collections.defaultdict(list)
-    missing = []
+    problems = []
     for path in lists:
         for entry in run_tests.read_list(path, "verilator"):
             work = os.path.join(out, "verilator", f"{entry['top'].replace(':', '_')}_{entry['build']}")
             name = os.path.join(work, f"{entry['test']}.{entry['seed']}.dat")
-            if os.path.isfile(name) and os.path.getsize(name) > 0:
+            test = run_tests.test_name(entry)
+            problem = check_run(out, entry, known)
+            if problem:
+                problems.append(problem)
+            elif os.path.isfile(name) and os.path.getsize(name) > 0:
+                if test in known:
+                    print(f"coverage of {test} counted (listed known failure whose run wrote its file)")
                 by_build[entry["build"]].append(name)
-            elif run_tests.test_name(entry) in known:
-                print(f"no coverage from {run_tests.test_name(entry)} (listed known failure)")
+            elif test in known:
+                print(f"no coverage from {test} (listed known failure)")
             else:
-                missing.append(name)
-    if missing:
-        raise Failure("missing coverage files:\n  " + "\n  ".join(missing))
+                problems.append(f"{test}: missing coverage file {name}")
+    if problems:
+        raise Failure("runs without a usable result:\n  " + "\n  ".join(problems))
+    absent = [build for build in JUDGED if not by_build.get(build)]
+    if absent:
+        raise Failure(f"no coverage files for the build {', '.join(absent)}")
     return by_build
 
 
@@ -146,7 +177,9 @@ def percent(hit, total):
 
 
 def report_build(build, dats, args, file_exclusions, cover_exclusions, points, log):
-    """Writes the build's report and returns its list of failures."""
+    """Writes the build's report and returns its failures and RTL cover property counts. A build
+    outside JUDGED is shown for information: its figures and bins are listed, not judged."""
+    judged = build in JUDGED
     failures = []
     work = os.path.join(args.out, build)
     os.makedirs(work, exist_ok=True)
@@ -165,10 +198,13 @@ def report_build(build, dats, args, file_exclusions, cover_exclusions, points, l
 
     files = read_info(info)
     bins, covers = read_database(merged)
-    if not files or not bins:
-        raise Failure(f"{build}: no RTL lines or no covergroup bins in {merged}")
+    if not files:
+        raise Failure(f"{build}: no RTL lines in {merged}")
+    if judged and not bins:
+        raise Failure(f"{build}: no covergroup bins in {merged}")
 
-    log(f"\n== {build}: {len(dats)} runs ==\n")
+    title = "" if judged else ", for information only (no goal, no cover points)"
+    log(f"\n== {build}: {len(dats)} runs{title} ==\n")
     log(f"{'File':32} {'Lines':>14} {'Branches':>14}  Note")
     totals = [0, 0, 0, 0]
     missed = []
@@ -189,26 +225,27 @@ def report_build(build, dats, args, file_exclusions, cover_exclusions, points, l
     branch_pct = percent(totals[2], totals[3])
     log(f"{'Total':32} {totals[0]:6}/{totals[1]:<7} {totals[2]:6}/{totals[3]:<7}")
     log(f"COVERAGE {build} lines {line_pct:.1f}% ({totals[0]}/{totals[1]}) "
-        f"branches {branch_pct:.1f}% ({totals[2]}/{totals[3]})")
-    if line_pct < LINE_GOAL:
-        failures.append(f"{build}: line coverage {line_pct:.1f}% is below {LINE_GOAL:.0f}%")
-    if branch_pct < BRANCH_GOAL:
-        failures.append(f"{build}: branch coverage {branch_pct:.1f}% is below {BRANCH_GOAL:.0f}%")
+        f"branches {branch_pct:.1f}% ({totals[2]}/{totals[3]}){'' if judged else ' (information)'}")
     with open(os.path.join(work, "missed.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(missed) + "\n")
+    if judged:
+        if line_pct < LINE_GOAL:
+            failures.append(f"{build}: line coverage {line_pct:.1f}% is below {LINE_GOAL:.0f}%")
+        if branch_pct < BRANCH_GOAL:
+            failures.append(f"{build}: branch coverage {branch_pct:.1f}% is below {BRANCH_GOAL:.0f}%")
 
-    # Covergroup bins and RTL cover properties
+    # Covergroup bins. Only the plan's bins of a judged build must be hit; the others are shown.
     required = set()
-    for pattern, _ in points:
-        matched = fnmatch.filter(bins, pattern)
-        if not matched:
-            failures.append(f"{build}: required cover point {pattern} is not in the coverage database")
-        required.update(matched)
-    log(f"\n{'Cover point':64} {'Hits':>9}  Note")
-    # Covergroup bins outside the plan's list are shown for information only
+    if judged:
+        for pattern, _ in points:
+            matched = fnmatch.filter(bins, pattern)
+            if not matched:
+                failures.append(f"{build}: required cover point {pattern} is not in the coverage database")
+            required.update(matched)
+    log(f"\n{'Covergroup bin':64} {'Hits':>9}  Note")
     for name in sorted(bins):
         count = bins[name]
-        rule = find_rule(cover_exclusions, build, name)
+        rule = find_rule(cover_exclusions, build, name) if name in required else None
         note = ""
         if name not in required:
             note = "information"
@@ -219,8 +256,8 @@ def report_build(build, dats, args, file_exclusions, cover_exclusions, points, l
             failures.append(f"{build}: cover point {name} was never hit")
             note = "UNHIT"
         log(f"{name:64} {count:9}  {note}")
-    for name in sorted(covers):
-        log(f"{name:64} {covers[name]:9}  RTL cover")
+    if not bins:
+        log("(none: the runs of this build have no covergroups)")
     return failures, covers
 
 
@@ -229,12 +266,18 @@ def find_rule(rules, build, name):
 
 
 def check_rtl_covers(by_build, cover_exclusions, log):
-    """An RTL cover property must be hit in one build at least, because most units are built alike."""
+    """An RTL cover property must be hit in one build at least, reduced ones included, because
+    most units are built alike and a cover property names an event of the design, not a size."""
     failures = []
-    log("\nRTL cover properties over both builds")
+    builds = sorted(by_build)
+    log("\nRTL cover properties over every build")
+    log(f"{'RTL cover property':52} " + " ".join(f"{build:>15}" for build in builds) + f" {'Total':>9}  Note")
     names = sorted(set().union(*by_build.values()))
+    if not names:
+        failures.append("no RTL cover property in any coverage file")
     for name in names:
-        count = sum(covers.get(name, 0) for covers in by_build.values())
+        counts = [by_build[build].get(name, 0) for build in builds]
+        count = sum(counts)
         rule = find_rule(cover_exclusions, "all", name)
         note = ""
         if rule:
@@ -243,7 +286,7 @@ def check_rtl_covers(by_build, cover_exclusions, log):
         elif count == 0:
             failures.append(f"RTL cover property {name} was never hit")
             note = "UNHIT"
-        log(f"{name:64} {count:9}  {note}")
+        log(f"{name:52} " + " ".join(f"{c:15}" for c in counts) + f" {count:9}  {note}")
     return failures
 
 
@@ -269,7 +312,7 @@ def main():
         by_build = coverage_files(args.runs, args.list, read_known(args.known))
         failures = []
         rtl_covers = {}
-        for build in sorted(by_build):
+        for build in sorted(by_build, key=lambda build: (build not in JUDGED, build)):
             found, rtl_covers[build] = report_build(build, by_build[build], args, file_exclusions, cover_exclusions,
                                                     points, log)
             failures += found
