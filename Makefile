@@ -49,9 +49,14 @@ test:
 
 # Line, branch and functional coverage of the unit and top-level tests under Verilator, per build.
 # The top-level tests are compiled in parts (dv/tb/adc_tb_parts.svh), one image per part and build.
+# Loops of more than COV_UNROLL iterations are kept as loops. Unrolled loops over the threads or
+# cores, with every function they call inlined into the test coroutine, made the generated C++
+# about ten times larger (the tracker's unit testbench at the reduced size compiled for 20 minutes).
 COV_LISTS := dv/unit/tests.txt dv/tb/tests_verilator.txt
 COV_OPTIMIZE ?= -O1
-VL_COV_BUILD := $(VL_BUILD) --coverage-line --coverage-user dv/cov/testbench.vlt -CFLAGS $(COV_OPTIMIZE)
+COV_UNROLL ?= 8
+VL_COV_BUILD := $(VL_BUILD) --unroll-count $(COV_UNROLL) --coverage-line --coverage-user dv/cov/testbench.vlt \
+  -CFLAGS $(COV_OPTIMIZE)
 VL_COV_RUN := $(VL_RUN) +verilator+coverage+file+{work}/{test}.{seed}.dat
 
 coverage:
