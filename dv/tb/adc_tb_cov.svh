@@ -110,8 +110,10 @@ covergroup cg_error_burst with function sample(int unsigned events);
   }
 endgroup
 
-covergroup cg_head_parity with function sample(bit hit);
-  cp_hit: coverpoint hit {
+// Record parity errors, on the model's head of the domain the event names or elsewhere
+covergroup cg_head_parity with function sample(bit at_head);
+  cp_hit: coverpoint at_head {
+    bins record_parity_elsewhere = {0};
     bins record_parity_at_head = {1};
   }
 endgroup
@@ -128,6 +130,7 @@ covergroup cg_reset with function sample(int unsigned ports, int unsigned inflig
   reset_by_load: cross cp_ports, cp_load;
 endgroup
 
+// Queue length of a semaphore, sampled once a cycle for each mode waiting in the queue
 covergroup cg_sem_waiters with function sample(sem_mode_e mode, int unsigned waiters);
   cp_mode: coverpoint mode {
     bins unordered = {SEM_UNORDERED};
@@ -173,6 +176,7 @@ cg_ports         cov_ports = new();
 cycle_t      cov_expiry_cycle[NUM_THREADS];
 cycle_t      cov_completion_cycle[NUM_THREADS];
 cycle_t      cov_port_seen[COV_RESET_PORTS];
+bit [3:0]    cov_timeout_states[NUM_THREADS];
 bit          cov_was_running;
 int unsigned cov_inflight;
 cycle_t      cov_release_cycle = -1;
@@ -212,35 +216,85 @@ function automatic void cov_on_expiry(thread_t thread);
   if (cov_completion_cycle[thread] == cycle - 1) cov_expiry_race.sample(-1);
 endfunction
 
-// Applied expiry of a thread that holds or waits for a semaphore
-function automatic void cov_on_timeout(thread_t thread);
+// Semaphores held or awaited by the thread when its expiry reaches the tracker, one bit per
+// mode and state. The checker revokes them a few cycles later, before the error unit sees the
+// timeout, so a state ended at or after the expiry still counts.
+function automatic void cov_note_semaphores(thread_t thread);
   adc_packet packet;
+  bit [3:0] states;
+  states = '0;
   packet = env.model.by_thread[thread];
-  if (packet == null) return;
-  foreach (env.semchk.owner[s]) begin
-    adc_sem_owner held;
-    held = env.semchk.owner[s];
-    if (held != null && held.packet == packet && held.release_cycle < 0) cov_timeout_sem.sample(held.ordered, 1);
+  if (packet != null) begin
+    foreach (env.semchk.owner[s]) begin
+      adc_sem_owner held;
+      held = env.semchk.owner[s];
+      if (held != null && held.packet == packet && cov_still_open(held.release_cycle, packet))
+        states[2 * int'(held.ordered) + 1] = 1'b1;
+    end
+    foreach (env.semchk.pending[i]) begin
+      adc_sem_request waiting;
+      waiting = env.semchk.pending[i];
+      if (waiting.packet == packet && cov_still_open(waiting.cancel_cycle, packet))
+        states[2 * int'(waiting.req.mode == SEM_ORDERED)] = 1'b1;
+    end
   end
+  cov_timeout_states[thread] = states;
+endfunction
+
+function automatic bit cov_still_open(cycle_t ended, adc_packet packet);
+  return ended < 0 || (packet.expiry_cycle >= 0 && ended >= packet.expiry_cycle);
+endfunction
+
+// Timeout logged for a thread, with the semaphore states noted at its expiry
+function automatic void cov_on_timeout(thread_t thread);
+  for (int state = 0; state < 4; state++)
+    if (cov_timeout_states[thread][state]) cov_timeout_sem.sample(state[1], state[0]);
+  cov_timeout_states[thread] = '0;
+endfunction
+
+// An ordered request joins the queue only once every older packet of its domain has passed
+function automatic bit cov_has_turn(adc_packet packet);
+  domain_t domain;
+  domain = packet.domain();
+  if (!env.model.domain_open.exists(domain)) return 1;
+  foreach (env.model.domain_open[domain][i]) begin
+    adc_packet older;
+    older = env.model.domain_open[domain][i];
+    if (older.order >= packet.order) break;
+    if (older.pass_cycle >= 0 && older.pass_cycle < cycle) continue;
+    if (env.semchk.may_have_expired(older, cycle - 1)) continue;
+    return 0;
+  end
+  return 1;
+endfunction
+
+// Accepted requests that have joined a semaphore's queue and are not yet granted or cancelled.
+// A request joins a few cycles after its handshake or turn, so a queue counted here can be
+// one entry longer than the design's for those cycles.
+function automatic void cov_sample_queues();
+  int unsigned waiters[NUM_SEMS];
+  bit [1:0] modes[NUM_SEMS];
   foreach (env.semchk.pending[i]) begin
     adc_sem_request waiting;
     waiting = env.semchk.pending[i];
-    if (waiting.packet == packet && waiting.cancel_cycle < 0) cov_timeout_sem.sample(waiting.req.mode == SEM_ORDERED, 0);
+    if (waiting.packet == null || waiting.outcome != EXPECT_OK || waiting.cancel_cycle >= 0) continue;
+    if (waiting.req.mode == SEM_ORDERED && !cov_has_turn(waiting.packet)) continue;
+    waiters[waiting.req.sem]++;
+    modes[waiting.req.sem][waiting.req.mode == SEM_ORDERED] = 1'b1;
+  end
+  foreach (waiters[s]) begin
+    if (modes[s][0]) cov_sem_waiters.sample(SEM_UNORDERED, waiters[s]);
+    if (modes[s][1]) cov_sem_waiters.sample(SEM_ORDERED, waiters[s]);
   end
 endfunction
 
-// Semaphore requests waiting for the same semaphore in the same mode, the new one included
-function automatic void cov_on_sem_request(sem_req_t req);
-  int unsigned waiters;
-  waiters = 0;
-  foreach (env.semchk.pending[i]) begin
-    adc_sem_request waiting;
-    waiting = env.semchk.pending[i];
-    if (waiting.cancel_cycle < 0 && waiting.outcome == EXPECT_OK && waiting.req.sem == req.sem &&
-        waiting.req.mode == req.mode)
-      waiters++;
-  end
-  if (waiters != 0) cov_sem_waiters.sample(req.mode, waiters);
+// The event carries the thread and domain of the head whose record failed
+function automatic void cov_on_record_parity(err_event_t error);
+  int unsigned domain;
+  domain = int'(error.aux);
+  if (env.model.domain_open.exists(domain) && env.model.domain_open[domain].size() != 0)
+    cov_head_parity.sample(env.model.domain_open[domain][0].thread == error.thread);
+  else cov_head_parity.sample(0);
 endfunction
 
 // Releases leaving the tracker. Consecutive releases of one domain in consecutive cycles
@@ -302,7 +356,10 @@ always @(tick) begin
   if (vif.rst_ni) begin
     cov_mark_ports();
 
-    if (`ADC_TB_TRK.expire_valid_i) cov_on_expiry(`ADC_TB_TRK.expire_thread_i);
+    if (`ADC_TB_TRK.expire_valid_i) begin
+      cov_on_expiry(`ADC_TB_TRK.expire_thread_i);
+      cov_note_semaphores(`ADC_TB_TRK.expire_thread_i);
+    end
     if (vif.cmp0_valid && vif.cmp0_ready) cov_on_completion(vif.cmp0_data);
     if (vif.cmp1_valid && vif.cmp1_ready) cov_on_completion(vif.cmp1_data);
     if (vif.cmp0_valid && vif.cmp0_ready && vif.cmp1_valid && vif.cmp1_ready) cov_ports.sample(1);
@@ -313,7 +370,7 @@ always @(tick) begin
     if (`ADC_TB_TRK.rel_valid_o[0] && `ADC_TB_TRK.rel_ready_i)
       cov_on_release(`ADC_TB_TRK.rel_o[0], `ADC_TB_TRK.rel_valid_o[1]);
 
-    if (vif.sem_req_valid && vif.sem_req_ready) cov_on_sem_request(vif.sem_req_data);
+    if (env.semchk.pending.size() != 0) cov_sample_queues();
     if (vif.sem_gnt_valid && vif.sem_gnt_ready) cov_grant.sample(vif.sem_gnt_data.status);
 
     events = 0;
@@ -322,7 +379,7 @@ always @(tick) begin
         events++;
         cov_error.sample(`ADC_TB_ERR.trk_err_i[i].kind);
         if (`ADC_TB_ERR.trk_err_i[i].kind == ERR_TIMEOUT) cov_on_timeout(`ADC_TB_ERR.trk_err_i[i].thread);
-        if (`ADC_TB_ERR.trk_err_i[i].kind == ERR_PARITY_RECORD) cov_head_parity.sample(1);
+        if (`ADC_TB_ERR.trk_err_i[i].kind == ERR_PARITY_RECORD) cov_on_record_parity(`ADC_TB_ERR.trk_err_i[i]);
       end
     foreach (`ADC_TB_ERR.sem_err_i[i])
       if (`ADC_TB_ERR.sem_err_i[i].valid) begin
