@@ -116,30 +116,27 @@ Verification not yet done
 
    * - Issue
      - Reason
-   * - ``make coverage`` fails and is not in CI.
-     - Its last full run took 27 minutes at ``JOBS=6``, mostly in the
-       Verilator builds (the tracker's unit testbench at the reduced
-       size alone takes about 20 minutes to compile). The egress build
-       reached 98.9% of lines and 98.3% of branches. The stage then
-       failed because the report also judges the reduced builds of the
-       unit tests, which carry no covergroup bins, and the report was
-       not rerun. In the same run four RTL cover properties of the split
-       semaphore unit had no hit (``DeferredJoin``, ``SkipCancels``,
-       ``SeqParityGrant``, ``SeqParityFree``), and no test reaches them
-       yet. The report must judge only the full-size builds, and those
-       points need tests or listed reasons, before the stage joins CI.
-       Because the top-level Verilator runs moved into this stage, CI
-       now runs the top-level tests on the team simulator only.
+   * - ``make coverage`` is not in CI yet.
+     - Its last full run, at ``JOBS=3``, took 61 minutes of wall time
+       and 84 minutes of CPU time on the shared machine at a load of 30
+       to 50, and has not been timed on an idle machine, where we
+       expect 12 to 15 minutes. The report over that run failed only on
+       the timeout cover point, whose sampler was then corrected. With
+       the ``sems`` part rebuilt and rerun with the corrected sampler,
+       the report over the same runs passes, but a full run with it has
+       not been made (Coverage in the verification plan).
    * - Some cover points are not reached by any test and are excluded
        with a reason in ``dv/cov/exclusions.txt``.
-     - No test provokes ``ERR_TAIL``, ends four threads in one cycle
-       (``FourEnds``), reaches the flush case ``CoverFlushEmpty``, or
-       resets the block during register traffic.
-   * - The chain-limit cover point is inferred, not read from the
-       design.
+     - No test provokes ``ERR_TAIL`` or reaches the flush case
+       ``CoverFlushEmpty``.
+   * - The chain-limit and semaphore-queue cover points are inferred,
+       not read from the design.
      - The tracker has no signal for a chained commit, so the sampler
        counts runs of releases of one domain in consecutive cycles,
-       which a direct release can also extend.
+       which a direct release can also extend. The queue length of a
+       semaphore is counted from the semaphore checker's pending
+       requests and can be one longer than the design's queue for a
+       few cycles after a request joins or before its grant is shown.
    * - The formal proofs are bounded and shallow, and the expiry bound
        is not proved.
      - The tracker is checked at 16 threads and 4 domains to 10 or 11

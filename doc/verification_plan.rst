@@ -473,8 +473,12 @@ build (ingress and egress) into one figure per build. Only ``rtl/``
 counts toward the line and branch figures, and the testbench files are
 built without line coverage (``dv/cov/testbench.vlt``). The simulation
 model of the register-file macro is compiled through the RAM unit's own
-file list, so the same rule leaves it out. Both builds run at full
-size.
+file list, so the same rule leaves it out. Both builds are judged at
+full size. Some unit tests of ``dv/unit/tests.txt`` also run at the
+reduced size (``ingress_reduced`` and ``egress_reduced``). Their runs
+are merged into a figure of their own, which is shown for information
+and has no goal, and they count toward the RTL cover properties. They
+have no covergroups.
 
 Verilator inlines every test task, and every register check in it, into
 the one coroutine of the testbench's initial block, which took the C++
@@ -488,14 +492,32 @@ of CPU time in its part image, against 10.4 s in the unoptimized single
 image. Without a part define the testbench compiles every test, as the
 team simulator does.
 
+Verilator also unrolls every loop of up to 64 iterations by default. In
+a testbench whose functions are all inlined, a loop over the threads or
+cores then becomes dozens of copies of its body, and the tracker's unit
+testbench at the reduced size (32 threads) produced 42 MB of C++, with
+a 12 MB coroutine, and took about 20 minutes to compile. The coverage
+build therefore passes ``--unroll-count 8`` (``COV_UNROLL``), which
+brought the same testbench to 7 MB and the dispatcher's unit testbench
+at full size from 40 MB to 4 MB. Loops that are not unrolled run as C++
+loops with the same coverage points, and the egress figures of the run
+below equal those of the last run before the change.
+
 ``dv/cov/report.py`` writes ``build/coverage/report.txt``, with one
 table per build of lines and branches by file, every covergroup bin and
 RTL cover property with its hit count, and the uncovered lines in
 ``build/coverage/BUILD/missed.txt`` beside sources annotated with their
 counts. The stage fails when a build or a test fails, when a listed run
-left no coverage file, when a line of a coverage file cannot be parsed,
-when a build is below 90% of lines or 90% of branches, when a cover
-point is unhit, or when an exclusion matches nothing.
+left no log with its pass line or no coverage file, when a line of a
+coverage file cannot be parsed, when a full-size build has no coverage
+file at all, when it is below 90% of lines or 90% of branches, when a
+cover point is unhit, or when an exclusion matches nothing.
+
+A test listed in ``dv/known_fails.txt`` may fail without failing the
+stage. Its coverage file counts when the run wrote one, which Verilator
+does only when the simulation ends normally. A run stopped by a failed
+assertion leaves no file, and the report then names the run and goes on
+without it.
 
 Exclusions are listed in ``dv/cov/exclusions.txt``, one a line with its
 reason. A file exclusion removes an RTL file from the line and branch
@@ -534,11 +556,13 @@ information. Verilator ignores
        and ``expire_thread_i``
    * - Timeout while holding an ordered semaphore
      - ``cg_timeout_sem``: ordered or unordered, holding or waiting
-     - ``ERR_TIMEOUT`` events at the error unit, against the semaphore
-       checker's owners and pending requests
+     - The semaphore checker's owners and pending requests of the
+       thread when its expiry reaches the tracker (``expire_valid_i``),
+       sampled when the error unit sees its ``ERR_TIMEOUT``
    * - Parity error in a domain's head entry
-     - ``cg_head_parity``
-     - ``ERR_PARITY_RECORD`` events of the tracker
+     - ``cg_head_parity.cp_hit.record_parity_at_head``
+     - ``ERR_PARITY_RECORD`` events of the tracker whose thread is the
+       model's oldest open packet of the domain in the event
    * - All threads in one domain
      - ``cg_domain_load.cp_threads.all``
      - The model's open packets of the domain at each dispatch
@@ -559,8 +583,10 @@ information. Verilator ignores
        cycles before it and at least half the threads in flight
    * - Each semaphore mode with a waiter queue of two or more
      - ``cg_sem_waiters.waiters_by_mode``
-     - Each request handshake, counting the semaphore checker's pending
-       requests for the same semaphore and mode that expect a grant
+     - Every cycle, for each semaphore, the semaphore checker's pending
+       requests that expect a grant and have joined the queue (an
+       ordered one once every older packet of its domain has passed),
+       sampled once for each mode among them
    * - Every grant status, completions on both ports in one cycle
      - ``cg_grant``, ``cg_ports``
      - The grant and completion handshakes
@@ -572,17 +598,21 @@ chain, and a run longer than ``CHAIN_LIMIT`` that ends while the next
 packet of its domain is already done stands for a chain that gave way.
 A direct release of a head that completes just as its predecessor
 leaves also extends such a run. The waiter count comes from the
-semaphore checker, not from the semaphore table.
+semaphore checker, not from the semaphore table. A request joins its
+queue a few cycles after its handshake or its turn, and leaves it when
+its grant is shown, so the count can be one longer than the design's
+queue for those cycles.
 
 Results
 ~~~~~~~
 
-The figures below come from one run of ``make coverage`` at ``JOBS=2``
-on the shared machine, over 33 runs in the egress build and 40 in the
-ingress build (units and top level together). The two parity tests
-added to the list afterwards (``parity_domain`` egress and
-``parity_head`` ingress) were run on the same images and merged by the
-same report.
+The figures below come from one run of ``make coverage`` at ``JOBS=3``
+on the shared machine, over 41 runs in the ingress build and 32 in the
+egress build (units and top level together), with 4 and 1 runs at the
+reduced sizes. Four runs listed in ``dv/known_fails.txt`` stopped at
+the ``HeadProgress`` assertion and left no coverage file. The other two
+listed runs (``random`` egress and ``malformed`` ingress) passed under
+Verilator and are counted.
 
 .. list-table::
    :header-rows: 1
@@ -592,33 +622,50 @@ same report.
      - Lines
      - Branches
    * - Ingress
-     - 99.2% (2,064 of 2,080)
-     - 97.1% (2,326 of 2,395)
+     - 99.3% (2,351 of 2,368)
+     - 97.6% (2,658 of 2,724)
    * - Egress
-     - 98.5% (2,025 of 2,055)
-     - 97.9% (1,707 of 1,744)
+     - 98.9% (2,318 of 2,343)
+     - 98.3% (1,935 of 1,968)
+   * - Ingress, reduced (information)
+     - 98.7% (1,802 of 1,826)
+     - 97.3% (721 of 741)
+   * - Egress, reduced (information)
+     - 98.6% (1,074 of 1,089)
+     - 96.7% (380 of 393)
 
 No RTL file is excluded. Every cover point in ``dv/cov/cover_points.txt``
-is hit in both builds except the ones below, each listed with its
-reason in ``dv/cov/exclusions.txt``:
+and every RTL cover property is hit except the ones below, each listed
+with its reason in ``dv/cov/exclusions.txt``:
 
 * copies 1 to 8 in the ingress build, which has no multicast outcome,
-* ``ERR_PARITY_CONTEXT``, ``ERR_PARITY_SEM`` and the parity grant
-  status, which only the unit testbenches inject,
 * ``ERR_TAIL``, which no test provokes,
-* reset with every port active, because the reset test makes no
-  register access in the cycles before its reset (reset with at least
-  half the threads in flight is hit twice in each build),
-* the RTL cover properties ``FourEnds`` (semaphore unit) and
-  ``CoverFlushEmpty`` (flush), which no test reaches.
+* the RTL cover property ``CoverFlushEmpty`` (flush), which no test
+  reaches.
 
-The run took 68 minutes of wall time and 73
-minutes of CPU time on a machine whose load average stayed near 70, of
-which the 73 test runs took about 6 minutes and the builds the rest.
-At ``JOBS=8`` on an idle machine of 8 cores we expect about 10 to 12
-minutes, but that was not measured. The test coroutine of each part
-is the slowest file to compile, so fewer cores mostly stretch the build
-phase.
+In that run the timeout cover point (``cg_timeout_sem``) had no sample
+at all, because the sampler looked for the thread's semaphores when the
+error unit saw ``ERR_TIMEOUT``, and by then the semaphore checker had
+already revoked them. The sampler now notes them when the expiry
+reaches the tracker. The two images of the ``sems`` part were built
+again with that sampler and their 12 runs repeated, and the report over
+those runs together with the rest of the full run passes, with a
+timeout while holding an ordered semaphore hit 147 times in the
+ingress build and 50 times in the egress build. A full run with the
+new sampler has not been made yet.
+
+The run took 61 minutes of wall time and 84 minutes of CPU time (user
+and system) while the machine's load average stayed between 30 and 50
+from the other jobs on it, so each compile got a small share of a core.
+The builds took 54 minutes and the 79 runs 7. The slowest image was
+the ``errors`` part of the top level (24 minutes of wall time in that
+run), and the tracker's unit testbench at the reduced size took 4
+and 7 minutes (ingress and egress), against about 20 minutes before the
+unroll limit. The run was
+not repeated on an idle machine. The CPU time spread over 8 cores gives
+11 minutes, and we expect about 12 to 15 minutes of wall time there at
+``JOBS=3``, because the test coroutine of each top-level part is one
+file that a single compiler process takes.
 
 Beyond simulation
 -----------------
