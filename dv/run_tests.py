@@ -139,33 +139,43 @@ def main():
             known = {line.split("#", 1)[0].strip() for line in handle} - {""}
     os.makedirs(os.path.join(args.out, "logs"), exist_ok=True)
 
-    images = sorted({(t["sim"], t["top"], t["build"]) for t in tests})
-    built = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for key, result in zip(images, pool.map(lambda key: build_image(args, *key), images)):
-            built[key] = result
-            work, code, log, seconds = result
-            print(f"BUILD {'ok' if code == 0 else 'FAIL'} {' '.join(key)} ({seconds:.0f} s)")
+    # The top-level images and the large unit benches take longest to build, so they start
+    # first, and each image's tests start as soon as it is built.
+    heavy = ("tb_top", "tb_trk", "tb_dsp", "tb_sem")
+
+    def cost(key):
+        top = key[1].split(":", 1)[0]
+        return (heavy.index(top) if top in heavy else len(heavy), key)
+
+    images = sorted({(t["sim"], t["top"], t["build"]) for t in tests}, key=cost)
+    by_image = {}
+    for entry in tests:
+        by_image.setdefault((entry["sim"], entry["top"], entry["build"]), []).append(entry)
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as builders, \
+         concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runners:
+        builds = {builders.submit(build_image, args, *key): key for key in images}
+        futures = []
+        for done in concurrent.futures.as_completed(builds):
+            key = builds[done]
+            work, code, log, seconds = done.result()
+            print(f"BUILD {'ok' if code == 0 else 'FAIL'} {' '.join(key)} ({seconds:.0f} s)", flush=True)
             if code != 0:
                 with open(log, encoding="utf-8", errors="replace") as handle:
                     print("".join(handle.readlines()[-20:]))
-
-    passed = failed = known_failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = []
-        for entry in tests:
-            work, code, log, _ = built[(entry["sim"], entry["top"], entry["build"])]
-            if code != 0:
-                name = test_name(entry)
-                if name in known:
-                    known_failed += 1
-                    print(f"KNOWN {name} (build failed, listed known issue)")
-                else:
-                    failed += 1
-                    print(f"FAIL {name} (build failed)")
-                continue
-            futures.append(pool.submit(run_test, args, work, entry))
-        for future in futures:
+            for entry in by_image[key]:
+                if code != 0:
+                    name = test_name(entry)
+                    if name in known:
+                        known_failed += 1
+                        print(f"KNOWN {name} (build failed, listed known issue)")
+                    else:
+                        failed += 1
+                        print(f"FAIL {name} (build failed)")
+                    continue
+                futures.append(runners.submit(run_test, args, work, entry))
+        for future in concurrent.futures.as_completed(futures):
             entry, code, output, seconds, log = future.result()
             good, reason = verdict(entry, code, output)
             name = test_name(entry)
@@ -174,7 +184,7 @@ def main():
                     print(f"  {name}: {line}")
             if good:
                 passed += 1
-                print(f"PASS {name} ({seconds:.0f} s)")
+                print(f"PASS {name} ({seconds:.0f} s)", flush=True)
             elif name in known:
                 known_failed += 1
                 print(f"KNOWN {name}: {reason} (listed known issue, {log})")
