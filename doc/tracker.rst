@@ -618,6 +618,15 @@ not wait for the inserter, and no flush runs:
    cycle after and commits 3 cycles later, 5 cycles in all. The table
    shows the commit one cycle after it.
 
+Three details fill gaps in these steps. An expiry or a flush step can
+keep the retry register full for several cycles, because the retry is
+picked only in a cycle without either, and each such cycle is already
+left out or added. A retry that is cleared at its pick costs that pick
+cycle and no normal pick. A pick that an insertion drops still moves the
+pointer, but only past a thread of the written domain, and the inserted
+packet was pending until then, so the count of a head in that domain
+starts again anyway.
+
 H therefore leaves its list within 2 x NUM_THREADS + 8 cycles (520 at
 256 threads, 72 at 32), plus one cycle for every expiry in that time.
 ``CHAIN_LIMIT`` does not enter, because the chain can only take the slot
@@ -721,7 +730,10 @@ its thread (a flush) or when an insertion is written into its domain. A
 direct candidate held back by ``pending`` leaves its register in its
 first cycle there and is parked. One that passed its query keeps its
 register while it cannot commit (a held domain or a busy inserter),
-because its query result stays valid. Every packet that can hold it
+because its query result stays valid. The exception is a flush of its
+own domain. The flush takes no thread that sits in a candidate
+register, so a direct candidate of the flushed domain leaves its
+register at once and the flush then finds it in the table. Every packet that can hold it
 back completed before it did and was already pending when the query
 ran. Chain and shared-path candidates hold RAM
 data that the next read overwrites, so they are dropped when they lose.

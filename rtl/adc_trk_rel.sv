@@ -266,10 +266,13 @@ module adc_trk_rel
   // Direct candidates leave when they could commit, whether they won the slot or not, when
   // held back, or when they lose their place. A loser waits in the mask. A completing thread
   // joins when it is or becomes head and no insertion is written into its domain.
+  // A candidate of the domain being flushed leaves too, because the flush takes no thread
+  // that sits in a candidate register and the hold would otherwise never end.
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       thread_t thread;
       direct_leave[port] = direct_ok[port] || direct_q[port].blocked ||
+          (hold_flush_i.valid && (hold_flush_i.domain == direct_q[port].cand.domain)) ||
           leaves(source, source_thread, unlink_o[1], insert_written_i, direct_q[port].cand);
       thread = cmp_i[port].thread;
       direct_join[port] = (table_i[thread].head || heads_next(slot_next, slot_next_sel, thread)) &&
