@@ -758,10 +758,13 @@ that left its list without moving to the re-tag inserter.
      - A finished head, with no re-tag of another packet into its
        effective domain pending, is committed within ``PROGRESS_BOUND``
        cycles while ``rel_ready_i`` stays high (8 in the proof, 2 x
-       ``NUM_THREADS`` + 8 in simulation, where the cycle after each
-       expiry input is not counted). The done successor of an expiring
-       head is committed within 16 cycles of the expiry input while
-       ``rel_ready_i`` is high and no re-tag into its domain is pending.
+       ``NUM_THREADS`` + 8 in simulation, where cycles with an applied
+       expiry and cycles while a flush runs are not counted). The done
+       successor of a head whose expiry the tracker applies is committed
+       within 16 cycles of the expiry input while ``rel_ready_i`` is
+       high and no re-tag into its domain is pending. An expiry input
+       that loses to a completion of the same thread is not applied and
+       is not checked.
 
 The proofs are bounded. The tracker runs with 4 cores of 4 threads (the
 fewest threads it builds with) and 4 domains, so its domain table is

@@ -18,14 +18,13 @@ module adc_trk_props
     input link_req_t    link_i,
     input logic         linked_valid_i,
     input thread_t      linked_thread_i,
-    input logic         expire_valid_i,
-    input thread_t      expire_thread_i,
-    input stamp_t       expire_stamp_i,
     input logic   [1:0] rel_valid_i,
     input logic         rel_ready_i,
     input release_t     rel_i            [           2],
     input thread_mask_t free_set_i,
-    input thread_mask_t thr_turn_i
+    input thread_mask_t thr_turn_i,
+    input thread_ref_t  expire_apply_i,
+    input hold_t        flush_hold_i
 );
 
   function automatic domain_t effective_domain(entry_t entry);
@@ -241,16 +240,17 @@ module adc_trk_props
   thread_mask_t expiry_start;
   thread_mask_t eligible;
 
+  // The successor is armed in the cycle the tracker applies the expiry. An expiry input that
+  // loses to a completion of the same thread in that cycle is never applied and arms nothing.
   always_comb begin
     entry_t head;
-    head          = table_i[expire_thread_i];
+    head          = table_i[expire_apply_i.thread];
     expiry_start  = '0;
     finished_head = '0;
     held_back     = '0;
     eligible      = '0;
-    if (init_done_i && expire_valid_i) begin
-      if (head.linked && head.head && (head.state == THR_RUNNING) &&
-          (head.stamp == expire_stamp_i) && head.next_valid &&
+    if (init_done_i && expire_apply_i.valid) begin
+      if (head.linked && head.head && head.next_valid &&
           (table_i[head.next].state == THR_DONE) && !table_i[head.next].retag) begin
         expiry_start[head.next] = 1'b1;
       end
@@ -271,25 +271,22 @@ module adc_trk_props
     end
   end
 
-  // Cycles that each eligible finished head has waited. The cycle after an expiry input, in
-  // which the tracker applies the expiry, is not counted.
-  logic        expiry_cycle_q;
-  logic [31:0] wait_q        [NUM_THREADS];
+  // Cycles that each eligible finished head has waited. Cycles with an applied expiry and
+  // cycles while any domain is flushed are not counted.
+  logic [31:0] wait_q[NUM_THREADS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      watched_q      <= '0;
-      expiry_cycle_q <= 1'b0;
+      watched_q <= '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         wait_q[t] <= '0;
       end
     end else begin
-      watched_q      <= (watched_q | expiry_start) & ~leaving;
-      expiry_cycle_q <= expire_valid_i;
+      watched_q <= (watched_q | expiry_start) & ~leaving;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (!(finished_head[t] && eligible[t])) begin
           wait_q[t] <= '0;
-        end else if (!expiry_cycle_q) begin
+        end else if (!expire_apply_i.valid && !flush_hold_i.valid) begin
           wait_q[t] <= wait_q[t] + 1'b1;
         end
       end
@@ -305,7 +302,7 @@ module adc_trk_props
     // The commit is seen one cycle later, when the entry has left its list
     ExpiryProgress :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        expiry_start[t] |-> ##[1:EXPIRY_BOUND+1] (leaving[t] || !$past(eligible[t])))
+        expiry_start[t] |-> ##[1:EXPIRY_BOUND] (leaving[t] || !$past(eligible[t])))
     else
       $error(
           "%m: successor %0d of an expired head not released in %0d cycles (linked %0d, head %0d, state %0d, domain %0d)",
@@ -484,14 +481,13 @@ bind adc_trk adc_trk_props u_trk_props (
     .link_i         (link_i),
     .linked_valid_i (linked_valid_o),
     .linked_thread_i(linked_thread_o),
-    .expire_valid_i (expire_valid_i),
-    .expire_thread_i(expire_thread_i),
-    .expire_stamp_i (expire_stamp_i),
     .rel_valid_i    (rel_valid_o),
     .rel_ready_i    (rel_ready_i),
     .rel_i          (rel_o),
     .free_set_i     (free_set_o),
-    .thr_turn_i     (thr_turn_o)
+    .thr_turn_i     (thr_turn_o),
+    .expire_apply_i (expire_apply),
+    .flush_hold_i   (hold_flush)
 );
 
 bind adc_sem adc_sem_props u_sem_props (
