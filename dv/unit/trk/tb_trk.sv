@@ -48,6 +48,13 @@ module tb_trk;
     T_LINK_EXPIRY,
     T_LINK_TURN,
     T_LINK_STALE,
+    T_RETRY_FLUSH,
+    T_RETRY_SKID,
+    T_RETRY_INSERT_BUSY,
+    T_EXPIRE_VS_COMPLETION_BUSY,
+    T_RETRY_EXPIRY,
+    T_CHAIN_COLLIDE,
+    T_RETRY_INSERT,
     T_COUNT
   } test_e;
 
@@ -74,7 +81,14 @@ module tb_trk;
       "link_flush",
       "link_expiry",
       "link_turn",
-      "link_stale"
+      "link_stale",
+      "retry_flush",
+      "retry_skid",
+      "retry_insert_busy",
+      "expire_vs_completion_busy",
+      "retry_expiry",
+      "chain_collide",
+      "retry_insert"
   };
   int unsigned test_checks[T_COUNT];
   int unsigned test_errors[T_COUNT];
@@ -2249,6 +2263,375 @@ module tb_trk;
   endtask
 
   // ---------------------------------------------------------------------
+  // Retry of a lost shared-path candidate. Each test fills the releasable mask with lone
+  // finished heads of other domains, so that the shared path and the direct ports compete
+  // for the slot, and counts the cycles in which the case under test was reached.
+  // ---------------------------------------------------------------------
+
+  localparam int unsigned FILL_HEADS = (NUM_THREADS - 16 < 64) ? NUM_THREADS - 16 : 64;
+  localparam int unsigned HEAD_BOUND = 2 * NUM_THREADS + 8;
+
+  int unsigned fill[FILL_HEADS];
+  int unsigned seen_retry_pick;
+  int unsigned seen_skid_loss;
+  int unsigned seen_insert_refused;
+  int unsigned seen_retry_expiry;
+  int unsigned seen_retry_flush;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_rel.pick_take && u_dut.u_rel.retry_valid_q) seen_retry_pick++;
+      if (u_dut.u_rel.slow_lost && u_dut.u_rel.skid_busy) seen_skid_loss++;
+      if (u_dut.u_rel.c_q.cand.valid && u_dut.u_rel.u_commit.slow_to_ins &&
+          !u_dut.u_rel.insert_ready_i) begin
+        seen_insert_refused++;
+      end
+      if (u_dut.u_rel.retry_valid_q && u_dut.u_rel.expire_i.valid) seen_retry_expiry++;
+      if (u_dut.u_rel.retry_valid_q && u_dut.u_rel.flush_take) seen_retry_flush++;
+    end
+  end
+
+  function automatic void clear_seen();
+    seen_retry_pick = 0;
+    seen_skid_loss = 0;
+    seen_insert_refused = 0;
+    seen_retry_expiry = 0;
+    seen_retry_flush = 0;
+  endfunction
+
+  // Lone heads, one domain each, all completing from cycle start on
+  task automatic fill_heads(domain_t base, output int start);
+    for (int i = 0; i < FILL_HEADS; i++) dispatch(base + DOMAIN_W'(i), fill[i]);
+    start = cycle + 2;
+    for (int i = 0; i < FILL_HEADS; i++) complete_at(fill[i], start);
+  endtask
+
+  // Every filler leaves within the bound, stretched by the cycles given
+  function automatic void check_fill_bound(int extra, string what);
+    for (int i = 0; i < FILL_HEADS; i++) begin
+      packet_t p;
+      p = packets[fill[i]];
+      check(p.released && (p.rel_cycle - p.cmp_cycle <= int'(HEAD_BOUND) + extra), $sformatf(
+            "%s: head %0d released %0d cycles after its completion", what, i,
+            p.rel_cycle - p.cmp_cycle));
+    end
+  endfunction
+
+  // Flush of a waiting retry's domain. A link into the head's domain finds its domain entry
+  // corrupted and flushes the domain while the mask is full, at a different offset each round.
+  task automatic test_retry_flush();
+    int unsigned head;
+    int unsigned late;
+    reset_dut(1'b0);
+    clear_seen();
+    for (int offset = 0; offset < 8; offset++) begin
+      int start;
+      domain_t domain;
+      domain = DOMAIN_W'(1300 + offset);
+      dispatch(domain, head);
+      packets[head].flush_ok = 1'b1;
+      fill_heads(DOMAIN_W'(1400), start);
+      complete_at(head, start);
+      run_cycles(2 + offset);
+      corrupt_domain(domain);
+      err_expected[ERR_PARITY_DOMAIN]++;
+      err_expected[ERR_FLUSH]++;
+      late = offer_link(domain);
+      run_cycles(HEAD_BOUND + 40);
+      check(packets[head].released, $sformatf("offset %0d: head of the flushed domain", offset));
+      wait_running(late);
+      complete_at(late, cycle + 2);
+      drain(1'b1);
+      check_fill_bound(40, $sformatf("offset %0d", offset));
+    end
+    check(seen_retry_flush != 0, "no flush step came while a retry waited");
+    check_quiet(1'b1);
+  endtask
+
+  // Skid full under a full mask, for two and for five cycles, with an expiry in the stretch
+  task automatic test_retry_skid();
+    int unsigned lone;
+    reset_dut(1'b0);
+    clear_seen();
+    for (int round = 0; round < 2; round++) begin
+      int low;
+      int start;
+      low = (round == 0) ? 2 : 5;
+      dispatch(DOMAIN_W'(1000 + round), lone);
+      fill_heads(DOMAIN_W'(1010 + round * FILL_HEADS), start);
+      run_cycles(8);
+      for (int stretch = 0; stretch < 8; stretch++) begin
+        if (stretch == 3) push_expiry(packets[lone].thread, lone, cycle + 2);
+        ready_low = 1'b1;
+        run_cycles(low);
+        ready_low = 1'b0;
+        run_cycles(3);
+      end
+      drain(1'b1);
+      check_fill_bound(8 * low + 1, $sformatf("skid low for %0d", low));
+      check(packets[lone].expired, "expired head not dropped");
+    end
+    check(seen_skid_loss != 0, "no shared-path candidate met a full skid");
+    check(seen_retry_pick != 0, "no retry was picked");
+    check_quiet(1'b1);
+  endtask
+
+  // Re-tag heads whose commit finds the inserter busy. An older running packet in the target
+  // domain sends every one of them to the inserter.
+  task automatic test_retry_insert_busy();
+    int unsigned target;
+    int unsigned movers[8];
+    int start;
+    int when;
+    reset_dut(1'b0);
+    clear_seen();
+    dispatch(DOMAIN_W'(1100), target);
+    for (int i = 0; i < 8; i++) dispatch(DOMAIN_W'(1101 + i), movers[i]);
+    fill_heads(DOMAIN_W'(1120), start);
+    for (int i = 0; i < 8; i++) retag_at(movers[i], DOMAIN_W'(1100), start + 1 + i / 4);
+    run_cycles(4 * HEAD_BOUND);
+    check_fill_bound(8, "beside re-tags");
+    for (int i = 0; i < 8; i++) begin
+      check(!packets[movers[i]].released, $sformatf(
+            "re-tag %0d released ahead of the running packet of its target", i));
+    end
+    start = cycle + 2;
+    complete_at(target, start);
+    for (int i = 0; i < 8; i++) begin
+      wait_release(movers[i], HEAD_BOUND, when);
+      check(when > 0, $sformatf("re-tag %0d not released behind its target's head", i));
+    end
+    drain(1'b0);
+    check(seen_insert_refused != 0, "no re-tag head found the inserter busy");
+    check_quiet(1'b1);
+  endtask
+
+  // Completion in the expiry cycle of a head with a finished successor, mask full
+  task automatic test_expire_vs_completion_busy();
+    int unsigned head;
+    int unsigned next;
+    for (int round = 0; round < 4; round++) begin
+      int start;
+      int expiry;
+      int when;
+      if (round == 0) reset_dut(1'b0);
+      dispatch(DOMAIN_W'(1200 + round), head);
+      dispatch(DOMAIN_W'(1200 + round), next);
+      fill_heads(DOMAIN_W'(1210 + round * FILL_HEADS), start);
+      complete_at(next, start);
+      while ((cmp_queue[0].size() != 0) || (cmp_queue[1].size() != 0)) run_cycles(1);
+      expiry = cycle + 2 + round;
+      push_expiry(packets[head].thread, head, expiry);
+      complete_at(head, expiry);
+      wait_release(next, 3 * HEAD_BOUND, when);
+      check(packets[head].completed && !packets[head].expired, $sformatf(
+            "round %0d: the completion lost to the expiry", round));
+      check((when > 0) && (when - expiry <= int'(HEAD_BOUND) + DIRECT_CYCLES + 2), $sformatf(
+            "round %0d: successor released %0d cycles after the expiry input", round,
+            when - expiry));
+      drain(1'b0);
+      check_fill_bound(2, $sformatf("round %0d", round));
+    end
+    check_quiet(1'b1);
+  endtask
+
+  // Expiries applied while a retry waits: of other heads with finished successors, one per
+  // cycle from a different offset each round
+  task automatic test_retry_expiry();
+    int unsigned heads[8];
+    int unsigned nexts[8];
+    reset_dut(1'b0);
+    clear_seen();
+    for (int round = 0; round < 4; round++) begin
+      int start;
+      int expiry;
+      for (int i = 0; i < 8; i++) begin
+        dispatch(DOMAIN_W'(1500 + i), heads[i]);
+        dispatch(DOMAIN_W'(1500 + i), nexts[i]);
+      end
+      for (int i = 0; i < 8; i++) complete_at(nexts[i], cycle + 2);
+      fill_heads(DOMAIN_W'(1520), start);
+      expiry = start + FILL_HEADS / 4 + round;
+      for (int i = 0; i < 8; i++) push_expiry(packets[heads[i]].thread, heads[i], expiry + i);
+      run_cycles(HEAD_BOUND + 40);
+      for (int i = 0; i < 8; i++) begin
+        packet_t p;
+        p = packets[nexts[i]];
+        check(p.released && (p.rel_cycle <= expiry + i + int'(EXPIRY_CYCLES)), $sformatf(
+              "round %0d: successor %0d released %0d cycles after its head's expiry", round, i,
+              p.rel_cycle - expiry - i));
+      end
+      drain(1'b1);
+      check_fill_bound(8, $sformatf("round %0d", round));
+    end
+    check(seen_retry_expiry != 0, "no expiry was applied while a retry waited");
+    check_quiet(1'b1);
+  endtask
+
+  // Insertions behind heads that wait for or carry their retry. Younger packets of other
+  // domains re-tag into the domains of the filler heads, which are older, so every one of them
+  // goes to the inserter while the heads compete for the slot. A run of expiries keeps a
+  // waiting retry in its register for several cycles.
+  int unsigned seen_insert_at_pick;
+  int unsigned seen_insert_at_query;
+  int unsigned seen_insert_at_commit;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_rel.insert_written_i.valid) begin
+      if (u_dut.u_rel.retry_valid_q &&
+          ((u_dut.u_rel.written_mask & u_dut.u_rel.retry_onehot_q) != '0)) begin
+        seen_insert_at_pick++;
+      end
+      if (u_dut.u_rel.a_q.valid && u_dut.u_rel.a_retry_q &&
+          (u_dut.u_rel.a_q.domain == u_dut.u_rel.insert_written_i.domain)) begin
+        seen_insert_at_query++;
+      end
+      if (u_dut.u_rel.c_q.cand.valid && u_dut.u_rel.c_q.retry &&
+          (u_dut.u_rel.c_q.cand.domain == u_dut.u_rel.insert_written_i.domain)) begin
+        seen_insert_at_commit++;
+      end
+    end
+  end
+
+  task automatic test_retry_insert();
+    int unsigned movers[FILL_HEADS / 2];
+    int unsigned expiring[6];
+    seen_insert_at_pick = 0;
+    seen_insert_at_query = 0;
+    seen_insert_at_commit = 0;
+    reset_dut(1'b0);
+    for (int round = 0; round < 16; round++) begin
+      int start;
+      for (int i = 0; i < FILL_HEADS; i++) dispatch(DOMAIN_W'(1810 + i), fill[i]);
+      for (int i = 0; i < FILL_HEADS / 2; i++) dispatch(DOMAIN_W'(1900 + i), movers[i]);
+      for (int i = 0; i < 6; i++) dispatch(DOMAIN_W'(1950 + i), expiring[i]);
+      start = cycle + 2;
+      for (int i = 0; i < FILL_HEADS; i++) complete_at(fill[i], start);
+      for (int i = 0; i < FILL_HEADS / 2; i++) begin
+        retag_at(movers[i], DOMAIN_W'(1810 + 2 * i + round % 2), start + round / 2 + i / 2);
+      end
+      for (int i = 0; i < 6; i++) begin
+        push_expiry(packets[expiring[i]].thread, expiring[i], start + 4 + round / 2 + i);
+      end
+      drain(1'b1);
+      for (int i = 0; i < FILL_HEADS / 2; i++) begin
+        check(packets[movers[i]].released &&
+              (packets[fill[2*i+round%2]].rel_cycle < packets[movers[i]].rel_cycle), $sformatf(
+              "round %0d: re-tag %0d released ahead of the older head", round, i));
+      end
+      check_fill_bound(8, $sformatf("round %0d", round));
+    end
+    $display("tb_trk: retry_insert: insertions at the retry pick %0d, query %0d, commit %0d",
+             seen_insert_at_pick, seen_insert_at_query, seen_insert_at_commit);
+    // At the reduced size this stimulus does not reach the case, so it is judged at full size
+    if (NUM_THREADS >= 128) begin
+      check(seen_insert_at_pick + seen_insert_at_query + seen_insert_at_commit != 0,
+            "no insertion met a retry");
+    end
+    check_quiet(1'b1);
+  endtask
+
+  // A chain on one record port while lone heads of other domains on that port finish. The
+  // threads of the other port are parked in running packets first, so that every new packet
+  // gets a thread of port 0. Slots left empty while a finished head waits are counted against
+  // the throughput target of 0.95 per cycle.
+  localparam int unsigned COLLIDE_RUN = (NUM_THREADS / 2 - 8 < 40) ? NUM_THREADS / 2 - 8 : 40;
+  localparam int unsigned COLLIDE_LONE = (NUM_THREADS / 2 - COLLIDE_RUN - 2 < 40) ?
+      NUM_THREADS / 2 - COLLIDE_RUN - 2 : 40;
+
+  int unsigned collide_busy;
+  int unsigned collide_empty;
+  int unsigned collide_reads;
+  bit          collide_count = 1'b0;
+
+  always @(posedge clk) begin
+    if (collide_count && rel_ready) begin
+      bit waiting;
+      waiting = 1'b0;
+      for (int d = 1600; d < 1600 + COLLIDE_LONE + 1; d++) begin
+        domain_t domain;
+        domain = DOMAIN_W'(d);
+        if (domain_list[domain].size() != 0) begin
+          int unsigned head;
+          head = domain_list[domain][0];
+          if (packets[head].completed && (cycle - packets[head].cmp_cycle > DIRECT_CYCLES)) begin
+            waiting = 1'b1;
+          end
+        end
+      end
+      if (waiting) begin
+        collide_busy++;
+        if (rel_valid == 2'b00) collide_empty++;
+      end
+      if (u_dut.u_rel.predicted_valid && u_dut.u_rel.chain_next_collide) collide_reads++;
+    end
+  end
+
+  task automatic test_chain_collide();
+    int unsigned parked[$];
+    int unsigned freed[$];
+    int unsigned run[COLLIDE_RUN];
+    int unsigned lone[COLLIDE_LONE];
+    int unsigned seq;
+    int start;
+    int when;
+    reset_dut(1'b0);
+
+    // Park port 1, release what landed on port 0
+    for (int i = 0; i < 4 * NUM_THREADS; i++) begin
+      dispatch(DOMAIN_W'(1700 + parked.size()), seq);
+      if (packets[seq].thread[THREAD_W-1]) begin
+        parked.push_back(seq);
+      end else begin
+        freed.push_back(seq);
+        complete_at(seq, cycle + 2);
+      end
+      if (parked.size() == NUM_THREADS / 2) break;
+    end
+    foreach (freed[i]) wait_release(freed[i], HEAD_BOUND, when);
+    run_cycles(8);
+    check(parked.size() == NUM_THREADS / 2, "port 1 not parked");
+    foreach (parked[i]) check(!packets[parked[i]].released, "parked packet released");
+
+    collide_busy  = 0;
+    collide_empty = 0;
+    collide_reads = 0;
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < COLLIDE_RUN; i++) dispatch(DOMAIN_W'(1600), run[i]);
+      for (int i = 0; i < COLLIDE_LONE; i++) dispatch(DOMAIN_W'(1601 + i), lone[i]);
+      foreach (run[i]) check(!packets[run[i]].thread[THREAD_W-1], "chain packet on port 1");
+      foreach (lone[i]) check(!packets[lone[i]].thread[THREAD_W-1], "lone head on port 1");
+      for (int i = 1; i < COLLIDE_RUN; i++) complete_at(run[i], cycle + 2 + i);
+      run_cycles(COLLIDE_RUN + 10);
+
+      start = cycle + 2;
+      complete_at(run[0], start);
+      for (int i = 0; i < COLLIDE_LONE; i++) complete_at(lone[i], start + 2 + i + round);
+      run_cycles(2);
+      collide_count = 1'b1;
+      wait_release(run[COLLIDE_RUN-1], 4 * HEAD_BOUND, when);
+      check(when > 0, "chain not released");
+      foreach (lone[i]) begin
+        wait_release(lone[i], 4 * HEAD_BOUND, when);
+        check(when > 0, "lone head not released");
+      end
+      collide_count = 1'b0;
+      run_cycles(8);
+    end
+    $display("tb_trk: chain_collide: %0d empty slots in %0d cycles with a head waiting, %0d %s",
+             collide_empty, collide_busy, collide_reads, "chain reads given up");
+    check(collide_busy != 0, "no cycle with a finished head waiting");
+    check(collide_reads != 0, "no chain read met a shared-path read");
+    check(collide_empty * 100 <= collide_busy * 5, $sformatf(
+          "%0d empty slots in %0d cycles with a finished head waiting", collide_empty,
+          collide_busy));
+
+    foreach (parked[i]) complete_at(parked[i], cycle + 2 + i / 2);
+    drain(1'b0);
+    check_quiet(1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------
 
@@ -2300,6 +2683,13 @@ module tb_trk;
         T_LINK_EXPIRY: test_link_expiry();
         T_LINK_TURN: test_link_turn();
         T_LINK_STALE: test_link_stale();
+        T_RETRY_FLUSH: test_retry_flush();
+        T_RETRY_SKID: test_retry_skid();
+        T_RETRY_INSERT_BUSY: test_retry_insert_busy();
+        T_EXPIRE_VS_COMPLETION_BUSY: test_expire_vs_completion_busy();
+        T_RETRY_EXPIRY: test_retry_expiry();
+        T_CHAIN_COLLIDE: test_chain_collide();
+        T_RETRY_INSERT: test_retry_insert();
         default: test_reset();
       endcase
       $display("tb_trk: %s done, %0d checks, %0d errors, %0d packets, %0d cycles", test_name[k],
