@@ -11,7 +11,8 @@ covers it. Rows 1 to 10 come from the review of the first plan, rows
 followed it, rows 17 to 24 from the review of the change that writes
 the dispatch link into the thread table one cycle after its check, and
 rows 25 to 36 from the review of the planned retry of a shared-path
-candidate that loses the slot.
+candidate that loses the slot. That review was made on the plan, and the
+Fix column of its rows says what was built.
 
 A test is named by its bench and its name: ``tb_trk retag`` is the
 test ``retag`` of the tracker's unit testbench, which ``make test`` runs
@@ -313,15 +314,21 @@ worked through and nothing was found.
        ends in c + 4 and releases its hold in c + 5, where H commits a
        second time from a freed thread.
      - low
-     - No fault as written, because the releasable mask of the Release
-       engine section leaves out every thread in a candidate register.
-       The RTL vector ``releasable`` lacks that term, though, and a
-       retry gated by it alone duplicates H. The retry pick must use
-       ``pick_request`` (releasable and not busy), and an assertion must
-       check that a retry never picks a busy thread.
-     - ``tb_trk retry_flush`` (to be written): a flush of the retried
-       thread's domain that takes it before its retry pick, with an
-       expiry in the cycle after
+     - The retry pick is gated by ``pick_request`` (releasable and not
+       busy), so it cannot take a thread that a flush or another
+       candidate holds. No assertion was added, because it would only
+       restate that gate, and a second commit of H would show as a
+       duplicate release in the scoreboards. The test of this row found
+       a hang next to the case, now fixed in the RTL: a head that
+       completed after its domain's flush had started sat in a direct
+       register, where the flush would not take it. A direct candidate
+       of the flushed domain now leaves its register.
+     - ``tb_trk retry_flush``: a link into the domain of a finished head
+       finds a corrupted domain entry while the mask is full, at eight
+       offsets. It checks the releases against the scoreboard and that a
+       flush step came while a retry waited, not that the flush took the
+       waiting thread itself. The planned expiry in the cycle after is
+       not part of it.
    * - 26
      - Two losses in a row. A retry cannot lose to another candidate,
        but it can fail for other reasons. A query hold parks it, and a
@@ -339,13 +346,17 @@ worked through and nothing was found.
        bound. The count of ``HeadProgress`` restarts after a
        ``rel_ready_i`` low cycle, so no assertion fires in either case.
      - low
-     - Count a skid-full cycle as a loss. A loss that finds the register
-       full drops its candidate back to the mask, which only costs it
-       its place and needs ``rel_ready_i`` low in the cycle before.
-       The plan should state both rules.
-     - ``tb_trk retry_skid`` (to be written): ``rel_ready_i`` low for
-       two and for five cycles under a full mask, with an expiry applied
-       in the second skid-full cycle
+     - Built as proposed. A cycle with the skid full counts as a loss,
+       and a loss while the retry register is full is not kept, so that
+       candidate waits in the mask. The tracker chapter (Progress bound)
+       states both rules, and ``AheadLost`` allows a retry or a
+       candidate behind it to lose only behind a full skid.
+     - ``tb_trk retry_skid``: ``rel_ready_i`` low for two and for five
+       cycles, eight times each, under a full mask, with the expiry of a
+       running head presented in the fourth stretch. It checks every
+       head against the bound plus the low cycles, and that a
+       shared-path candidate met a full skid and that a retry was
+       picked.
    * - 27
      - A finished head H that re-tags to B, where older packets of B
        are in flight, is picked in cycle p. In p + 1 a direct candidate
@@ -363,20 +374,18 @@ worked through and nothing was found.
        cycle") does not hold for such a direct candidate either, which
        stays in its register.
      - high
-     - A candidate that goes to the inserter and finds it busy counts
-       as a loss and enters the retry register, which records that it
-       goes to the inserter. While that retry is in the register or on
-       the shared path, no other source may hand a packet to the
-       inserter. The retry can still find the inserter busy when the
-       previous insertion waits for the side-write buffer. It is then
-       kept once more, and the bound gains the buffer wait. If this is
-       not done, the bound and the property must leave out heads that
-       wait for the inserter with their own re-tag, from the first
-       refusal until they commit.
-     - ``tb_top throughput_retag`` with ``HeadProgress`` at the new
-       bound, and ``tb_trk retry_insert_busy`` (to be written): a
-       re-tag head whose commit finds the inserter busy, under a full
-       mask
+     - Not built. A candidate that finds the inserter busy is not
+       counted as a loss and goes back to the mask, and no source is
+       kept off the inserter. The specification and the tracker chapter
+       leave such heads out of the bound, and Known issues (Design
+       weaknesses) lists the missing bound.
+     - ``tb_trk retry_insert_busy``: eight heads re-tag into a domain
+       whose older packet runs, beside a full mask. It checks that they
+       wait behind that packet and follow it, that the other heads keep
+       the bound, and that a re-tag head found the inserter busy. The
+       re-tag heads themselves have no bound. ``tb_top
+       throughput_retag`` runs with ``HeadProgress``, which still counts
+       such heads.
    * - 28
      - The bound leaves out, for H alone, an older pending re-tag into
        its domain, a wait for the inserter, a flush and ``rel_ready_i``
@@ -391,14 +400,14 @@ worked through and nothing was found.
        pauses. The present form, a repetition of ``eligible``, restarts
        on every gap.
      - medium
-     - ``HeadProgress`` must count cycles in which H is a finished
-       head, pausing for every applied expiry (the tracker's applied
-       expiry, one cycle after ``expire_valid_i``), restarting after a
-       ``rel_ready_i`` low cycle or a pending re-tag into H's effective
-       domain, and not counting while any flush runs. The tracker
-       chapter must list the same exclusions beside the bound.
-     - ``tb_trk random``, ``tb_top random``, ``tb_trk parity_head``
-       with a flush under load
+     - ``HeadProgress`` pauses its count in every cycle with an applied
+       expiry and in every cycle in which a flush holds a domain, and
+       restarts after a ``rel_ready_i`` low cycle or a pending re-tag
+       into H's effective domain. The tracker chapter lists the same
+       exclusions beside the bound.
+     - ``tb_trk retry_flush`` (flushes under a full mask), ``tb_trk
+       random``, ``tb_top random``, ``tb_top parity_head``, ``tb_top
+       parity_domain``
    * - 29
      - ``ExpiryProgress`` without its exemption for other domains'
        finished heads. Head E of domain A runs, its successor S is
@@ -414,12 +423,16 @@ worked through and nothing was found.
        the expiry enters the query stage in x + 2 (nothing waits there
        any more) and commits first in x + 3 with S.
      - medium
-     - No design fault. The specification's 16 cycles are for expiries
-       that take effect. ``ExpiryProgress`` must arm on the applied
-       expiry of a head, in x + 1, and check the successor then.
-     - ``tb_trk expire_vs_completion_busy`` (to be written): a
-       completion in the expiry cycle of a head with a finished
-       successor while other domains fill the mask
+     - No design fault. ``ExpiryProgress`` now arms on the tracker's
+       applied expiry, one cycle after ``expire_valid_i``, and keeps its
+       deadline of 16 cycles from the expiry input, so an expiry that
+       loses to a completion arms nothing.
+     - ``tb_trk expire_vs_completion_busy``: a completion in the expiry
+       cycle of a head with a finished successor while the mask is full,
+       at four offsets. It checks that the completion wins and that the
+       successor leaves within the head bound. Whether the old form of
+       the property fired in this test was not checked. ``tb_trk
+       expiry_latency`` runs with the new form armed.
    * - 30
      - A chain is not formed when its read collides with the shared
        path. Domain A has a run of finished packets, and one other head
@@ -436,19 +449,15 @@ worked through and nothing was found.
        A direct candidate that loses adds its finished successors to
        the same case. No throughput run was made on the plan.
      - medium
-     - Let the shared path read first only for an expiry, a retry, or
-       while the retry register is full. A normal pick whose read
-       collides with the chain enters the retry register as its one
-       loss, and the chain reads. A flush candidate is dropped there
-       and offered again. The bound's count is unchanged, because each
-       normal pick still loses at most once. The sentence
-       on chains in the specification must then say that a chain can
-       also stop for a retry.
+     - Not built. The chain still gives way to every shared-path read on
+       its record port. Known issues (Design weaknesses) lists the cost,
+       which ``tb_trk chain_collide`` measures.
      - ``tb_top throughput`` and ``tb_top throughput_retag`` (figures
-       against 0.95), and ``tb_trk chain_collide`` (to be written): a
-       run of 40 finished packets in one domain on one record port
-       while lone heads of other domains on that port finish, counting
-       empty slots while work is pending
+       against 0.95), ``tb_trk chain_collide``: four runs of finished
+       packets in one domain (40 at full size) with lone heads of other
+       domains finishing during each run, all on record port 0. It
+       checks that a chain read gave way and that the slots left empty
+       while a finished head waits stay within 5% of those cycles.
    * - 31
      - A direct candidate that could commit but loses goes to the mask,
        and its finished successor waits for it. Heads of A and B finish
@@ -456,13 +465,10 @@ worked through and nothing was found.
        and is picked in 3, commits in 5, and its beat is in cycle 6
        instead of 4. Its successor follows it.
      - none
-     - No fault. The enqueue latency is measured with the release engine
-       otherwise idle, and ``tb_top latency`` finishes one domain at a
-       time, lone packets and chains. Within one domain a direct
-       candidate meets no other candidate, because it is either the
-       head already or becomes head through the slot, where the chain
-       lookup still sees it running. The extra cycles under load are
-       stated in the plan.
+     - No change was needed. The latency target is measured with the
+       engine otherwise idle, and within one domain a direct candidate
+       meets no other candidate. The extra cycles under load are stated
+       in the tracker chapter (Progress bound).
      - ``tb_top latency``, ``tb_trk latency``
    * - 32
      - An expiry meets the retry. The retried thread is done or
@@ -477,11 +483,17 @@ worked through and nothing was found.
        path, and the chain does not read it, because it is still
        running in the flops.
      - none
-     - No fault. Each applied expiry costs one pick cycle, which the
-       bound adds.
-     - ``tb_trk expiry_latency``, ``tb_trk retry_expiry`` (to be
-       written): expiries applied in the loss cycle and in the retry
-       pick cycle, of another head and of the retried thread's successor
+     - No change was needed. The pick is made only in a cycle without an
+       applied expiry, and the retry register is kept over that cycle
+       (``retry_hold``), so each applied expiry costs one pick cycle,
+       which the bound adds.
+     - ``tb_trk expiry_latency``, ``tb_trk retry_expiry``: eight
+       expiries of heads with finished successors, one per cycle, while
+       a full mask keeps retries waiting, at four offsets. It checks
+       each successor within 15 cycles of its expiry input, the other
+       heads against the bound, and that an expiry was applied while a
+       retry waited. Expiries of the retried thread's own successor are
+       not aimed at.
    * - 33
      - The retried thread is the tail, and a link behind it is in L2
        while it is in the query stage or commits. Its successor copy
@@ -491,8 +503,8 @@ worked through and nothing was found.
        the head. A pair unlinks only the successor of an expired head,
        which is never a head, while a retried thread always is.
      - none
-     - No fault. A retried commit is an ordinary shared-path commit for
-       the link and the pair.
+     - No change was needed. A retried commit is an ordinary shared-path
+       commit for the link and the pair.
      - ``tb_trk link_release_race``, ``tb_trk link_head_gone``
    * - 34
      - An insertion is written into the retried thread's domain B. I1 in
@@ -503,11 +515,16 @@ worked through and nothing was found.
        When it lands behind H, H only loses its place. The inserted
        packet was pending until I1, so ``HeadProgress`` restarts there.
      - none
-     - No fault, as long as the retry pick goes through the same
-       written-domain check as a normal pick.
-     - ``tb_trk retag``, ``tb_trk retry_insert`` (to be written): an
-       insertion ahead of and behind a thread waiting in the retry
-       register, in each of its three cycles
+     - Built as proposed. The retry pick goes through the same
+       written-domain check as a normal pick, and the leave check and
+       the hold apply to it in the query and commit stages as to any
+       shared-path candidate.
+     - ``tb_trk retag``, ``tb_trk retry_insert``: younger packets re-tag
+       into the domains of competing heads while a run of expiries keeps
+       retries waiting, in 16 rounds. It checks the order, the other
+       heads' bound and, at full size only, that an insertion met a
+       retry. Only the query stage behind the retried head was reached
+       (Known issues).
    * - 35
      - The steps of the bound were checked. A normal pick moves the
        pointer past its thread, so a thread that requests without a
@@ -524,8 +541,8 @@ worked through and nothing was found.
        insertion drops still moves the pointer, but only for a thread
        of the written domain.
      - low
-     - No fault. The three facts should be added to the proof in the
-       tracker chapter.
+     - No fault. The three facts were added to the proof in the tracker
+       chapter (Progress bound).
      - ``tb_trk random``, ``tb_top random`` with ``HeadProgress``
    * - 36
      - The checks that would see a breach of the bound do not reach it.
@@ -535,9 +552,12 @@ worked through and nothing was found.
        progress every 16 cycles, which a starved head among busy others
        passes.
      - low
-     - The model should get the retry register, the new commit order and
-       a wait count for each finished head with the exclusions of row 28
-       (14 cycles at 3 threads). The verification plan must say that
-       the formal task checks the bound only as far as its depth, and
-       that the bound rests on the model and on simulation.
-     - ``make model``, ``make formal`` (task ``trk progress``)
+     - Partly done. The pipeline model has the retry register and the
+       new commit order, but its progress check is still the drain
+       check, with no wait count for each head. The verification plan
+       states that the formal task checks a bound of 8 cycles in a
+       narrowed environment, so the bound of 2 x NUM_THREADS + 8 rests
+       on simulation with ``HeadProgress``.
+     - ``make model`` (not yet run to the end, Known issues), ``make
+       formal`` (task ``trk progress``), ``HeadProgress`` in every
+       simulation

@@ -185,7 +185,26 @@ Verification not yet done
        both models at ``MODEL_TIMEOUT`` (1,200 s), the pipeline model
        after at least 400,000 states without an error. The figures are
        in the models' README. The limit was not raised, and a run on an
-       idle machine is still to be made.
+       idle machine is still to be made. The model's progress check is a
+       drain check and keeps no wait count for each finished head, so
+       the bound of the tracker chapter rests on simulation.
+   * - An insertion into the domain of a waiting retry is reached only
+       at full size, and only behind the retried head.
+     - ``tb_trk retry_insert`` re-tags younger packets into the domains
+       of competing heads while a run of expiries keeps retries waiting.
+       At full size (ingress, seed 1) two insertions were written while
+       the retried head was in the query stage, and none in its pick or
+       commit cycle. At the reduced size none met a retry in 16 rounds,
+       so the test checks that it reached the case only at full size.
+       An insertion that lands ahead of the retried head needs an older
+       packet of the domain to leave between the re-tag's query and its
+       insertion, and no test aims at it.
+   * - ``HeadProgress`` does not count while any flush runs.
+     - The bound leaves flushes out, so a hang that keeps a flush from
+       ending is seen only by the testbenches' watchdogs and drain
+       checks. The flush hang of a direct candidate, fixed after the
+       review of the retry, was found by ``tb_trk retry_flush`` while
+       the property still counted through flushes.
    * - The formal harness of the semaphore unit restricts its inputs.
      - Thread ends come in one slot, a core waits for the answer to a
        request before the next one, and sequence numbers stay below 16
@@ -291,14 +310,26 @@ Design weaknesses
        cycles while two younger packets were re-tagged into its domain.
        The bound of the specification (Release engine) leaves out both
        cases. ``HeadProgress`` leaves out the first and still checks
-       the second, which has not fired in any run so far. The formal
-       task ``trk progress_domains`` fails on a head with a re-tag
-       (Failing tests).
+       the second, which has not fired in any run so far.
+       ``tb_trk retry_insert_busy`` reaches a re-tag head that finds the
+       inserter busy and checks only order and the other heads' bound.
+       The formal task ``trk progress_domains`` fails on a head with a
+       re-tag (Failing tests).
    * - A re-tagged successor never chains, and a chain stops while a
        re-tag into its domain is pending.
      - Such packets take the mask path, about two cycles more. Order is
        kept. The latency target is met with re-tags in the measured
        mix.
+   * - A chain gives way to every shared-path read on its record port.
+     - The chain reads a successor's record only on a port that the
+       shared path leaves free, so a pick on the same port breaks the
+       chain and costs its domain two cycles. Letting the shared path
+       read first only for an expiry or a retry was proposed in review
+       and not built. ``tb_trk chain_collide`` runs a chain on port 0
+       while lone heads on that port finish. At full size (ingress,
+       seed 1) 19 chain reads gave way in four runs and 1 slot stayed
+       empty in 317 cycles with a finished head waiting, which is within
+       its limit of 5%. The throughput tests meet 0.95.
    * - At the fast corner the layout's timer ignores one arc of the
        XOR2 and XNOR2 cells, with a warning for each in the log.
      - The FF library gives these cells an unconditioned A-to-Y arc
