@@ -523,8 +523,9 @@ worked through and nothing was found.
        into the domains of competing heads while a run of expiries keeps
        retries waiting, in 16 rounds. It checks the order, the other
        heads' bound and, at full size only, that an insertion met a
-       retry. Only the query stage behind the retried head was reached
-       (Known issues).
+       retry. One to three such insertions a run were reached, all
+       behind the retried head, and none with egress seed 5 (Known
+       issues).
    * - 35
      - The steps of the bound were checked. A normal pick moves the
        pointer past its thread, so a thread that requests without a

@@ -124,6 +124,26 @@ so that they run in every CI run without failing it.
        own re-tag waits for the inserter, which may be the case here
        (Design weaknesses). The same check in one domain, without
        re-tags, passes to depth 21.
+   * - ``tb_trk all`` (ingress, reduced size, seed 1), test
+       ``retry_flush``
+     - A completion whose handshake falls in the cycle in which a flush
+       revokes its running thread is taken as an ordinary completion,
+       while the revoke quarantines the thread and releases the flush
+       drop. The thread then waits for a late completion that has
+       already come and stays quarantined until software releases it.
+       The testbench's model lets the completion free the thread, so
+       the quarantine mask differs from the first cycle of the revoke
+       (cycle 42465 of the run, thread 6). The specification does not
+       say which event wins. The case needs a parity error, and a fix
+       needs a decision on that rule, so it was not made. The other 30
+       tests of the same run pass, and ``retry_flush`` passed in the six
+       runs made alone (seeds 1 to 5, both builds, both sizes).
+   * - ``tb_trk retry_insert`` (egress, seed 5)
+     - The test checks at full size that an insertion was written into
+       the domain of a waiting retry. With this seed none was, while
+       the ingress and egress runs of ``tb_trk all`` reached one to
+       three. The order checks of the test pass. See also Verification
+       not yet done.
 
 Verification not yet done
 -------------------------
@@ -192,10 +212,11 @@ Verification not yet done
        at full size, and only behind the retried head.
      - ``tb_trk retry_insert`` re-tags younger packets into the domains
        of competing heads while a run of expiries keeps retries waiting.
-       At full size (ingress, seed 1) two insertions were written while
-       the retried head was in the query stage, and none in its pick or
-       commit cycle. At the reduced size none met a retry in 16 rounds,
-       so the test checks that it reached the case only at full size.
+       In the full-size runs made, one to three insertions a run met a
+       retry, in its pick, query or commit cycle, except the egress run
+       with seed 5, which met none (Failing tests). At the reduced size
+       none met a retry in 16 rounds, so the test checks that it reached
+       the case only at full size.
        An insertion that lands ahead of the retried head needs an older
        packet of the domain to leave between the re-tag's query and its
        insertion, and no test aims at it.
