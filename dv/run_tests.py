@@ -78,6 +78,11 @@ def test_name(entry):
     return f"{entry['sim']}.{entry['top']}.{entry['test']}.{entry['build']}.{entry['seed']}"
 
 
+def listed(name, known):
+    # A known failure may be listed without the simulator, so that it holds for every one
+    return name in known or name.split(".", 1)[1] in known
+
+
 def run_test(args, work, entry):
     command = expand(args.commands[entry["sim"]][1], test=entry["test"], seed=entry["seed"],
                      packets=entry["packets"], **fields(entry["top"], entry["build"], work))
@@ -157,7 +162,7 @@ def main():
             work, code, log, _ = built[(entry["sim"], entry["top"], entry["build"])]
             if code != 0:
                 name = test_name(entry)
-                if name in known:
+                if listed(name, known):
                     known_failed += 1
                     print(f"KNOWN {name} (build failed, listed known issue)")
                 else:
@@ -175,7 +180,7 @@ def main():
             if good:
                 passed += 1
                 print(f"PASS {name} ({seconds:.0f} s)")
-            elif name in known:
+            elif listed(name, known):
                 known_failed += 1
                 print(f"KNOWN {name}: {reason} (listed known issue, {log})")
             else:
