@@ -506,6 +506,16 @@ and the first record of the next. When the queue is empty and the
 output register free, a release goes straight into the output register.
 The output is held while ``m_enq_tready_i`` is low.
 
+The tracker's valid and release data arrive late in the cycle, because
+a release whose record fails its parity check is withheld. The arbiter
+therefore builds each next state it may need (from the queue alone, with
+the first release, with both) from its registers and from each offered
+release on its own, and the valid only picks among them at the end. For
+the same reason the output records are loaded whenever the output
+register is free, also when there is nothing to send, and the upper
+record of a one-record beat is cleared at the output. The data lines
+carry no meaning while ``m_enq_tvalid_o`` is low.
+
 Backpressure stops only the output. Completions keep being accepted on
 both ports, and dispatch continues while threads are free. The release
 engine waits only when the release queue cannot take two more releases,

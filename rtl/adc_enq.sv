@@ -77,8 +77,8 @@ module adc_enq
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Release store
-  release_t             store_q      [DEPTH];
-  release_t             store_wdata  [DEPTH];
+  release_t             store_q           [DEPTH];
+  release_t             store_wdata       [DEPTH];
   logic     [DEPTH-1:0] store_we;
   ptr_t                 read_ptr_q;
   ptr_t                 read_ptr_d;
@@ -105,16 +105,39 @@ module adc_enq
   logic     [      1:0] accept;
   logic     [      1:0] push_count;
   logic     [      1:0] pop_count;
-  release_t             head_release;
-  release_t             next_release;
+  logic                 store_empty;
+  logic                 store_two;
+  logic                 out_free;
   logic                 head_avail;
-  logic                 next_avail;
-  ncopies_t             head_left;
-  ncopies_t             next_total;
   logic                 head_done;
   logic                 next_done;
-  copy_t                cursor_next;
   logic                 beat_fire;
+
+  // Store side, all from registers
+  release_t             store_head;
+  release_t             store_next;
+  ncopies_t             store_left;
+  logic                 store_multi;
+  logic                 store_head_two;
+  logic                 store_next_single;
+  record_t              store_lo;
+  record_t              store_hi_head;
+  record_t              store_hi_next;
+  record_t              store_hi;
+
+  // Release side, straight from the tracker
+  ncopies_t             rel_total         [    2];
+  logic     [      1:0] rel_single;
+  logic                 rel_multi;
+  logic                 rel_two;
+  record_t              rel_record        [    2];
+  record_t              rel_record_next;
+
+  // Next-state alternatives
+  count_t               count_next        [    4] [4];
+  logic                 ready_next        [    4] [4];
+  ptr_t                 read_ptr_next     [    4];
+  ptr_t                 write_ptr_next    [    4];
 
   // Intake
   always_comb begin
@@ -122,73 +145,110 @@ module adc_enq
     push_count = 2'(accept[0]) + 2'(accept[1]);
   end
 
-  // First two releases in line
+  // The tracker's valid and release data come late in the cycle, as a release that fails
+  // its parity check is withheld. Every alternative is therefore built from the store and
+  // from each offered release on its own, and the late signals only pick among them at the
+  // end. With the store empty the cursor is zero, so a release's own copy count stands in
+  // for the records left.
+
+  // Store candidates
   always_comb begin
-    head_release = (count_q != '0) ? store_q[read_ptr_q] : rel_i[0];
-    head_avail   = (count_q != '0) || accept[0];
-    if (count_q > count_t'(1)) begin
-      next_release = store_q[ptr_t'(read_ptr_q+1'b1)];
-      next_avail   = 1'b1;
-    end else if (count_q == count_t'(1)) begin
-      next_release = rel_i[0];
-      next_avail   = accept[0];
-    end else begin
-      next_release = rel_i[1];
-      next_avail   = accept[1];
+    store_empty       = (count_q == '0);
+    store_two         = (count_q > count_t'(1));
+    store_head        = store_q[read_ptr_q];
+    store_next        = store_q[ptr_t'(read_ptr_q+1'b1)];
+    store_left        = record_total(store_head.status, store_head.copies) - ncopies_t'(cursor_q);
+    store_multi       = (store_left > ncopies_t'(1));
+    store_head_two    = (store_left == ncopies_t'(2));
+    store_next_single = (record_total(store_next.status, store_next.copies) == ncopies_t'(1));
+    store_lo          = make_record(store_head, cursor_q, store_left == ncopies_t'(1));
+    store_hi_head     = make_record(store_head, copy_t'(cursor_q + 1'b1), store_head_two);
+    store_hi_next     = make_record(store_next, '0, store_next_single);
+    store_hi          = store_multi ? store_hi_head : store_hi_next;
+  end
+
+  // Release candidates
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      rel_total[r]  = record_total(rel_i[r].status, rel_i[r].copies);
+      rel_single[r] = (rel_total[r] == ncopies_t'(1));
+      rel_record[r] = make_record(rel_i[r], '0, rel_single[r]);
+    end
+    rel_multi       = (rel_total[0] > ncopies_t'(1));
+    rel_two         = (rel_total[0] == ncopies_t'(2));
+    rel_record_next = make_record(rel_i[0], copy_t'(1), rel_two);
+  end
+
+  // Counter and pointer alternatives
+  always_comb begin
+    for (int p = 0; p < 4; p++) begin
+      for (int q = 0; q < 4; q++) begin
+        count_next[p][q] = count_q - count_t'(p) + count_t'(q);
+        ready_next[p][q] = (count_next[p][q] <= READY_LIMIT);
+      end
+      read_ptr_next[p]  = read_ptr_q + ptr_t'(p);
+      write_ptr_next[p] = write_ptr_q + ptr_t'(p);
     end
   end
 
   // Beat packing
   always_comb begin
-    head_left  = record_total(head_release.status, head_release.copies) - ncopies_t'(cursor_q);
-    next_total = record_total(next_release.status, next_release.copies);
-    out_lo_d   = make_record(head_release, cursor_q, head_left == ncopies_t'(1));
+    out_free   = !out_valid_q || m_enq_tready_i;
+    head_avail = !store_empty || accept[0];
+    out_load   = head_avail && out_free;
 
-    if (head_left > ncopies_t'(1)) begin
-      out_hi_d    = make_record(head_release, copy_t'(cursor_q + 1'b1), head_left == ncopies_t'(2));
-      out_pair_d  = 1'b1;
-      head_done   = (head_left == ncopies_t'(2));
-      next_done   = 1'b0;
-      cursor_next = head_done ? '0 : copy_t'(cursor_q + 2'd2);
+    if (store_empty) begin
+      out_lo_d   = rel_record[0];
+      out_hi_d   = rel_multi ? rel_record_next : rel_record[1];
+      out_pair_d = rel_multi || accept[1];
+      head_done  = !rel_multi || rel_two;
+      next_done  = !rel_multi && accept[1] && rel_single[1];
     end else begin
-      out_hi_d    = next_avail ? make_record(next_release, '0, next_total == ncopies_t'(1)) : '0;
-      out_pair_d  = next_avail;
-      head_done   = 1'b1;
-      next_done   = next_avail && (next_total == ncopies_t'(1));
-      cursor_next = (next_avail && !next_done) ? copy_t'(1) : '0;
+      out_lo_d   = store_lo;
+      out_hi_d   = (store_multi || store_two) ? store_hi : rel_record[0];
+      out_pair_d = store_multi || store_two || accept[0];
+      head_done  = !store_multi || store_head_two;
+      next_done  = !store_multi && (store_two ? store_next_single : (accept[0] && rel_single[0]));
     end
 
     // Ingress releases are always a single record
+    cursor_d = cursor_q;
     if (BUILD == BUILD_INGRESS) begin
-      cursor_next = '0;
+      cursor_d = out_load ? '0 : cursor_q;
+    end else if (out_load) begin
+      if (store_empty) begin
+        if (rel_multi) begin
+          cursor_d = rel_two ? '0 : copy_t'(2);
+        end else begin
+          cursor_d = (accept[1] && !rel_single[1]) ? copy_t'(1) : '0;
+        end
+      end else if (store_multi) begin
+        cursor_d = store_head_two ? '0 : copy_t'(cursor_q + 2'd2);
+      end else if (store_two) begin
+        cursor_d = store_next_single ? '0 : copy_t'(1);
+      end else begin
+        cursor_d = (accept[0] && !rel_single[0]) ? copy_t'(1) : '0;
+      end
     end
   end
 
   // Store and output control
   always_comb begin
-    out_load    = head_avail && (!out_valid_q || m_enq_tready_i);
     out_valid_d = out_valid_q ? (!m_enq_tready_i || head_avail) : head_avail;
     pop_count   = out_load ? (2'(head_done) + 2'(next_done)) : 2'd0;
-    cursor_d    = out_load ? cursor_next : cursor_q;
 
-    count_d     = count_q + count_t'(push_count) - count_t'(pop_count);
-    read_ptr_d  = read_ptr_q + ptr_t'(pop_count);
-    write_ptr_d = write_ptr_q + ptr_t'(push_count);
-    rel_ready_d = (count_d <= READY_LIMIT);
+    count_d     = count_next[pop_count][push_count];
+    rel_ready_d = ready_next[pop_count][push_count];
+    read_ptr_d  = read_ptr_next[pop_count];
+    write_ptr_d = write_ptr_next[push_count];
 
     // Every accepted release is written, even one that leaves in this cycle's beat,
-    // because the pointers then stay a plain queue.
-    store_we    = '0;
+    // because the pointers then stay a plain queue. The data of each entry is chosen by
+    // the write pointer alone, so the late valid reaches only the write enables.
     for (int i = 0; i < DEPTH; i++) begin
-      store_wdata[i] = rel_i[0];
-    end
-    if (accept[0]) begin
-      store_we[write_ptr_q]    = 1'b1;
-      store_wdata[write_ptr_q] = rel_i[0];
-    end
-    if (accept[1]) begin
-      store_we[ptr_t'(write_ptr_q+1'b1)]    = 1'b1;
-      store_wdata[ptr_t'(write_ptr_q+1'b1)] = rel_i[1];
+      store_wdata[i] = (ptr_t'(i) == ptr_t'(write_ptr_q + 1'b1)) ? rel_i[1] : rel_i[0];
+      store_we[i]    = (accept[0] && (ptr_t'(i) == write_ptr_q))
+                    || (accept[1] && (ptr_t'(i) == ptr_t'(write_ptr_q + 1'b1)));
     end
   end
 
@@ -220,7 +280,9 @@ module adc_enq
         store_q[i] <= store_wdata[i];
       end
     end
-    if (out_load) begin
+    // The records load whenever the beat is free, with or without a head, to keep the late
+    // valid off their enables. They matter only while the beat is valid.
+    if (out_free) begin
       out_lo_q <= out_lo_d;
       out_hi_q <= out_hi_d;
     end
@@ -229,7 +291,9 @@ module adc_enq
   // Outputs
   assign rel_ready_o    = rel_ready_q;
   assign m_enq_tvalid_o = out_valid_q;
-  assign m_enq_tdata_o  = {out_hi_q, out_lo_q};
+  // The upper record is cleared here rather than at load, as a beat of one record
+  // leaves whatever the register took in its upper half.
+  assign m_enq_tdata_o  = {out_hi_q & {RECORD_W{out_pair_q}}, out_lo_q};
   assign m_enq_tkeep_o  = {{RECORD_BYTES{out_pair_q}}, {RECORD_BYTES{1'b1}}};
   assign beat_fire      = out_valid_q && m_enq_tready_i;
 
@@ -257,7 +321,6 @@ module adc_enq
   `ADC_NEVER(a_store_underflow,
              (COUNT_W + 1)'(count_q) + (COUNT_W + 1)'(push_count) < (COUNT_W + 1)'(pop_count))
   `ADC_NEVER(a_cursor_idle, (count_q == '0) && (cursor_q != '0))
-  `ADC_NEVER(a_hi_without_lo, m_enq_tvalid_o && !out_pair_q && (out_hi_q != '0))
 
   logic [1:0] release_bad;
   always_comb begin
