@@ -249,6 +249,19 @@ Verification not yet done
        only gates threads that are armed, and arming is reset with it.
        No test can see it, and the equivalence check could not pair the
        registers. This is one of the two waivers allowed.
+   * - The enqueue arbiter's late select has been timed in the unit
+       alone only.
+     - The full synthesis was not run again after the change, so its
+       effect on the egress paths from the tracker's record RAM into
+       ``u_enq`` is not known. The arbiter alone was synthesized in the
+       egress build with the release ports constrained to arrive late.
+       With releases at 1,450 ps the old arbiter fails by 21.8 ps and
+       the new one passes by 15.5 ps, and at 1,650 ps the new one still
+       passes by 21.7 ps. Its remaining depth from ``rel_valid_i`` is the
+       write enable of a store entry, which fans out to 120 registers.
+       In the same unit run with the normal input delays, the worst
+       register path (read pointer to upper record) went from over
+       600 ps of slack to 169.9 ps.
 
 Design weaknesses
 -----------------
