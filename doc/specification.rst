@@ -653,6 +653,29 @@ revoked thread passes its turn, loses its semaphores and pending
 request, and is quarantined as for a timeout. Its record is a drop with
 the flush status.
 
+Revoke meets completion
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The flush revokes a running entry in cycle R, the cycle in which the
+release engine releases its drop. The revoke meets the completion
+intake in the same state-update stage as an expiry does, and the
+completion wins in the same way. The revoke is applied only if no
+completion of that thread with a handshake in cycle R - 1 or earlier is
+in the pipeline. Such a completion is accepted as usual and nothing is
+logged for it. The entry still leaves as a flush drop in list order,
+because the flush has already taken it, and the thread returns to the
+pool as soon as that drop is handed to the arbiter. The drop's handle
+and length are chosen when the flush takes the entry, at least two
+cycles before R, so after a completion that close to R the drop carries
+the values of the dispatch rather than those of the completion.
+
+A completion with its handshake in cycle R or later finds the thread
+quarantined. It is late, ``ERR_LATE`` is logged, and the thread returns
+to the pool once its drop is out. For example, if the flush releases
+thread 6 in cycle 100, a completion of thread 6 taken in cycle 99 is
+accepted and thread 6 returns to the pool with its drop, while one
+taken in cycle 100 is late.
+
 Quarantine
 ~~~~~~~~~~
 
