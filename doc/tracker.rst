@@ -888,8 +888,11 @@ again later.
 A running entry that the flush releases is revoked: it is quarantined
 and passed, ``END_REVOKE`` is sent in ``thread_end_o`` slot 3, and its
 drop sets ``dropped`` when it is handed over. Its late completion or a
-register release then returns it to the pool. Flush releases compete
-for slots like mask candidates, so other domains keep moving.
+register release then returns it to the pool. A completion that C1
+accepts for the same thread in the commit cycle cancels the revoke, as
+it cancels an expiry: the entry is done, its drop frees it, and the
+revoke's thread end is suppressed one cycle later. Flush releases
+compete for slots like mask candidates, so other domains keep moving.
 
 Flush releases skip the query. A flush cannot wait for a pending re-tag
 into its domain, because that re-tag in turn waits for the flush to end.

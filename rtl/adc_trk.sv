@@ -113,10 +113,12 @@ module adc_trk
   unlink_t                           unlink           [          2];
   thread_ref_t                       head_move;
   thread_ref_t                       revoke;
+  thread_ref_t                       revoke_apply;
   thread_ref_t                       retire           [          2];
   thread_mask_t                      park;
   logic                              unpark;
   thread_end_t                       revoke_end;
+  thread_end_t                       revoke_end_apply;
   err_event_t                        rel_err;
   flush_req_t                        record_flush_req;
   thread_ref_t                       flush_done;
@@ -296,9 +298,32 @@ module adc_trk
                               !(cmp_match[1].valid && (cmp_match[1].thread == expire_thread_q));
   assign expire_apply.thread = expire_thread_q;
 
-  assign pass_event.valid = pass_valid_i;
+  // A flush revoke meets the completions in C1 like an expiry, and the completion wins. The
+  // thread is then done, and the flush drop hands it back to the pool. The revoke's thread end
+  // leaves the commit a cycle later, so the lost revoke is kept for it.
+  logic revoke_lost_q;
+
+  assign revoke_apply.valid = revoke.valid &&
+                              !(cmp_match[0].valid && (cmp_match[0].thread == revoke.thread)) &&
+                              !(cmp_match[1].valid && (cmp_match[1].thread == revoke.thread));
+  assign revoke_apply.thread = revoke.thread;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      revoke_lost_q <= 1'b0;
+    end else begin
+      revoke_lost_q <= revoke.valid && !revoke_apply.valid;
+    end
+  end
+
+  always_comb begin
+    revoke_end_apply       = revoke_end;
+    revoke_end_apply.valid = revoke_end.valid && !revoke_lost_q;
+  end
+
+  assign pass_event.valid  = pass_valid_i;
   assign pass_event.thread = pass_thread_i;
-  assign qrel_event.valid = qrel_valid_i;
+  assign qrel_event.valid  = qrel_valid_i;
   assign qrel_event.thread = qrel_thread_i;
 
   adc_trk_rel #(
@@ -414,7 +439,7 @@ module adc_trk
       .qrel_i      (qrel_event),
       .unlink_i    (unlink),
       .head_i      (head_move),
-      .revoke_i    (revoke),
+      .revoke_i    (revoke_apply),
       .retire_i    (retire),
       .insert_i    (insert_event),
       .turn_set_i  (turn_set),
@@ -475,7 +500,7 @@ module adc_trk
   assign thread_end_o[0] = cmp_end[0];
   assign thread_end_o[1] = cmp_end[1];
   assign thread_end_o[2] = expire_end_q;
-  assign thread_end_o[3] = revoke_end;
+  assign thread_end_o[3] = revoke_end_apply;
   assign err_o[0]        = cmp_err[0];
   assign err_o[1]        = cmp_err[1];
   assign err_o[2]        = slot_err_q[0];
@@ -578,6 +603,20 @@ module adc_trk
   end
 
   `ADC_ASSERT(ExpireAsTable, expire_apply.valid == expire_by_table)
+
+  // A revoke is dropped only for a completion that C1 accepts
+  logic revoke_accepted;
+
+  always_comb begin
+    revoke_accepted = 1'b0;
+    for (int port = 0; port < 2; port++) begin
+      if (cmp_event[port].accept && (cmp_event[port].thread == revoke.thread)) begin
+        revoke_accepted = 1'b1;
+      end
+    end
+  end
+
+  `ADC_ASSERT(RevokeLostToAccept, revoke_apply.valid == (revoke.valid && !revoke_accepted))
 `endif
 
 endmodule

@@ -495,6 +495,13 @@ class adc_ref_model;
     if (packet.handshake_cycle < 0) packet.handshake_cycle = cycle;
     case (packet.state)
       PKT_RUNNING: begin
+        // The model sees a flush only when its drop reaches the record stream. A completion
+        // that comes after the revoke but before that drop is late in the tracker.
+        if (flush_domain.exists(packet.domain())) begin
+          int unsigned domains[$];
+          table_domains(cmp.thread, domains);
+          log_event(1 << ERR_LATE, cmp.thread, domains, 1);
+        end
         packet.cmp_seen = 1;
         packet.cmp_cycle = cycle;
         decode(packet, cmp);

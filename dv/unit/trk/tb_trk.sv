@@ -437,21 +437,32 @@ module tb_trk;
                thread_state[t], thread_seq[t]);
     end
     if (thread_seq[t] == int'(seq)) begin
+      check(thread_state[t] != M_RUN, $sformatf("running thread %0d released", t));
       if (thread_state[t] == M_QUAR) begin
         thread_dropped[t] = 1'b1;
         if (thread_freed[t]) thread_state[t] = M_FREE;
-      end else if (thread_state[t] == M_RUN) begin
-        // A flush revokes the thread as it releases it
-        check(p.flush_ok, $sformatf("running thread %0d released", t));
-        thread_state[t] = M_QUAR;
-        thread_dropped[t] = 1'b1;
-        thread_freed[t] = 1'b0;
-        packets[seq].expired = 1'b1;
-        end_expected[END_REVOKE]++;
       end else begin
         thread_state[t] = M_FREE;
       end
     end
+  endfunction
+
+  // A flush revokes a running thread in the cycle its drop is first presented, after the
+  // completions of that cycle, which win over the revoke
+  function automatic void revoke_presented(release_t seen);
+    int unsigned seq;
+    thread_t     t;
+    seq = {1'b0, seen.handle[30:0]};
+    if ((seen.status != REC_DROP_FLUSH) || !packets.exists(seq)) return;
+    if (!packets[seq].flush_ok || packets[seq].released) return;
+    t = packets[seq].thread;
+    if ((thread_seq[t] != int'(seq)) || (thread_state[t] != M_RUN)) return;
+    if (verbose) $display("tb_trk: cycle %0d revoke of thread %0d seq %0d", cycle, t, seq);
+    thread_state[t] = M_QUAR;
+    thread_dropped[t] = 1'b0;
+    thread_freed[t] = 1'b0;
+    packets[seq].expired = 1'b1;
+    end_expected[END_REVOKE]++;
   endfunction
 
   // Completion classification, in the cycle after the handshake
@@ -1023,6 +1034,11 @@ module tb_trk;
       if (qrel_hit && (thread_state[qrel_thread] == M_QUAR)) begin
         thread_freed[qrel_thread] = 1'b1;
         if (thread_dropped[qrel_thread]) thread_state[qrel_thread] = M_FREE;
+      end
+
+      // Revokes of the flush drops presented in this cycle
+      for (int slot = 0; slot < 2; slot++) begin
+        if (rel_valid[slot]) revoke_presented(rel[slot]);
       end
 
       // Releases, held unchanged while not taken
