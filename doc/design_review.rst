@@ -328,8 +328,9 @@ worked through and nothing was found.
        offsets. It checks the releases against the scoreboard and that a
        flush step came while a retry waited, not that the flush took the
        waiting thread itself. The planned expiry in the cycle after is
-       not part of it. Inside the reduced ingress run of ``tb_trk all``
-       it fails on a separate fault (Known issues, Failing tests).
+       not part of it. The reduced ingress run of ``tb_trk all`` also
+       meets a completion in the commit cycle of a revoke, which the
+       completion wins (Revoke meets completion in the specification).
    * - 26
      - Two losses in a row. A retry cannot lose to another candidate,
        but it can fail for other reasons. A query hold parks it, and a

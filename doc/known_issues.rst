@@ -124,20 +124,6 @@ so that they run in every CI run without failing it.
        own re-tag waits for the inserter, which may be the case here
        (Design weaknesses). The same check in one domain, without
        re-tags, passes to depth 21.
-   * - ``tb_trk all`` (ingress, reduced size, seed 1), test
-       ``retry_flush``
-     - A completion whose handshake falls in the cycle in which a flush
-       revokes its running thread is taken as an ordinary completion,
-       while the revoke quarantines the thread and releases the flush
-       drop. The thread then waits for a late completion that has
-       already come and stays quarantined until software releases it.
-       The testbench's model lets the completion free the thread, so
-       the quarantine mask differs from the first cycle of the revoke
-       (cycle 42465 of the run, thread 6). The specification does not
-       say which event wins. The case needs a parity error, and a fix
-       needs a decision on that rule, so it was not made. The other 30
-       tests of the same run pass, and ``retry_flush`` passed in the six
-       runs made alone (seeds 1 to 5, both builds, both sizes).
    * - ``tb_trk retry_insert`` (egress, seed 5)
      - The test checks at full size that an insertion was written into
        the domain of a waiting retry. With this seed none was, while
@@ -284,6 +270,17 @@ Verification not yet done
        first, so the model takes the revoke entry as optional. The test
        ``sem_four_ends``, where no release races the revoke, checks the
        revoke count exactly. Only that test and the parity tests flush.
+   * - The top-level model cannot place a completion against a flush
+       revoke.
+     - A completion of a running packet in a flushed domain may come
+       before or after the revoke, and the ports do not show which. The
+       model accepts it, allows an ``ERR_LATE`` for it, and takes its
+       semaphores as released by the completion. If the revoke came
+       first, the tracker ends the thread by the revoke instead, and a
+       semaphore still held would be logged as revoked, which the model
+       does not expect. No top-level test completes a thread of a
+       flushed domain in that window. The unit testbench sees the
+       revoke cycle and checks the rule exactly.
    * - Planted fault m02 is waived.
      - It changes the reset value of the watchdog's enable flag, which
        only gates threads that are armed, and arming is reset with it.
