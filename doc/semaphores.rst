@@ -206,11 +206,15 @@ only two signals are shared by all threads, whether the semaphore fails
 parity and whether the thread owns it. Both start at the table, so
 neither a thread decoder nor a 256-way read lies between the request
 register and the pending states. They come late in the cycle, so each
-reaches the threads through one gate per group of threads (eight groups,
-of 32 threads at full size), enabled by the request's group, which is
-also registered at the handshake. The outcome of a join reaches the
-threads in the same way. If the request is accepted, the thread's slot records the
-semaphore, its sequence number is written to the sequence RAM, and one
+reaches the threads through one gate per group of threads, enabled by
+the request's group, which is also registered at the handshake. The
+outcome of a join reaches the threads in the same way. A thread's group
+is given by the top three bits of its number, so the full size has eight
+groups of 32 threads and the reduced size eight groups of four. A build
+with fewer than eight threads has one group per thread.
+
+If the request is accepted, the thread's slot records the semaphore, its
+sequence number is written to the sequence RAM, and one
 of three things happens in cycle *c* + 1:
 
 * An unordered request, or an ordered request whose thread has its turn,

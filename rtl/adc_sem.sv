@@ -52,10 +52,13 @@ module adc_sem
 
   `include "adc_assert.svh"
 
-  // Threads are split into groups for the late checks, below
-  localparam int unsigned GROUPS = 8;
-  localparam int unsigned GROUP_THREADS = NUM_THREADS / GROUPS;
-  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  // Threads are split into at most eight groups for the late checks, below. A group holds a
+  // power of two of threads and the top bits of a thread number give its group, so a small build
+  // has groups of one thread.
+  localparam int unsigned MAX_GROUP_W = 3;
+  localparam int unsigned GROUP_SHIFT = (THREAD_W > MAX_GROUP_W) ? THREAD_W - MAX_GROUP_W : 0;
+  localparam int unsigned GROUP_THREADS = 1 << GROUP_SHIFT;
+  localparam int unsigned GROUPS = (NUM_THREADS + GROUP_THREADS - 1) / GROUP_THREADS;
 
   // Input registers
   logic                   req_hold_q;
@@ -117,7 +120,7 @@ module adc_sem
     if (sem_req_valid_i && sem_req_ready_o) begin
       req_q         <= sem_req_data_i;
       req_hot_q     <= NUM_THREADS'(1) << sem_req_data_i.thread;
-      req_group_q   <= GROUPS'(1) << sem_req_data_i.thread[THREAD_W-1-:GROUP_W];
+      req_group_q   <= GROUPS'(1) << (sem_req_data_i.thread >> GROUP_SHIFT);
       req_sem_hot_q <= NUM_SEMS'(1) << sem_req_data_i.sem;
       req_match_q   <= req_match_in;
       req_turn_q    <= thr_turn_i[sem_req_data_i.thread];
@@ -374,7 +377,7 @@ module adc_sem
 
   assign join_alive = join_here != '0;
   assign join_fail = parity_fail[join_sem];
-  assign join_group = join_valid ? (GROUPS'(1) << join_thread[THREAD_W-1-:GROUP_W]) : '0;
+  assign join_group = join_valid ? (GROUPS'(1) << (join_thread >> GROUP_SHIFT)) : '0;
   assign join_lost = join_alive && !join_fail && req_append;
   assign join_append = join_alive && !join_fail && !req_append;
   assign join_load = !join_lost;
@@ -553,9 +556,9 @@ module adc_sem
           if (req_free[t]) begin
             pend_sem_d[t]    = req_sem;
             pend_parity_d[t] = 1'b1;
-            if (req_fail_to[t/GROUP_THREADS]) begin
+            if (req_fail_to[t>>GROUP_SHIFT]) begin
               pend_d[t] = PEND_OWED;
-            end else if (req_held_to[t/GROUP_THREADS]) begin
+            end else if (req_held_to[t>>GROUP_SHIFT]) begin
               pend_d[t] = PEND_NONE;
             end else if (!req_may_join) begin
               pend_d[t] = PEND_WAIT;
@@ -578,10 +581,10 @@ module adc_sem
           if (cancel_here[t]) begin
             pend_d[t]        = PEND_OWED;
             pend_parity_d[t] = 1'b0;
-          end else if (join_here[t] && join_fail_to[t/GROUP_THREADS]) begin
+          end else if (join_here[t] && join_fail_to[t>>GROUP_SHIFT]) begin
             pend_d[t]        = PEND_OWED;
             pend_parity_d[t] = 1'b1;
-          end else if (join_here[t] && !join_lost_to[t/GROUP_THREADS]) begin
+          end else if (join_here[t] && !join_lost_to[t>>GROUP_SHIFT]) begin
             pend_d[t] = PEND_QUEUED;
           end
         end
@@ -695,7 +698,7 @@ module adc_sem
   `ADC_ASSERT(RequestHot, req_valid_q |-> (req_hot_q == (NUM_THREADS'(1) << req_thread)))
   `ADC_ASSERT(RequestSemHot, req_valid_q |-> (req_sem_hot_q == (NUM_SEMS'(1) << req_sem)))
   `ADC_ASSERT(RequestGroup,
-              req_valid_q |-> (req_group_q == (GROUPS'(1) << req_thread[THREAD_W-1-:GROUP_W])))
+              req_valid_q |-> (req_group_q == (GROUPS'(1) << (req_thread >> GROUP_SHIFT))))
   `ADC_ASSERT(ReleaseHot, rel_valid_q |-> (rel_hot_q == (NUM_THREADS'(1) << rel_thread)))
   `ADC_NEVER(JoinSemMoved, join_alive && (join_sem != pend_sem_q[join_thread]))
   `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped_q[rel_thread]))
