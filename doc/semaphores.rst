@@ -71,6 +71,14 @@ cycle the user masks the taken pick out of the candidates at the
 picker's input. The picks are the same as if the position had moved at
 once.
 
+The join picker goes further. Its flag still had to reach all 256
+positions and candidates through a buffer tree, which made it the worst
+path of the unit in the full design. Its user therefore gives it the
+candidates with the taken pick still in them, and the picker builds two
+picks side by side from registered inputs, one for a taken and one for a
+kept previous pick. The flag only chooses between the two results at the
+output, at the cost of a second pair of trees.
+
 State
 -----
 

@@ -341,7 +341,6 @@ module adc_sem
   thread_mask_t              join_cand_d;
   thread_mask_t              join_cand_q;
   logic                      join_taken_q;
-  thread_mask_t              join_req;
   join_slot_t                join_pick;
   logic                      join_load;
   thread_mask_t              join_here;
@@ -364,8 +363,8 @@ module adc_sem
     end
   end
 
-  // The pick taken in the previous cycle is kept out of this cycle's pick, and the one in the
-  // slot out of the next.
+  // The pick in the slot is kept out of the next cycle's candidates. The picker itself keeps the
+  // pick taken in the previous cycle out of this one.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       join_cand_d[t] = (pend_q[t] == PEND_READY) && !linked[t];
@@ -373,25 +372,26 @@ module adc_sem
     join_cand_d &= ~join_hot;
   end
 
-  assign join_req = join_cand_q & ~(join_taken_q ? (NUM_THREADS'(1) << join_new_q.thread) : '0);
-
-  assign join_alive = join_here != '0;
-  assign join_fail = parity_fail[join_sem];
-  assign join_group = join_valid ? (GROUPS'(1) << (join_thread >> GROUP_SHIFT)) : '0;
-  assign join_lost = join_alive && !join_fail && req_append;
+  assign join_alive  = join_here != '0;
+  assign join_fail   = parity_fail[join_sem];
+  assign join_group  = join_valid ? (GROUPS'(1) << (join_thread >> GROUP_SHIFT)) : '0;
+  assign join_lost   = join_alive && !join_fail && req_append;
   assign join_append = join_alive && !join_fail && !req_append;
-  assign join_load = !join_lost;
+  assign join_load   = !join_lost;
 
   // The picker carries each candidate's semaphore up its tree beside the index. The semaphore is
   // taken at the pick, because a ready request keeps it until it joins or is cancelled, and a
-  // cancelled thread cannot be ready again one cycle later.
+  // cancelled thread cannot be ready again one cycle later. The picker builds the picks for a
+  // taken and a kept slot side by side, because the taken flag could not reach all 256 positions
+  // in time and now only chooses between the two at the output.
   adc_sem_pick #(
-      .N     (NUM_THREADS),
-      .DATA_W(SEM_W)
+      .N          (NUM_THREADS),
+      .DATA_W     (SEM_W),
+      .SPLIT_TAKEN(1'b1)
   ) u_join_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (join_req),
+      .req_i        (join_cand_q),
       .data_i       (pend_sem_q),
       .taken_i      (join_taken_q),
       .taken_index_i(join_new_q.thread),

@@ -3,11 +3,14 @@
 // It picks like adc_rr_arb, the first request at or after the position behind the last accepted
 // pick, but finds the lowest request with a binary tree that carries the index up with it. The
 // index thus comes out after log2(N) levels, with no one-hot vector and no encoder behind it. A
-// word given with each request is carried up the same tree and leaves with the pick.
+// word given with each request is carried up the same tree and leaves with the pick. With
+// SPLIT_TAKEN set, the picks for a taken and a kept previous pick are built side by side and the
+// taken flag only chooses between them at the output.
 module adc_sem_pick #(
-    parameter  int unsigned N       = 4,
-    parameter  int unsigned DATA_W  = 1,
-    localparam int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1
+    parameter  int unsigned N           = 4,
+    parameter  int unsigned DATA_W      = 1,
+    parameter  bit          SPLIT_TAKEN = 1'b0,
+    localparam int unsigned INDEX_W     = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic               clk_i,
     // The assertion macros also sample the reset, in disable iff.
@@ -17,7 +20,7 @@ module adc_sem_pick #(
     input  logic [      N-1:0] req_i,
     input  logic [ DATA_W-1:0] data_i       [N],
     // The pick of the previous cycle if it was taken. The caller keeps it out of the requests
-    // of this cycle.
+    // of this cycle, except under SPLIT_TAKEN, where the picker does.
     input  logic               taken_i,
     input  logic [INDEX_W-1:0] taken_index_i,
     output logic               valid_o,
@@ -75,29 +78,71 @@ module adc_sem_pick #(
 
   // The pointer moves in the cycle after the pick, from the caller's registers of the pick it
   // took, so that the late accept decision reaches one flop rather than every position.
-  logic [     N-1:0] above_q;
-  logic [     N-1:0] above;
-  logic [ INDEX_W:0] masked_pick;
-  logic [ INDEX_W:0] plain_pick;
-  logic [DATA_W-1:0] masked_data;
-  logic [DATA_W-1:0] plain_data;
+  logic [N-1:0] above_q;
+  logic [N-1:0] above;
+  logic [N-1:0] taken_above;
 
   always_comb begin
-    above = above_q;
-    if (taken_i) begin
-      for (int i = 0; i < int'(N); i++) begin
-        above[i] = INDEX_W'(i) > taken_index_i;
-      end
+    for (int i = 0; i < int'(N); i++) begin
+      taken_above[i] = INDEX_W'(i) > taken_index_i;
     end
   end
 
-  assign masked_pick = lowest(req_i & above);
-  assign plain_pick  = lowest(req_i);
-  assign masked_data = lowest_data(req_i & above, data_i);
-  assign plain_data  = lowest_data(req_i, data_i);
-  assign valid_o     = plain_pick[INDEX_W];
-  assign index_o     = masked_pick[INDEX_W] ? masked_pick[INDEX_W-1:0] : plain_pick[INDEX_W-1:0];
-  assign data_o      = masked_pick[INDEX_W] ? masked_data : plain_data;
+  assign above = taken_i ? taken_above : above_q;
+
+  if (SPLIT_TAKEN) begin : g_split
+    // Picks for a kept and for a taken previous pick
+    logic [      N-1:0] taken_hot;
+    logic [  INDEX_W:0] kept_masked;
+    logic [  INDEX_W:0] kept_plain;
+    logic [ DATA_W-1:0] kept_masked_data;
+    logic [ DATA_W-1:0] kept_plain_data;
+    logic [  INDEX_W:0] taken_masked;
+    logic [  INDEX_W:0] taken_plain;
+    logic [ DATA_W-1:0] taken_masked_data;
+    logic [ DATA_W-1:0] taken_plain_data;
+    logic [INDEX_W-1:0] kept_index;
+    logic [ DATA_W-1:0] kept_data;
+    logic [INDEX_W-1:0] taken_index;
+    logic [ DATA_W-1:0] taken_data;
+
+    assign taken_hot = N'(1) << taken_index_i;
+    assign kept_masked = lowest(req_i & above_q);
+    assign kept_plain = lowest(req_i);
+    assign kept_masked_data = lowest_data(req_i & above_q, data_i);
+    assign kept_plain_data = lowest_data(req_i, data_i);
+    assign taken_masked = lowest(req_i & taken_above);
+    assign taken_plain = lowest(req_i & ~taken_hot);
+    assign taken_masked_data = lowest_data(req_i & taken_above, data_i);
+    assign taken_plain_data = lowest_data(req_i & ~taken_hot, data_i);
+
+    assign kept_index = kept_masked[INDEX_W] ? kept_masked[INDEX_W-1:0] : kept_plain[INDEX_W-1:0];
+    assign kept_data = kept_masked[INDEX_W] ? kept_masked_data : kept_plain_data;
+    assign taken_index = taken_masked[INDEX_W] ? taken_masked[INDEX_W-1:0] : taken_plain[INDEX_W-1:0];
+    assign taken_data = taken_masked[INDEX_W] ? taken_masked_data : taken_plain_data;
+
+    assign valid_o = taken_i ? taken_plain[INDEX_W] : kept_plain[INDEX_W];
+    assign index_o = taken_i ? taken_index : kept_index;
+    assign data_o = taken_i ? taken_data : kept_data;
+
+    `ADC_NEVER(PickTaken, valid_o && taken_i && (index_o == taken_index_i))
+    `ADC_ASSERT(PickWhenRequest, (|(req_i & ~(taken_i ? taken_hot : '0))) == valid_o)
+  end else begin : g_joined
+    logic [ INDEX_W:0] masked_pick;
+    logic [ INDEX_W:0] plain_pick;
+    logic [DATA_W-1:0] masked_data;
+    logic [DATA_W-1:0] plain_data;
+
+    assign masked_pick = lowest(req_i & above);
+    assign plain_pick  = lowest(req_i);
+    assign masked_data = lowest_data(req_i & above, data_i);
+    assign plain_data  = lowest_data(req_i, data_i);
+    assign valid_o     = plain_pick[INDEX_W];
+    assign index_o     = masked_pick[INDEX_W] ? masked_pick[INDEX_W-1:0] : plain_pick[INDEX_W-1:0];
+    assign data_o      = masked_pick[INDEX_W] ? masked_data : plain_data;
+
+    `ADC_ASSERT(PickWhenRequest, (|req_i) == valid_o)
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,7 +154,6 @@ module adc_sem_pick #(
 
   `ADC_NEVER(PickWithoutRequest, valid_o && !req_i[index_o])
   `ADC_NEVER(PickData, valid_o && (data_o != data_i[index_o]))
-  `ADC_ASSERT(PickWhenRequest, (|req_i) == valid_o)
   `ADC_ASSERT(TakenKnown, !$isunknown(taken_i))
 
 endmodule
