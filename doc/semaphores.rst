@@ -302,6 +302,13 @@ unlink removed *h* since the selection, or the entry now fails parity,
 the slot is given up. An owed grant whose thread ends before it
 is performed is dropped the same way.
 
+The select also registers the semaphore one-hot, and the perform stage
+checks the entry through that copy. The head is compared with the one
+read at the selection on every entry, and the tail with *h* likewise,
+ahead of the one-hot select. The table takes the same copy for the pop,
+so no semaphore decode lies between the select registers and the entry
+writes.
+
 Issued grants go into a four-entry output buffer. A grant is selected
 only while the buffer holds two entries or fewer, so the perform stage
 always finds room whatever ``sem_gnt_ready_i`` does. A grant selected in

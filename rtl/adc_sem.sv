@@ -169,6 +169,7 @@ module adc_sem
   logic                        pop_try;
   logic                        pop_valid;
   sem_t                        pop_sem;
+  logic         [NUM_SEMS-1:0] pop_sem_hot;
   thread_t                     pop_head;
   logic                        pop_own;
   logic                        unlink_go;
@@ -202,6 +203,7 @@ module adc_sem
       .pop_try_i          (pop_try),
       .pop_valid_i        (pop_valid),
       .pop_sem_i          (pop_sem),
+      .pop_sem_hot_i      (pop_sem_hot),
       .pop_head_i         (pop_head),
       .pop_own_i          (pop_own),
       .unlink_valid_i     (unlink_go),
@@ -499,6 +501,7 @@ module adc_sem
       .pop_try_o      (pop_try),
       .pop_valid_o    (pop_valid),
       .pop_sem_o      (pop_sem),
+      .pop_sem_hot_o  (pop_sem_hot),
       .pop_head_o     (pop_head),
       .pop_own_o      (pop_own),
       .grant_live_o   (grant_live),

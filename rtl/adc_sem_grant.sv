@@ -45,6 +45,7 @@ module adc_sem_grant
     output logic    pop_try_o,
     output logic    pop_valid_o,
     output sem_t    pop_sem_o,
+    output logic [NUM_SEMS-1:0] pop_sem_hot_o,
     output thread_t pop_head_o,
     output logic    pop_own_o,
 
@@ -105,6 +106,7 @@ module adc_sem_grant
   logic                           grant_valid_q;
   logic         [    SOURCES-1:0] grant_source_q;
   sem_t                           grant_sem_q;
+  logic         [   NUM_SEMS-1:0] grant_sem_hot_q;
   thread_t                        grant_thread_q;
   thread_t                        grant_head_q;
   logic                           grant_pop;
@@ -193,6 +195,7 @@ module adc_sem_grant
       sem_taken_q    <= 1'b0;
       owed_taken_q   <= 1'b0;
       grant_sem_q    <= '0;
+      grant_sem_hot_q <= NUM_SEMS'(1);
       grant_thread_q <= '0;
       grant_head_q   <= '0;
     end else begin
@@ -202,6 +205,7 @@ module adc_sem_grant
       sem_taken_q    <= select_go && source_pick[SRC_SEM];
       owed_taken_q   <= select_go && source_pick[SRC_OWED];
       grant_sem_q    <= sem_pick;
+      grant_sem_hot_q <= NUM_SEMS'(1) << sem_pick;
       grant_thread_q <= owed_pick;
       grant_head_q   <= head_i[sem_pick];
     end
@@ -209,9 +213,19 @@ module adc_sem_grant
 
   // Perform. The head is read at the select, so a queue whose head an unlink removed since then,
   // or an entry failing parity, gives up the slot. A head whose request was cancelled, or whose
-  // thread ends now, is only dropped.
-  assign grant_pop = grant_valid_q && grant_source_q[SRC_SEM] && waiting_i[grant_sem_q]
-      && !parity_fail_i[grant_sem_q] && (head_i[grant_sem_q] == grant_head_q);
+  // thread ends now, is only dropped. The entry is checked through the one-hot copy of the
+  // semaphore, with the head compared on every entry ahead of the select, because a decode of
+  // the semaphore ahead of the pop left no time for the entry writes.
+  logic [NUM_SEMS-1:0] pop_entry_ok;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      pop_entry_ok[s] = waiting_i[s] && !parity_fail_i[s] && (head_i[s] == grant_head_q);
+    end
+  end
+
+  assign grant_pop = grant_valid_q && grant_source_q[SRC_SEM]
+      && ((pop_entry_ok & grant_sem_hot_q) != '0);
   assign grant_live = grant_pop && queued_i[grant_head_q] && !ends_now(grant_head_q, end_i);
   assign owed_live = grant_valid_q && grant_source_q[SRC_OWED] && owed_i[grant_thread_q]
       && !ends_now(
@@ -222,6 +236,7 @@ module adc_sem_grant
   assign pop_try_o = grant_valid_q && grant_source_q[SRC_SEM];
   assign pop_valid_o = grant_pop;
   assign pop_sem_o = grant_sem_q;
+  assign pop_sem_hot_o = grant_sem_hot_q;
   assign pop_head_o = grant_head_q;
   assign pop_own_o = grant_live;
   assign grant_live_o = grant_live;

@@ -30,6 +30,7 @@ module adc_sem_table
     input logic    pop_try_i,
     input logic    pop_valid_i,
     input sem_t    pop_sem_i,
+    input logic [NUM_SEMS-1:0] pop_sem_hot_i,
     input thread_t pop_head_i,
     input logic    pop_own_i,
 
@@ -95,7 +96,16 @@ module adc_sem_table
   thread_t pop_next;
 
   assign pop_head = pop_head_i;
-  assign pop_last = entry_q[pop_sem_i].tail == pop_head;
+
+  // The entry is read through the one-hot copy of the semaphore, with the tail compared on every
+  // entry ahead of the select.
+  always_comb begin
+    pop_last = 1'b0;
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      pop_last |= pop_sem_hot_i[s] && (entry_q[s].tail == pop_head);
+    end
+  end
+
   assign pop_next = next_q[pop_head];
 
   // Unlink, dropped when the node left its queue since it was picked
@@ -129,7 +139,7 @@ module adc_sem_table
   // An unlink on the queue that pops in the same cycle waits, and its node is picked again.
   assign unlink_node_ok = unlink_valid_i && unlink_linked && (unlink_link_sem == unlink_sem_i);
   assign unlink_go = unlink_node_ok && !parity_fail[unlink_sem_i]
-      && !(pop_valid_i && (pop_sem_i == unlink_sem_i));
+      && !(pop_valid_i && ((pop_sem_hot_i & unlink_sem_hot_i) != '0));
   assign unlink_is_head = entry_q[unlink_sem_i].head == unlink_thread_i;
   assign unlink_is_tail = entry_q[unlink_sem_i].tail == unlink_thread_i;
 
@@ -153,7 +163,7 @@ module adc_sem_table
         append_single |= (entry_q[s].head == pop_head) && (entry_q[s].tail == pop_head);
       end
     end
-    if (pop_try_i && (pop_sem_i == append_sem_i) && append_single) begin
+    if (pop_try_i && ((pop_sem_hot_i & append_sem_hot_i) != '0) && append_single) begin
       append_waiting = 1'b0;
     end
   end
@@ -174,7 +184,7 @@ module adc_sem_table
       head_parity  = ^entry_q[s].head;
       tail_parity  = ^entry_q[s].tail;
 
-      if (pop_valid_i && (pop_sem_i == sem_t'(s))) begin
+      if (pop_valid_i && pop_sem_hot_i[s]) begin
         touched = 1'b1;
         if (pop_last) begin
           entry.waiting = 1'b0;
@@ -196,7 +206,7 @@ module adc_sem_table
       // Same condition as unlink_go, with the semaphore terms taken from this entry so that no
       // semaphore select lies ahead of the entry writes.
       unlink_here = unlink_sem_hot_i[s] && unlink_node_ok && !parity_fail[s]
-          && !(pop_valid_i && (pop_sem_i == sem_t'(s)));
+          && !(pop_valid_i && pop_sem_hot_i[s]);
       if (unlink_here) begin
         touched = 1'b1;
         if ((entry_q[s].head == unlink_thread_i) && (entry_q[s].tail == unlink_thread_i)) begin
@@ -326,6 +336,7 @@ module adc_sem_table
               unlink_valid_i |-> (unlink_thread_hot_i == (NUM_THREADS'(1) << unlink_thread_i)))
   `ADC_ASSERT(UnlinkSemHot, unlink_valid_i |-> (unlink_sem_hot_i == (NUM_SEMS'(1) << unlink_sem_i)))
   `ADC_ASSERT(AppendSemHot, append_valid_i |-> (append_sem_hot_i == (NUM_SEMS'(1) << append_sem_i)))
+  `ADC_ASSERT(PopSemHot, pop_try_i |-> (pop_sem_hot_i == (NUM_SEMS'(1) << pop_sem_i)))
   `ADC_ASSERT(ClearHot, clear_hot_i == (clear_valid_i ? (NUM_SEMS'(1) << clear_sem_i) : '0))
   `ADC_ASSERT(OpsKnown, !$isunknown({pop_valid_i, unlink_valid_i, append_valid_i, free_i,
                                      clear_valid_i}))
