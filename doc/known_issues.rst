@@ -36,6 +36,20 @@ Missed targets
        next step is a one-hot copy of the completion register's thread
        in ``adc_trk_cmp`` and a registered, decoded request thread in
        the semaphore unit. No path was fixed by relaxing the clock.
+   * - The semaphore unit's second timing round is measured only in
+       the unit alone.
+     - The join picker and the grant stage were changed for the worst
+       semaphore paths of the full synthesis (see the Synthesis section
+       of ``doc/semaphores.rst``). Each change was measured with
+       ``make synth-unit UNIT=adc_sem``, where those paths already had
+       positive slack and an untouched path moved by 70 ps between runs.
+       ``make synth`` was not rerun, so the full-design slack after the
+       round is not known. The egress paths from the table into the
+       pending states (-93.0 ps) and their parity flags (-76.9 ps), and
+       the join picker's decode of its taken index (-90.3 ps), had no
+       change of their own. The Murphi model was not rerun, because the
+       changes keep the order of requests, turns and ends (the unit
+       testbench's logs match the previous RTL line for line).
    * - The order tracker alone does not keep its slack over 50 ps in
        every synthesis at the slow corner.
      - Every candidate register of the release engine now keeps a

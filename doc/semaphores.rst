@@ -910,3 +910,57 @@ the semaphore picker into the head read for the grant, through the join
 picker into the join registers, and from the table into the pending
 states. The worst of them has 59.9 ps to spare. The slack of single
 paths moved by up to 100 ps between runs after small changes of the RTL.
+
+A second round started from a full synthesis, where the worst paths of
+the unit ran from the join picker's taken flag into the join registers
+(-247.1 ps, ingress), from the registered grant semaphore into the
+table entries (-121.6 ps) and the head register (-51.4 ps), and in the
+egress build from the owed-grant picker's registers back into them
+(-107.2 ps) and from the table into the pending states (-93.0 ps). Two
+changes were made, both described above. The join picker builds its
+taken and kept picks side by side, and the grant stage checks and pops
+its entry through a one-hot copy of its semaphore. Their figures in the
+unit alone are below (worst slack of each group at the slow corner).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Path group
+     - Before
+     - Join picker
+     - One-hot grant
+   * - Join registers from the join registers
+     - 94.9 ps
+     - 115.2 ps
+     - 84.4 ps
+   * - Table entries, from any start
+     - 180.2 ps
+     - 156.4 ps
+     - over 236 ps
+   * - Grant head register from the table
+     - 91.9 ps
+     - 215.7 ps
+     - 113.7 ps
+   * - Released count from the thread ends (untouched)
+     - 59.9 ps
+     - 123.2 ps
+     - 52.6 ps
+   * - Worst slack of the unit
+     - 59.9 ps
+     - 115.2 ps
+     - 52.6 ps
+   * - Cells
+     - 98,270
+     - 100,807
+     - 97,739
+   * - Area
+     - 14,668 um2
+     - 14,912 um2
+     - 14,648 um2
+
+The paths named in the full synthesis were already positive in the
+unit alone, and the untouched path from the thread ends moved by 70 ps
+between these runs, so the unit alone cannot confirm the gain. Only the
+table entries left the 500 worst endpoints. The full synthesis has not
+been rerun after this round.
