@@ -47,9 +47,14 @@ Missed targets
        round is not known. The egress paths from the table into the
        pending states (-93.0 ps) and their parity flags (-76.9 ps), and
        the join picker's decode of its taken index (-90.3 ps), had no
-       change of their own. The Murphi model was not rerun, because the
-       changes keep the order of requests, turns and ends (the unit
-       testbench's logs match the previous RTL line for line).
+       change of their own. The owed-grant picker was also tried with
+       its taken and kept picks side by side, for the egress path into
+       its registers (-107.2 ps). Its tests passed, but the unit alone
+       then failed by 127.7 ps on the unlink's writes of the next
+       pointers, so the change was not kept. The Murphi model was not
+       rerun, because the changes keep the order of requests, turns and
+       ends (the unit testbench's logs match the previous RTL line for
+       line).
    * - The order tracker alone does not keep its slack over 50 ps in
        every synthesis at the slow corner.
      - Every candidate register of the release engine now keeps a
