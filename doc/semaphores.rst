@@ -71,6 +71,14 @@ cycle the user masks the taken pick out of the candidates at the
 picker's input. The picks are the same as if the position had moved at
 once.
 
+The join picker goes further. Its flag still had to reach all 256
+positions and candidates through a buffer tree, which made it the worst
+path of the unit in the full design. Its user therefore gives it the
+candidates with the taken pick still in them, and the picker builds two
+picks side by side from registered inputs, one for a taken and one for a
+kept previous pick. The flag only chooses between the two results at the
+output, at the cost of a second pair of trees.
+
 State
 -----
 
@@ -206,11 +214,15 @@ only two signals are shared by all threads, whether the semaphore fails
 parity and whether the thread owns it. Both start at the table, so
 neither a thread decoder nor a 256-way read lies between the request
 register and the pending states. They come late in the cycle, so each
-reaches the threads through one gate per group of threads (eight groups,
-of 32 threads at full size), enabled by the request's group, which is
-also registered at the handshake. The outcome of a join reaches the
-threads in the same way. If the request is accepted, the thread's slot records the
-semaphore, its sequence number is written to the sequence RAM, and one
+reaches the threads through one gate per group of threads, enabled by
+the request's group, which is also registered at the handshake. The
+outcome of a join reaches the threads in the same way. A thread's group
+is given by the top three bits of its number, so the full size has eight
+groups of 32 threads and the reduced size eight groups of four. A build
+with fewer than eight threads has one group per thread.
+
+If the request is accepted, the thread's slot records the semaphore, its
+sequence number is written to the sequence RAM, and one
 of three things happens in cycle *c* + 1:
 
 * An unordered request, or an ordered request whose thread has its turn,
@@ -289,6 +301,13 @@ dropped and the semaphore stays free for a later selection. If an
 unlink removed *h* since the selection, or the entry now fails parity,
 the slot is given up. An owed grant whose thread ends before it
 is performed is dropped the same way.
+
+The select also registers the semaphore one-hot, and the perform stage
+checks the entry through that copy. The head is compared with the one
+read at the selection on every entry, and the tail with *h* likewise,
+ahead of the one-hot select. The table takes the same copy for the pop,
+so no semaphore decode lies between the select registers and the entry
+writes.
 
 Issued grants go into a four-entry output buffer. A grant is selected
 only while the buffer holds two entries or fewer, so the perform stage
@@ -891,3 +910,57 @@ the semaphore picker into the head read for the grant, through the join
 picker into the join registers, and from the table into the pending
 states. The worst of them has 59.9 ps to spare. The slack of single
 paths moved by up to 100 ps between runs after small changes of the RTL.
+
+A second round started from a full synthesis, where the worst paths of
+the unit ran from the join picker's taken flag into the join registers
+(-247.1 ps, ingress), from the registered grant semaphore into the
+table entries (-121.6 ps) and the head register (-51.4 ps), and in the
+egress build from the owed-grant picker's registers back into them
+(-107.2 ps) and from the table into the pending states (-93.0 ps). Two
+changes were made, both described above. The join picker builds its
+taken and kept picks side by side, and the grant stage checks and pops
+its entry through a one-hot copy of its semaphore. Their figures in the
+unit alone are below (worst slack of each group at the slow corner).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Path group
+     - Before
+     - Join picker
+     - One-hot grant
+   * - Join registers from the join registers
+     - 94.9 ps
+     - 115.2 ps
+     - 84.4 ps
+   * - Table entries, from any start
+     - 180.2 ps
+     - 156.4 ps
+     - over 236 ps
+   * - Grant head register from the table
+     - 91.9 ps
+     - 215.7 ps
+     - 113.7 ps
+   * - Released count from the thread ends (untouched)
+     - 59.9 ps
+     - 123.2 ps
+     - 52.6 ps
+   * - Worst slack of the unit
+     - 59.9 ps
+     - 115.2 ps
+     - 52.6 ps
+   * - Cells
+     - 98,270
+     - 100,807
+     - 97,739
+   * - Area
+     - 14,668 um2
+     - 14,912 um2
+     - 14,648 um2
+
+The paths named in the full synthesis were already positive in the
+unit alone, and the untouched path from the thread ends moved by 70 ps
+between these runs, so the unit alone cannot confirm the gain. Only the
+table entries left the 500 worst endpoints. The full synthesis has not
+been rerun after this round.

@@ -52,10 +52,13 @@ module adc_sem
 
   `include "adc_assert.svh"
 
-  // Threads are split into groups for the late checks, below
-  localparam int unsigned GROUPS = 8;
-  localparam int unsigned GROUP_THREADS = NUM_THREADS / GROUPS;
-  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  // Threads are split into at most eight groups for the late checks, below. A group holds a
+  // power of two of threads and the top bits of a thread number give its group, so a small build
+  // has groups of one thread.
+  localparam int unsigned MAX_GROUP_W = 3;
+  localparam int unsigned GROUP_SHIFT = (THREAD_W > MAX_GROUP_W) ? THREAD_W - MAX_GROUP_W : 0;
+  localparam int unsigned GROUP_THREADS = 1 << GROUP_SHIFT;
+  localparam int unsigned GROUPS = (NUM_THREADS + GROUP_THREADS - 1) / GROUP_THREADS;
 
   // Input registers
   logic                   req_hold_q;
@@ -117,7 +120,7 @@ module adc_sem
     if (sem_req_valid_i && sem_req_ready_o) begin
       req_q         <= sem_req_data_i;
       req_hot_q     <= NUM_THREADS'(1) << sem_req_data_i.thread;
-      req_group_q   <= GROUPS'(1) << sem_req_data_i.thread[THREAD_W-1-:GROUP_W];
+      req_group_q   <= GROUPS'(1) << (sem_req_data_i.thread >> GROUP_SHIFT);
       req_sem_hot_q <= NUM_SEMS'(1) << sem_req_data_i.sem;
       req_match_q   <= req_match_in;
       req_turn_q    <= thr_turn_i[sem_req_data_i.thread];
@@ -166,6 +169,7 @@ module adc_sem
   logic                        pop_try;
   logic                        pop_valid;
   sem_t                        pop_sem;
+  logic         [NUM_SEMS-1:0] pop_sem_hot;
   thread_t                     pop_head;
   logic                        pop_own;
   logic                        unlink_go;
@@ -199,6 +203,7 @@ module adc_sem
       .pop_try_i          (pop_try),
       .pop_valid_i        (pop_valid),
       .pop_sem_i          (pop_sem),
+      .pop_sem_hot_i      (pop_sem_hot),
       .pop_head_i         (pop_head),
       .pop_own_i          (pop_own),
       .unlink_valid_i     (unlink_go),
@@ -338,7 +343,6 @@ module adc_sem
   thread_mask_t              join_cand_d;
   thread_mask_t              join_cand_q;
   logic                      join_taken_q;
-  thread_mask_t              join_req;
   join_slot_t                join_pick;
   logic                      join_load;
   thread_mask_t              join_here;
@@ -361,8 +365,8 @@ module adc_sem
     end
   end
 
-  // The pick taken in the previous cycle is kept out of this cycle's pick, and the one in the
-  // slot out of the next.
+  // The pick in the slot is kept out of the next cycle's candidates. The picker itself keeps the
+  // pick taken in the previous cycle out of this one.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       join_cand_d[t] = (pend_q[t] == PEND_READY) && !linked[t];
@@ -370,25 +374,26 @@ module adc_sem
     join_cand_d &= ~join_hot;
   end
 
-  assign join_req = join_cand_q & ~(join_taken_q ? (NUM_THREADS'(1) << join_new_q.thread) : '0);
-
-  assign join_alive = join_here != '0;
-  assign join_fail = parity_fail[join_sem];
-  assign join_group = join_valid ? (GROUPS'(1) << join_thread[THREAD_W-1-:GROUP_W]) : '0;
-  assign join_lost = join_alive && !join_fail && req_append;
+  assign join_alive  = join_here != '0;
+  assign join_fail   = parity_fail[join_sem];
+  assign join_group  = join_valid ? (GROUPS'(1) << (join_thread >> GROUP_SHIFT)) : '0;
+  assign join_lost   = join_alive && !join_fail && req_append;
   assign join_append = join_alive && !join_fail && !req_append;
-  assign join_load = !join_lost;
+  assign join_load   = !join_lost;
 
   // The picker carries each candidate's semaphore up its tree beside the index. The semaphore is
   // taken at the pick, because a ready request keeps it until it joins or is cancelled, and a
-  // cancelled thread cannot be ready again one cycle later.
+  // cancelled thread cannot be ready again one cycle later. The picker builds the picks for a
+  // taken and a kept slot side by side, because the taken flag could not reach all 256 positions
+  // in time and now only chooses between the two at the output.
   adc_sem_pick #(
-      .N     (NUM_THREADS),
-      .DATA_W(SEM_W)
+      .N          (NUM_THREADS),
+      .DATA_W     (SEM_W),
+      .SPLIT_TAKEN(1'b1)
   ) u_join_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (join_req),
+      .req_i        (join_cand_q),
       .data_i       (pend_sem_q),
       .taken_i      (join_taken_q),
       .taken_index_i(join_new_q.thread),
@@ -496,6 +501,7 @@ module adc_sem
       .pop_try_o      (pop_try),
       .pop_valid_o    (pop_valid),
       .pop_sem_o      (pop_sem),
+      .pop_sem_hot_o  (pop_sem_hot),
       .pop_head_o     (pop_head),
       .pop_own_o      (pop_own),
       .grant_live_o   (grant_live),
@@ -553,9 +559,9 @@ module adc_sem
           if (req_free[t]) begin
             pend_sem_d[t]    = req_sem;
             pend_parity_d[t] = 1'b1;
-            if (req_fail_to[t/GROUP_THREADS]) begin
+            if (req_fail_to[t>>GROUP_SHIFT]) begin
               pend_d[t] = PEND_OWED;
-            end else if (req_held_to[t/GROUP_THREADS]) begin
+            end else if (req_held_to[t>>GROUP_SHIFT]) begin
               pend_d[t] = PEND_NONE;
             end else if (!req_may_join) begin
               pend_d[t] = PEND_WAIT;
@@ -578,10 +584,10 @@ module adc_sem
           if (cancel_here[t]) begin
             pend_d[t]        = PEND_OWED;
             pend_parity_d[t] = 1'b0;
-          end else if (join_here[t] && join_fail_to[t/GROUP_THREADS]) begin
+          end else if (join_here[t] && join_fail_to[t>>GROUP_SHIFT]) begin
             pend_d[t]        = PEND_OWED;
             pend_parity_d[t] = 1'b1;
-          end else if (join_here[t] && !join_lost_to[t/GROUP_THREADS]) begin
+          end else if (join_here[t] && !join_lost_to[t>>GROUP_SHIFT]) begin
             pend_d[t] = PEND_QUEUED;
           end
         end
@@ -695,7 +701,7 @@ module adc_sem
   `ADC_ASSERT(RequestHot, req_valid_q |-> (req_hot_q == (NUM_THREADS'(1) << req_thread)))
   `ADC_ASSERT(RequestSemHot, req_valid_q |-> (req_sem_hot_q == (NUM_SEMS'(1) << req_sem)))
   `ADC_ASSERT(RequestGroup,
-              req_valid_q |-> (req_group_q == (GROUPS'(1) << req_thread[THREAD_W-1-:GROUP_W])))
+              req_valid_q |-> (req_group_q == (GROUPS'(1) << (req_thread >> GROUP_SHIFT))))
   `ADC_ASSERT(ReleaseHot, rel_valid_q |-> (rel_hot_q == (NUM_THREADS'(1) << rel_thread)))
   `ADC_NEVER(JoinSemMoved, join_alive && (join_sem != pend_sem_q[join_thread]))
   `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped_q[rel_thread]))
