@@ -281,7 +281,7 @@ module fv_trk
     end
   end
 
-  // Heads that are finished, with no re-tag into their domain pending
+  // Finished heads, and those held back by an older pending re-tag into their domain
   thread_mask_t finished_head;
   thread_mask_t held_back;
 
@@ -292,20 +292,50 @@ module fv_trk
       held_back[t] = 1'b0;
       for (int p = 0; p < NUM_THREADS; p++) begin
         if ((p != t) && entry_pending(table_view[p])
-            && (table_view[p].retag_domain == effective_domain(table_view[t]))) begin
+            && (table_view[p].retag_domain == effective_domain(table_view[t]))
+            && stamp_older(table_view[p].stamp, table_view[t].stamp)) begin
           held_back[t] = 1'b1;
         end
       end
     end
   end
 
-  // Cycles each releasable head has waited with the output ready
+  // Heads whose commit waits for the inserter: a re-tag that will be handed to it (an older
+  // packet is linked in the target domain), or a head whose list the inserter holds. The hold
+  // is read inside the tracker because no port shows it.
+  hold_t        insert_hold;
+  hold_t        flush_hold;
+  thread_mask_t via_inserter;
+
+  assign insert_hold = u_trk.hold_insert;
+  assign flush_hold  = u_trk.hold_flush;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      via_inserter[t] = insert_hold.valid && ((insert_hold.domain == table_view[t].domain) ||
+          (insert_hold.domain == effective_domain(table_view[t])));
+      for (int p = 0; p < NUM_THREADS; p++) begin
+        if ((p != t) && table_view[t].retag && table_view[p].linked
+            && (table_view[p].domain == table_view[t].retag_domain)
+            && stamp_older(table_view[p].stamp, table_view[t].stamp)) begin
+          via_inserter[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Cycles each releasable head has waited with the output ready. A flush or an inserter wait
+  // starts the count again, and a cycle with an expiry input is not counted, because the
+  // bound allows one cycle per expiry.
   logic [WAIT_W-1:0] wait_q[NUM_THREADS];
 
   always @(posedge clk_i) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (!rst_ni || !(finished_head[t] && !held_back[t] && rel_ready_i)) begin
+      if (!rst_ni || !(finished_head[t] && !held_back[t] && !via_inserter[t] && rel_ready_i)
+          || flush_hold.valid) begin
         wait_q[t] <= '0;
+      end else if (expire_valid_i) begin
+        wait_q[t] <= wait_q[t];
       end else if (wait_q[t] <= WAIT_W'(PROGRESS_BOUND)) begin
         wait_q[t] <= wait_q[t] + 1'b1;
       end

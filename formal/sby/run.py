@@ -30,7 +30,7 @@ TASKS = [
 ]
 
 # Tasks that take minutes
-LONG = {("trk.sby", "retag"), ("trk.sby", "expiry")}
+LONG = {("trk.sby", "retag"), ("trk.sby", "expiry"), ("trk.sby", "progress_domains")}
 
 
 def stop(proc, workdir):

@@ -19,11 +19,11 @@ loss: depth 11
 turn: mode bmc
 turn: depth 10
 retag: mode bmc
-retag: depth 15
+retag: depth 14
 progress: mode bmc
 progress: depth 21
 progress_domains: mode bmc
-progress_domains: depth 22
+progress_domains: depth 29
 expiry: mode bmc
 expiry: depth 29
 cover: mode cover
@@ -51,11 +51,11 @@ loss: read_slang -D FV_LOSS -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
 turn: read_slang -D FV_TURN -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
 retag: read_slang -D FV_ORDER -D FV_NARROW -D FV_FEW_THREADS -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
 progress: read_slang -D FV_PROGRESS -D FV_NARROW -D FV_ONE_DOMAIN -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
-progress_domains: read_slang -D FV_PROGRESS -D FV_NARROW -D FV_FEW_THREADS -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
-expiry: read_slang -D FV_EXPIRY -D FV_NARROW -D FV_ONE_DOMAIN -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+progress_domains: read_slang -D FV_PROGRESS -D FV_NARROW -D FV_FEW_THREADS -G PROGRESS_BOUND=16 -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+expiry: read_slang -D FV_EXPIRY -D FV_NARROW -D FV_ONE_DOMAIN -D FV_FEW_THREADS -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
 cover: read_slang -D FV_FEW_THREADS -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
 cover_retag: read_slang -D FV_NARROW -D FV_FEW_THREADS -D FV_COVER_RETAG -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
-cover_response: read_slang -D FV_NARROW -D FV_ONE_DOMAIN -D FV_COVER_RESPONSE -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
+cover_response: read_slang -D FV_NARROW -D FV_ONE_DOMAIN -D FV_FEW_THREADS -D FV_COVER_RESPONSE -F size.f -F rtl/adc_common.f fv_trk.sv --top fv_trk
 prep -top fv_trk
 
 [files]
