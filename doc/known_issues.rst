@@ -98,32 +98,10 @@ Missed targets
 Failing tests
 -------------
 
-These tests stay in their lists and are named in ``dv/known_fails.txt``,
-so that they run in every CI run without failing it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``make formal``, task ``trk progress_domains``
-     - The head progress check fails in step 21 in the narrowed
-       environment with 4 threads and all 4 domains. In the trace, the
-       head of domain 2 (stamp 13) finishes in step 12 with a re-tag into
-       domain 0, where a younger packet (stamp 15) is linked. It is not
-       committed by step 21, with ``rel_ready_i`` high and no other
-       packet's re-tag into domain 0 pending, while the younger packet
-       leaves domain 0 by its own re-tag and a third packet is linked
-       there. A trial run without passes showed the same pattern, and
-       there the head was committed 8 cycles after it finished, four
-       cycles after the younger packet had left the target domain. The bound of 8 cycles is the harness's
-       own and tighter than the specification's 2 x ``NUM_THREADS`` + 8
-       (40 at this size), which no bounded run reaches within the time
-       limit. The specification's bound also leaves out a head whose
-       own re-tag waits for the inserter, which may be the case here
-       (Design weaknesses). The same check in one domain, without
-       re-tags, passes to depth 21.
+No test is listed in ``dv/known_fails.txt`` at present. The formal task
+``trk progress_domains`` was listed until its harness left out the same
+heads as the stated bound (Design weaknesses). It now passes with the
+bound of 16 cycles that the stated bound gives for 4 threads.
 
 Verification not yet done
 -------------------------
@@ -160,20 +138,31 @@ Verification not yet done
        the full environment are shallow: order and loss run to 11 steps,
        turn to 10 and semaphore ownership to 11, while the first release
        comes in step 10, so they see only the first commits. The deeper
-       tasks (re-tag hold to 15 steps, head progress to 21 and 22,
+       tasks (re-tag hold to 14 steps, head progress to 21 and 29,
        expiry to 29) assume that the output is always ready, that no
        register release or second completion port is used, that a
        completion names a running thread and that data fields are zero,
-       and some of them use only 4 threads or one domain
-       (``formal/sby/README.rst``, Environment). What they prove holds
-       only for the traces those assumptions leave. A planted fault that
-       disables the re-tag hold fails the ``retag`` task in step 13, but
-       the hold itself is checked only in that narrowed environment with
-       4 threads, to 15 steps. The expiry and head progress tasks end in the first
-       or second step in which their bound can be broken, so they check
-       only responses that start in the earliest one or two cycles
-       possible (an expiry armed in step 12, a head waiting from step
-       11 or 12).
+       and some of them use only 4 threads or one domain, the expiry
+       task both (``formal/sby/README.rst``, Environment). What they
+       prove holds only for the traces those assumptions leave. A
+       planted fault that disables the re-tag hold fails the ``retag``
+       task in step 13, but the hold itself is checked only in that
+       narrowed environment with 4 threads, and only in step 13, the
+       first step in which a head can be held, because depth 15 no
+       longer finishes within the time limit on the current release
+       engine. The expiry and head progress tasks end in the first
+       step in which their bound can be broken, so they check only
+       responses that start in the earliest cycle possible (an expiry
+       armed in step 12, a head waiting from step 12).
+   * - The formal tasks have not been timed on an idle machine, and the
+       semaphore tasks were not run on the current RTL.
+     - The last run of the ten tracker tasks (``make formal JOBS=8``)
+       passed at a load average of 50 to 80 on 8 cores, with the
+       slowest tasks at 424 s (``expiry``) and 422 s (``retag``) against
+       the limit of 900 s. We expect less than 400 s per task on an idle
+       machine but have not measured it. ``sem owner`` and ``sem cover``
+       end in an elaboration error of ``adc_sem`` at 4 threads, so
+       ``make formal`` fails until that is fixed.
    * - The Murphi pipeline model with the retry of a lost mask
        candidate has not been checked in full.
      - ``make model`` on a machine at a load average of about 45 stopped
@@ -287,8 +276,9 @@ Design weaknesses
        The bound of the specification (Release engine) leaves out both
        cases. ``HeadProgress`` leaves out the first and still checks
        the second, which has not fired in any run so far. The formal
-       task ``trk progress_domains`` fails on a head with a re-tag
-       (Failing tests).
+       progress tasks leave out both, so they say nothing about these
+       heads. Before they did, ``trk progress_domains`` failed on a head
+       whose own re-tag waited for the inserter.
    * - A re-tagged successor never chains, and a chain stops while a
        re-tag into its domain is pending.
      - Such packets take the mask path, about two cycles more. Order is

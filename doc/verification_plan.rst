@@ -805,13 +805,17 @@ that left its list without moving to the re-tag inserter.
        not passed. Together these give the ordered-grant rule, because a
        thread that has passed stays passed while it runs.
    * - Progress
-     - A finished head, with no re-tag of another packet into its
-       effective domain pending, is committed within ``PROGRESS_BOUND``
-       cycles while ``rel_ready_i`` stays high (8 in the proof, 2 x
-       ``NUM_THREADS`` + 8 in simulation, where the cycle after each
-       expiry input is not counted). The done successor of an expiring
-       head is committed within 16 cycles of the expiry input while
-       ``rel_ready_i`` is high and no re-tag into its domain is pending.
+     - A finished head is committed within ``PROGRESS_BOUND`` cycles
+       while ``rel_ready_i`` stays high, no older packet's re-tag into
+       its effective domain is pending, its commit does not wait for the
+       re-tag inserter and no flush runs. In the proof a cycle with an
+       expiry input is not counted, and the bound is 8 in one domain and
+       16 (2 x 4 + 8, with 4 threads in use) in four domains. In
+       simulation it is 2 x ``NUM_THREADS`` + 8, where the cycle after
+       each expiry input is not counted. The done successor of an
+       expiring head is committed within 16 cycles of the expiry input
+       while ``rel_ready_i`` is high and no older re-tag into its domain
+       is pending.
 
 The proofs are bounded. The tracker runs with 4 cores of 4 threads (the
 fewest threads it builds with) and 4 domains, so its domain table is
@@ -853,7 +857,7 @@ assumptions is also reachable without them.
    * - ``trk retag``
      - Order, with the re-tag hold
      - narrowed, 4 threads
-     - 15
+     - 14
    * - ``trk progress``
      - Progress of a finished head
      - narrowed, one domain
@@ -861,10 +865,10 @@ assumptions is also reachable without them.
    * - ``trk progress_domains``
      - Progress of a finished head
      - narrowed, 4 threads
-     - 22 (fails in step 21, listed in ``dv/known_fails.txt``)
+     - 29
    * - ``trk expiry``
      - Progress after an expiry
-     - narrowed, one domain
+     - narrowed, one domain, 4 threads
      - 29
    * - ``sem owner``
      - Exclusive ownership (grants)
