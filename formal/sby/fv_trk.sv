@@ -301,7 +301,8 @@ module fv_trk
   end
 
   // Heads whose commit waits for the inserter: a re-tag that will be handed to it (an older
-  // packet is linked in the target domain), or a head whose list the inserter holds. The hold
+  // packet without a pending re-tag is linked in the target domain, as the release query
+  // counts it), or a head whose list the inserter holds. The hold
   // is read inside the tracker because no port shows it.
   hold_t        insert_hold;
   hold_t        flush_hold;
@@ -316,7 +317,7 @@ module fv_trk
           (insert_hold.domain == effective_domain(table_view[t])));
       for (int p = 0; p < NUM_THREADS; p++) begin
         if ((p != t) && table_view[t].retag && table_view[p].linked
-            && (table_view[p].domain == table_view[t].retag_domain)
+            && !entry_pending(table_view[p]) && (table_view[p].domain == table_view[t].retag_domain)
             && stamp_older(table_view[p].stamp, table_view[t].stamp)) begin
           via_inserter[t] = 1'b1;
         end
