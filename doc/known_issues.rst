@@ -138,7 +138,7 @@ Verification not yet done
        the full environment are shallow: order and loss run to 11 steps,
        turn to 10 and semaphore ownership to 11, while the first release
        comes in step 10, so they see only the first commits. The deeper
-       tasks (re-tag hold to 14 steps, head progress to 21 and 29,
+       tasks (re-tag hold to 14 steps, head progress to 21 and 30,
        expiry to 29) assume that the output is always ready, that no
        register release or second completion port is used, that a
        completion names a running thread and that data fields are zero,
@@ -151,9 +151,12 @@ Verification not yet done
        first step in which a head can be held, because depth 15 no
        longer finishes within the time limit on the current release
        engine. The expiry and head progress tasks end in the first
-       step in which their bound can be broken, so they check only
-       responses that start in the earliest cycle possible (an expiry
-       armed in step 12, a head waiting from step 12).
+       step in which their bound can be broken, or one step later, so
+       they check only responses that start in the earliest one or two
+       cycles possible (an expiry armed in step 12, a head waiting from
+       step 12 or 13). With the mask path disabled in a copy of the
+       RTL, the bound of 16 is first broken in step 29, which is why
+       the four-domain task runs to depth 30.
    * - The formal tasks have not been timed on an idle machine, and the
        semaphore tasks were not run on the current RTL.
      - The last run of the ten tracker tasks (``make formal JOBS=8``)

@@ -865,7 +865,7 @@ assumptions is also reachable without them.
    * - ``trk progress_domains``
      - Progress of a finished head
      - narrowed, 4 threads
-     - 29
+     - 30
    * - ``trk expiry``
      - Progress after an expiry
      - narrowed, one domain, 4 threads

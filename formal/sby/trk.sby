@@ -23,7 +23,7 @@ retag: depth 14
 progress: mode bmc
 progress: depth 21
 progress_domains: mode bmc
-progress_domains: depth 29
+progress_domains: depth 30
 expiry: mode bmc
 expiry: depth 29
 cover: mode cover
