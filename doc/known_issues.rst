@@ -160,9 +160,10 @@ Verification not yet done
    * - The formal tasks have not been timed on an idle machine, and the
        semaphore tasks were not run on the current RTL.
      - The last run of the ten tracker tasks (``make formal JOBS=8``)
-       passed at a load average of 50 to 80 on 8 cores, with the
-       slowest tasks at 424 s (``expiry``) and 422 s (``retag``) against
-       the limit of 900 s. We expect less than 400 s per task on an idle
+       passed at a load average of 57 to 72 on 8 cores, with the
+       slowest tasks at 240 s (``progress_domains``) and 172 s
+       (``expiry``) against the limit of 900 s. An earlier run at a
+       load of 50 to 80 took up to 424 s per task. We expect less than 400 s per task on an idle
        machine but have not measured it. ``sem owner`` and ``sem cover``
        end in an elaboration error of ``adc_sem`` at 4 threads, so
        ``make formal`` fails until that is fixed.
