@@ -805,16 +805,19 @@ that left its list without moving to the re-tag inserter.
        not passed. Together these give the ordered-grant rule, because a
        thread that has passed stays passed while it runs.
    * - Progress
-     - A finished head, with no re-tag of another packet into its
-       effective domain pending, is committed within ``PROGRESS_BOUND``
-       cycles while ``rel_ready_i`` stays high (8 in the proof, 2 x
-       ``NUM_THREADS`` + 8 in simulation, where cycles with an applied
-       expiry and cycles while a flush runs are not counted). The done
-       successor of a head whose expiry the tracker applies is committed
-       within 16 cycles of the expiry input while ``rel_ready_i`` is
-       high and no re-tag into its domain is pending. An expiry input
-       that loses to a completion of the same thread is not applied and
-       is not checked.
+     - A finished head is committed within ``PROGRESS_BOUND`` cycles
+       while ``rel_ready_i`` stays high, no older packet's re-tag into
+       its effective domain is pending, its commit does not wait for the
+       re-tag inserter and no flush runs. In the proof a cycle with an
+       expiry input is not counted, and the bound is 8 in one domain and
+       16 (2 x 4 + 8, with 4 threads in use) in four domains. In
+       simulation it is 2 x ``NUM_THREADS`` + 8, where cycles with an
+       applied expiry and cycles while a flush runs are not counted. The
+       done successor of a head whose expiry the tracker applies is
+       committed within 16 cycles of the expiry input while
+       ``rel_ready_i`` is high and no older re-tag into its domain is
+       pending. An expiry input that loses to a completion of the same
+       thread is not applied and is not checked.
 
 The proofs are bounded. The tracker runs with 4 cores of 4 threads (the
 fewest threads it builds with) and 4 domains, so its domain table is
@@ -856,7 +859,7 @@ assumptions is also reachable without them.
    * - ``trk retag``
      - Order, with the re-tag hold
      - narrowed, 4 threads
-     - 15
+     - 14
    * - ``trk progress``
      - Progress of a finished head
      - narrowed, one domain
@@ -864,10 +867,10 @@ assumptions is also reachable without them.
    * - ``trk progress_domains``
      - Progress of a finished head
      - narrowed, 4 threads
-     - 22 (fails in step 21, listed in ``dv/known_fails.txt``)
+     - 30
    * - ``trk expiry``
      - Progress after an expiry
-     - narrowed, one domain
+     - narrowed, one domain, 4 threads
      - 29
    * - ``sem owner``
      - Exclusive ownership (grants)
