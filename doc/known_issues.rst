@@ -16,103 +16,32 @@ Missed targets
      - Reason
    * - The clock of 2.08 ns is not met at the slow corner.
      - ``make synth`` times the full design of both builds. Setup and
-       hold at the fast corner pass. Setup at the slow corner fails by
-       151.3 ps (ingress) and 193.8 ps (egress), against 257.5 ps and
-       128.1 ps before this round of timing work. The worst ingress
-       paths run from the completion intake's register
-       (``g_port[*].u_cmp.data_q``) into the thread table and into the
-       shared-path register of the release engine. The worst egress
-       paths run from the semaphore unit's request register
-       (``req_q``) into its pending flags (``pend_q``), a net that fans
-       out to every thread. Neither path has had a round of changes
-       yet. The paths that had their rounds now pass in the full
-       design or in the unit alone: the link stage (+229 ps, tracker
-       alone), the dispatcher's pick (+131 ps, full design), the
-       semaphore unit's unlink and append paths (clear of the 500
-       worst endpoints, unit alone), the re-tag inserter's domain into
-       the free-thread set (gone from the worst endpoints). Syntheses
-       moved single path groups by up to 270 ps after small RTL changes
-       elsewhere, so unit-alone figures only rank changes roughly. The
-       next step is a one-hot copy of the completion register's thread
-       in ``adc_trk_cmp`` and a registered, decoded request thread in
-       the semaphore unit. No path was fixed by relaxing the clock.
-   * - The semaphore unit's second timing round is measured only in
-       the unit alone.
-     - The join picker and the grant stage were changed for the worst
-       semaphore paths of the full synthesis (see the Synthesis section
-       of ``doc/semaphores.rst``). Each change was measured with
-       ``make synth-unit UNIT=adc_sem``, where those paths already had
-       positive slack and an untouched path moved by 70 ps between runs.
-       ``make synth`` was not rerun, so the full-design slack after the
-       round is not known. The egress paths from the table into the
-       pending states (-93.0 ps) and their parity flags (-76.9 ps), and
-       the join picker's decode of its taken index (-90.3 ps), had no
-       change of their own. The owed-grant picker was also tried with
-       its taken and kept picks side by side, for the egress path into
-       its registers (-107.2 ps). Its tests passed, but the unit alone
-       then failed by 127.7 ps on the unlink's writes of the next
-       pointers, so the change was not kept. The Murphi model was not
-       rerun, because the changes keep the order of requests, turns and
-       ends (the unit testbench's logs match the previous RTL line for
-       line).
-   * - The order tracker alone does not keep its slack over 50 ps in
-       every synthesis at the slow corner.
-     - Every candidate register of the release engine now keeps a
-       one-hot copy of its thread for the busy mask and the table
-       selects, and the head and unlink checks of the commit are
-       compared against every source before the source is known. The
-       tracker alone was synthesized with and without the second change,
-       in the ingress build and, from the same file list, with the
-       tracker's build parameter set to egress (results below, in ps). The worst path of the low runs
-       goes from the thread of a completion register through its
-       thread-table lookup, the completion accept and the expiry's race
-       check into the shared-path register and its one-hot copy. The
-       completion register has no one-hot copy of its thread yet. That
-       path moved by about 270 ps between runs in which its logic did
-       not change, so a single run does not rank the two versions.
-
-       .. list-table::
-          :header-rows: 1
-
-          * - Build
-            - One-hot copies
-            - Also source compares
-          * - Ingress
-            - +2.0
-            - -139.0
-          * - Egress parameter
-            - -241.5
-            - +53.9
-
-       The second change shortens the worst tracker path of the last
-       full egress synthesis (-316.5), from the parity check of the
-       record RAM through the commit's source into the direct
-       registers, which a run of the tracker alone does not show. In
-       the +2.0 run the worst path is the domain table's write address,
-       and in the +53.9 run a thread-table entry. The release engine's
-       own worst path in those runs is the shared-path register at
-       +90.2 and +71.3. The full design synthesized with these changes
-       gives the figures of the entry above.
-
-       The tracker alone was synthesized three times more in the ingress
-       build. The previous RTL gave -139.0 again, so a run repeats
-       exactly. The first version of the retry (tracker chapter,
-       Progress bound) gave -254.7, on the same path from the
-       completion register into the shared-path register's one-hot
-       copy. The final version, with the retry selected after the
-       round-robin arbiter and the candidate registers in their own
-       module, gave +130.6. Its worst path runs from the shared-path
-       commit register through the busy mask and the pick into the
-       pick register, and no path from a completion register is among
-       its 500 worst endpoints. The full ingress design with the final
-       version gave -169.5 at the slow corner, with 107 failing
-       endpoints: 96 in the error log from the APB address input, 8 in
-       the thread table from the registered expiry thread and 3 from
-       the inserter's hold. No endpoint of the release engine fails
-       there (worst +29.0, the pick register's one-hot copy from the
-       registered expiry thread), and no path from a completion
-       register is among the 500 worst endpoints. The egress build was
-       not synthesized.
+       hold at the fast corner pass. On the current RTL, setup at the
+       slow corner fails by 188.7 ps (ingress) and 136.1 ps (egress),
+       against 151.3 ps and 193.8 ps in the previous synthesis. The
+       paths that failed there were changed and are gone from the
+       failing endpoints: the completion intake into the thread table
+       and the shared-path register (one-hot hit vector, stamp compared
+       one stage earlier), and the semaphore unit's request register
+       into its pending flags (registered one-hot request thread). The
+       failing paths now are, in ingress, the APB address and enable
+       inputs into the register block's counters (-188.7, 40 endpoints)
+       and the error log's entries (-106.5, 258 endpoints), the record
+       RAM's read through the commit into the release skid (-151.8) and
+       into the enqueue arbiter's store (-65.5), and the semaphore
+       join picker (-95.5); in egress, the semaphore join picker
+       (-136.1), the owed-grant thread (-78.4), the grant head from the
+       table (-75.1) and the re-tag inserter's domain hold into the
+       enqueue arbiter (-46.4). The APB input paths have had no change
+       yet. The join picker and the grant stage had two rounds (their
+       worst paths moved from -247.1 to -95.5 and -136.1), The
+       record RAM path into the enqueue arbiter, which had more than
+       77 ps of slack before the release engine's retry and -232.5 ps in
+       the first synthesis after it, had one round (the arbiter's late
+       select). Syntheses moved
+       single path groups by up to 400 ps after small RTL changes
+       elsewhere, so unit-alone runs only rank changes roughly. No path
+       was fixed by relaxing the clock.
 
 Failing tests
 -------------
@@ -198,14 +127,18 @@ Verification not yet done
        end in an elaboration error of ``adc_sem`` at 4 threads, so
        ``make formal`` fails until that is fixed.
    * - The Murphi pipeline model with the retry of a lost mask
-       candidate has not been checked in full.
-     - ``make model`` on a machine at a load average of about 45 stopped
-       both models at ``MODEL_TIMEOUT`` (1,200 s), the pipeline model
-       after at least 400,000 states without an error. The figures are
-       in the models' README. The limit was not raised, and a run on an
-       idle machine is still to be made. The model's progress check is a
+       candidate has not passed ``make model`` within its time limit.
+     - The model was generated and compiled as ``make model`` does and
+       run by hand with four verifier threads on the shared machine (load
+       average about 35). It finished with no error after 3,757,722
+       states in 2,293 s, past the 1,200 s of ``MODEL_TIMEOUT``. In the
+       last ``make model`` run the message model passed (3,882,889
+       states, 158 s), and the pipeline model was stopped by hand while
+       the machine ran a CI run and a synthesis. A run on an idle
+       machine is still to be made. The model's progress check is a
        drain check and keeps no wait count for each finished head, so
-       the bound of the tracker chapter rests on simulation.
+       the bound of the tracker chapter rests on simulation and on the
+       bounded formal tasks.
    * - An insertion into the domain of a waiting retry is reached only
        at full size, and only behind the retried head.
      - ``tb_trk retry_insert`` re-tags younger packets into the domains
@@ -251,13 +184,12 @@ Verification not yet done
        no memory macro is placed, while the full design has 12
        (ingress) and 14 (egress). The full-size floorplan with macros
        has not been laid out.
-   * - The egress layout figures in the README predate the latest
-       dispatcher, semaphore unit and register changes.
-     - The egress layout was measured on the RTL before those changes
-       were merged and could not be repeated in time (a layout took
-       about 50 minutes per build on the shared machine). Its synthesis
-       estimate at the slow corner moved from -26.3 to -19.2 ps. The
-       ingress layout was run again on the current RTL.
+   * - The layout figures in the README predate the current RTL.
+     - Both layouts were made before the release engine's retry, the
+       completion intake, semaphore and enqueue arbiter timing changes
+       and the revoke fix, and were not repeated (a layout took about 50
+       minutes per build on the shared machine). The gate-level runs of
+       ``make gate`` were not repeated either.
    * - Gate-level runs are functional only.
      - They use the typical-corner cell models with ``-nospecify`` and
        no back-annotated delays, so timing rests on the layout's static
@@ -303,27 +235,6 @@ Verification not yet done
        only gates threads that are armed, and arming is reset with it.
        No test can see it, and the equivalence check could not pair the
        registers. This is one of the two waivers allowed.
-   * - The enqueue arbiter's late select has been timed in the unit
-       alone only.
-     - The full synthesis was not run again after the change, so its
-       effect on the egress paths from the tracker's record RAM into
-       ``u_enq`` is not known. The arbiter alone was synthesized in the
-       egress build with the release ports constrained to arrive late.
-       With releases at 1,450 ps the old arbiter fails by 21.8 ps and
-       the new one passes by 15.5 ps, and at 1,650 ps the new one still
-       passes by 21.7 ps. Its remaining depth from ``rel_valid_i`` is the
-       write enable of a store entry, which fans out to 120 registers.
-       In the same unit run with the normal input delays, the worst
-       register path (read pointer to upper record) went from over
-       600 ps of slack to 169.9 ps.
-
-Design weaknesses
------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
    * - Issue
      - Reason
    * - A flush can release drops of a domain ahead of an older packet

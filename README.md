@@ -79,8 +79,8 @@ in every configuration (`sw/adc_regs.h`, interface document, section Registers).
 Each figure below was measured by the make target named beside it, on the team simulator with
 the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`, on the RTL after the timing work
 (delayed link write, dispatcher pick one cycle ahead, release engine and semaphore changes).
-The first four rows were measured again after the retry of the release engine's progress bound,
-the million-packet run was not.
+The first four rows were measured again on the current RTL (release engine with the retry of a
+lost candidate, the progress bound of the specification), the million-packet run was not.
 
 | Target | Required | Measured | Make target (test) |
 |---|---|---|---|
@@ -93,20 +93,19 @@ the million-packet run was not.
 `make test` runs the same long test with 20,000 packets. `make test-long` is not part of CI.
 
 Synthesis and timing of the full-size design, from `make synth` (slow corner RVT SS, fast corner
-FF, 2.08 ns), after the timing work on the tracker's link stage, release engine and re-tag
-inserter, the dispatcher and the semaphore unit:
+FF, 2.08 ns), on the current RTL:
 
 | Build | Setup, slow corner | Setup, fast corner | Hold, fast corner | Cells | Flops | Macros | Area |
 |---|---|---|---|---|---|---|---|
-| ingress | -151.3 ps | +793.8 ps | +7.0 ps | 416,508 | 56,926 | 14 | 63,899 um2 |
-| egress | -193.8 ps | +799.4 ps | +5.9 ps | 418,132 | 57,814 | 16 | 65,064 um2 |
+| ingress | -188.7 ps | +689.6 ps | +7.1 ps | 422,530 | 59,171 | 14 | 65,380 um2 |
+| egress | -136.1 ps | +772.4 ps | +7.1 ps | 429,389 | 60,040 | 16 | 66,626 um2 |
 
-The slow corner still misses the clock, in ingress from the completion intake's registers into
-the tracker's thread table, and in egress from the semaphore unit's request register into its
-pending flags. The paths and the work left are listed in `doc/known_issues.rst`. The dispatcher
-and the link stage, which failed before, now have margin (at least +131 ps and +229 ps in the
-runs listed there). Moving the semaphore unit's sequence numbers into a RAM removed about 8,000
-flops, which with the other changes took the flop count from 62,293 to 56,926 (ingress).
+The slow corner still misses the clock. The paths that failed in the previous synthesis (the
+completion intake into the tracker's thread table, the semaphore unit's request register into
+its pending flags) now pass. The worst paths now run from the APB inputs into the register
+block's counters and the error log (ingress), through the semaphore unit's join picker (both
+builds), and from the tracker's record RAM through the release commit (ingress). They and the
+work left are listed in `doc/known_issues.rst`.
 
 ## Verification results
 
@@ -115,8 +114,8 @@ flops, which with the other changes took the flop count from 62,293 to 56,926 (i
 | Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` | `make test` |
 | Line and branch coverage, Verilator | egress 98.9% of lines, 98.3% of branches; the stage fails as a whole (see `doc/known_issues.rst`) and is not yet in CI | `make coverage` |
 | Formal proofs (bounded, sizes and depths in `formal/sby/README.rst`) | 11 of 12 tasks pass and one listed known failure fails: tracker order and loss to 11 steps, turn to 10, re-tag hold to 15, head progress to 21 in one domain (to 22 over four domains fails in step 21, listed), expiry bound to 29, three reachability covers to 14 and 15; semaphore ownership to 11, cover to 12 (9.7 minutes at `JOBS=2` on a loaded machine) | `make formal` |
-| Planted faults | 30 rows: 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
-| Ordering protocol models | the pipeline model with the retry of a lost mask candidate has not finished: both models stopped at the 1,200 s limit on a heavily loaded machine, the pipeline model after at least 400,000 states without an error (see `formal/murphi/README.rst`); the version before the retry passed with 3,632,143 states | `make model` |
+| Planted faults | 30 rows: 27 killed, 2 proved equivalent with eqy (m10, m34), 1 waived (m02) | `make mutants` |
+| Ordering protocol models | message model: 3,882,889 states, no error, 158 s; pipeline model with the retry: 3,757,722 states, no error, in 2,293 s of a run by hand with four verifier threads on a loaded machine, past the 1,200 s limit of the target, so `make model` has not passed on it yet (see `formal/murphi/README.rst`) | `make model` |
 
 ## Layout
 
@@ -130,8 +129,9 @@ synthesis constraints `syn/adc.sdc` (2.08 ns, separate minimum and maximum delay
 port), and is timed after extraction at the slow (WC, RVT SS) and fast (BC, RVT FF) corners.
 
 Results of the layout, run as `make pnr-synth-BUILD` and then `make pnr-layout-BUILD` (the two
-steps of `make pnr-BUILD`) and printed by `pnr/figures.py`. The egress row was measured before
-the latest dispatcher, semaphore unit and register changes (see `doc/known_issues.rst`). Cells and area are counted after
+steps of `make pnr-BUILD`) and printed by `pnr/figures.py`. Both rows were measured on an earlier
+RTL, before the release engine's retry and the last timing changes, and were not repeated (see
+`doc/known_issues.rst`). Cells and area are counted after
 layout, without tap and fill cells, and slack is in ps.
 
 | Build | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets |
@@ -139,7 +139,7 @@ layout, without tap and fill cells, and slack is in ps.
 | ingress | 107,771 | 15,198 um2 | 56.2% | +228.0 | +40.6 | +906.8 | +15.4 | 0 | 0 |
 | egress | 117,527 | 16,753 um2 | 56.2% | +242.0 | +48.0 | +915.4 | +21.6 | 0 | 0 |
 
-`make gate` passes for both builds on the current RTL. The synthesized reduced netlist leaves
+`make gate` passed for both builds on that earlier RTL and was not repeated. The synthesized reduced netlist leaves
 reset with every control output known when started from X, and it passes the `smoke` test
 against the reference model. The equivalence check of the routed netlists (`make lec-BUILD`,
 part of `make pnr`) has not passed yet. `make pnr` and `make gate` are not part of CI.
