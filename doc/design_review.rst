@@ -557,10 +557,13 @@ worked through and nothing was found.
      - low
      - Partly done. The pipeline model has the retry register and the
        new commit order, but its progress check is still the drain
-       check, with no wait count for each head. The verification plan
-       states that the formal task checks a bound of 8 cycles in a
-       narrowed environment, so the bound of 2 x NUM_THREADS + 8 rests
-       on simulation with ``HeadProgress``.
-     - ``make model`` (not yet run to the end, Known issues), ``make
-       formal`` (task ``trk progress``), ``HeadProgress`` in every
-       simulation
+       check, with no wait count for each head. The formal task
+       ``trk progress_domains`` now checks the stated bound at its own
+       size (16 cycles with 4 threads in use, four domains) to depth 30,
+       where a planted fault that disables the mask path breaks it in
+       step 29. At full size the bound rests on simulation with
+       ``HeadProgress``.
+     - ``make formal`` (tasks ``trk progress`` and ``trk
+       progress_domains``), ``HeadProgress`` in every simulation, and
+       the pipeline model run by hand to its end without an error
+       (Known issues)
