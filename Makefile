@@ -12,7 +12,11 @@ VERILATOR ?= verilator
 SLANG ?= slang
 
 VL_WARN := -Wall
-VL_BUILD := $(VERILATOR) --binary --timing --assert $(VL_WARN) -Wno-fatal \
+# Loops of more than VL_UNROLL iterations are kept as loops. Unrolled loops over the threads or
+# cores, with every function they call inlined into the test coroutine, made the generated C++
+# about ten times larger (the tracker's unit testbench compiled for 20 minutes and more).
+VL_UNROLL ?= 8
+VL_BUILD := $(VERILATOR) --binary --timing --assert $(VL_WARN) -Wno-fatal --unroll-count $(VL_UNROLL) \
   --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv/tb \
   -F rtl/adc_common.f +define+{define} +define+ADC_TB_PART_{folder} -F {bench} --top {top} \
   -Mdir {work}/obj -o sim -j 4 --output-split 3000 --output-split-cfuncs 3000 -CFLAGS {optimize}
@@ -49,13 +53,9 @@ test:
 
 # Line, branch and functional coverage of the unit and top-level tests under Verilator, per build.
 # The top-level tests are compiled in parts (dv/tb/adc_tb_parts.svh), one image per part and build.
-# Loops of more than COV_UNROLL iterations are kept as loops. Unrolled loops over the threads or
-# cores, with every function they call inlined into the test coroutine, made the generated C++
-# about ten times larger (the tracker's unit testbench at the reduced size compiled for 20 minutes).
 COV_LISTS := dv/unit/tests.txt dv/tb/tests_verilator.txt
 COV_OPTIMIZE ?= -O1
-COV_UNROLL ?= 8
-VL_COV_BUILD := $(VL_BUILD) --unroll-count $(COV_UNROLL) --coverage-line --coverage-user dv/cov/testbench.vlt \
+VL_COV_BUILD := $(VL_BUILD) --coverage-line --coverage-user dv/cov/testbench.vlt \
   -CFLAGS $(COV_OPTIMIZE)
 VL_COV_RUN := $(VL_RUN) +verilator+coverage+file+{work}/{test}.{seed}.dat
 

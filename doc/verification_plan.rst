@@ -553,8 +553,8 @@ Verilator also unrolls every loop of up to 64 iterations by default. In
 a testbench whose functions are all inlined, a loop over the threads or
 cores then becomes dozens of copies of its body, and the tracker's unit
 testbench at the reduced size (32 threads) produced 42 MB of C++, with
-a 12 MB coroutine, and took about 20 minutes to compile. The coverage
-build therefore passes ``--unroll-count 8`` (``COV_UNROLL``), which
+a 12 MB coroutine, and took about 20 minutes to compile. Every Verilator build, for the tests
+and for coverage, therefore passes ``--unroll-count 8`` (``VL_UNROLL``), which
 brought the same testbench to 7 MB and the dispatcher's unit testbench
 at full size from 40 MB to 4 MB. Loops that are not unrolled run as C++
 loops with the same coverage points, and the egress figures of the run
