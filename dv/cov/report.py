@@ -78,7 +78,7 @@ def check_run(out, entry, known):
     with open(log, encoding="utf-8", errors="replace") as handle:
         output = handle.read().split("\n", 1)[-1]
     good, reason = run_tests.verdict(entry, 0, output)
-    if good or name in known:
+    if good or run_tests.listed(name, known):
         return ""
     return f"{name}: {reason} ({log})"
 
@@ -97,10 +97,10 @@ def coverage_files(out, lists, known):
             if problem:
                 problems.append(problem)
             elif os.path.isfile(name) and os.path.getsize(name) > 0:
-                if test in known:
+                if run_tests.listed(test, known):
                     print(f"coverage of {test} counted (listed known failure whose run wrote its file)")
                 by_build[entry["build"]].append(name)
-            elif test in known:
+            elif run_tests.listed(test, known):
                 print(f"no coverage from {test} (listed known failure)")
             else:
                 problems.append(f"{test}: missing coverage file {name}")
