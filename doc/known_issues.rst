@@ -71,15 +71,6 @@ Verification not yet done
 
    * - Issue
      - Reason
-   * - ``make coverage`` is not in CI yet.
-     - Its last full run, at ``JOBS=3``, took 61 minutes of wall time
-       and 84 minutes of CPU time on the shared machine at a load of 30
-       to 50, and has not been timed on an idle machine, where we
-       expect 12 to 15 minutes. The report over that run failed only on
-       the timeout cover point, whose sampler was then corrected. With
-       the ``sems`` part rebuilt and rerun with the corrected sampler,
-       the report over the same runs passes, but a full run with it has
-       not been made (Coverage in the verification plan).
    * - The chain-limit and semaphore-queue cover points are inferred,
        not read from the design.
      - The tracker has no signal for a chained commit, so the sampler
@@ -116,16 +107,11 @@ Verification not yet done
        step 12 or 13). With the mask path disabled in a copy of the
        RTL, the bound of 16 is first broken in step 29, which is why
        the four-domain task runs to depth 30.
-   * - The formal tasks have not been timed on an idle machine, and the
-       semaphore tasks were not run on the current RTL.
-     - The last run of the ten tracker tasks (``make formal JOBS=8``)
-       passed at a load average of 57 to 72 on 8 cores, with the
-       slowest tasks at 240 s (``progress_domains``) and 172 s
-       (``expiry``) against the limit of 900 s. An earlier run at a
-       load of 50 to 80 took up to 424 s per task. We expect less than 400 s per task on an idle
-       machine but have not measured it. ``sem owner`` and ``sem cover``
-       end in an elaboration error of ``adc_sem`` at 4 threads, so
-       ``make formal`` fails until that is fixed.
+   * - The formal tasks have not been timed on an idle machine.
+     - The last run of all twelve tasks (``make formal JOBS=4``) passed
+       in 5.4 minutes while a coverage run shared the machine, with the
+       slowest task at 228 s (``progress_domains``) against the limit of
+       900 s.
    * - The Murphi pipeline model with the retry of a lost mask
        candidate has not passed ``make model`` within its time limit.
      - The model was generated and compiled as ``make model`` does and

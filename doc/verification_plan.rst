@@ -663,13 +663,14 @@ queue for those cycles.
 Results
 ~~~~~~~
 
-The figures below come from one run of ``make coverage`` at ``JOBS=3``
-on the shared machine, over 41 runs in the ingress build and 32 in the
+The figures below come from one run of ``make coverage`` at ``JOBS=4``
+on the current RTL, over 49 runs in the ingress build and 48 in the
 egress build (units and top level together), with 4 and 1 runs at the
-reduced sizes. Four runs listed in ``dv/known_fails.txt`` stopped at
-the ``HeadProgress`` assertion and left no coverage file. The other two
-listed runs (``random`` egress and ``malformed`` ingress) passed under
-Verilator and are counted.
+reduced sizes. The listed known failure ``tb_trk retry_insert`` (egress,
+seed 5) left no coverage file and is not counted. The report was run a
+second time over the same runs after it learned to match a known
+failure listed without its simulator, which is the only change between
+the two.
 
 .. list-table::
    :header-rows: 1
@@ -679,63 +680,28 @@ Verilator and are counted.
      - Lines
      - Branches
    * - Ingress
-     - 99.3% (2,351 of 2,368)
-     - 97.6% (2,658 of 2,724)
+     - 98.9% (2,499 of 2,527)
+     - 96.9% (2,813 of 2,902)
    * - Egress
-     - 98.9% (2,318 of 2,343)
-     - 98.3% (1,935 of 1,968)
+     - 99.4% (2,487 of 2,502)
+     - 98.2% (2,068 of 2,105)
    * - Ingress, reduced (information)
-     - 98.7% (1,802 of 1,826)
-     - 97.3% (721 of 741)
+     - 98.9% (1,941 of 1,963)
+     - 98.1% (785 of 800)
    * - Egress, reduced (information)
-     - 98.6% (1,074 of 1,089)
-     - 96.7% (380 of 393)
+     - 99.1% (1,155 of 1,166)
+     - 97.7% (418 of 428)
 
 No RTL file is excluded. Every cover point in ``dv/cov/cover_points.txt``
-and every RTL cover property is hit except the ones below, each listed
-with its reason in ``dv/cov/exclusions.txt``:
+and every RTL cover property is hit, except copies 1 to 8 in the ingress
+build, which has no multicast outcome (``dv/cov/exclusions.txt``).
 
-* copies 1 to 8 in the ingress build, which has no multicast outcome,
-* ``ERR_TAIL``, which no test provokes,
-* the RTL cover property ``CoverFlushEmpty`` (flush), which no test
-  reaches.
-
-Two points excluded in that run are reached now. ``reset_every_port``
-hits ``cg_reset.reset_by_load.every_port_x_heavy`` (three times) and
-``sem_four_ends`` hits ``FourEnds`` (once), as coverage images of the
-ingress build with only these two tests showed. They were not yet part
-of a full ``make coverage`` run.
-
-The tests ``parity_seq``, ``tail_error`` and ``flush_empty`` came later
-and are not in these figures. In a Verilator coverage run of the ingress
-error image on those tests alone, ``tail_error`` hit ``ERR_TAIL`` and
-``flush_empty`` hit ``CoverFlushEmpty``, twice each, and ``parity_seq``
-hit ``ERR_PARITY_SEM``, the parity grant status and the semaphore unit's
-``SeqParityGrant`` and ``SeqParityFree`` once each.
-
-In that run the timeout cover point (``cg_timeout_sem``) had no sample
-at all, because the sampler looked for the thread's semaphores when the
-error unit saw ``ERR_TIMEOUT``, and by then the semaphore checker had
-already revoked them. The sampler now notes them when the expiry
-reaches the tracker. The two images of the ``sems`` part were built
-again with that sampler and their 12 runs repeated, and the report over
-those runs together with the rest of the full run passes, with a
-timeout while holding an ordered semaphore hit 147 times in the
-ingress build and 50 times in the egress build. A full run with the
-new sampler has not been made yet.
-
-The run took 61 minutes of wall time and 84 minutes of CPU time (user
-and system) while the machine's load average stayed between 30 and 50
-from the other jobs on it, so each compile got a small share of a core.
-The builds took 54 minutes and the 79 runs 7. The slowest image was
-the ``errors`` part of the top level (24 minutes of wall time in that
-run), and the tracker's unit testbench at the reduced size took 4
-and 7 minutes (ingress and egress), against about 20 minutes before the
-unroll limit. The run was
-not repeated on an idle machine. The CPU time spread over 8 cores gives
-11 minutes, and we expect about 12 to 15 minutes of wall time there at
-``JOBS=3``, because the test coroutine of each top-level part is one
-file that a single compiler process takes.
+The run took 21 minutes of wall time and 95 minutes of CPU time while
+the formal proofs ran on the same 8 cores, and it has not been timed
+alone. Every Verilator build keeps loops of more than 8 iterations as
+loops. The slowest images were the top level's ``errors`` part (about
+14 minutes each build) and the tracker's unit testbench (about 7
+minutes).
 
 Beyond simulation
 -----------------

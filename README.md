@@ -112,8 +112,8 @@ work left are listed in `doc/known_issues.rst`.
 | Check | Result | Make target |
 |---|---|---|
 | Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` | `make test` |
-| Line and branch coverage, Verilator | egress 98.9% of lines, 98.3% of branches; the stage fails as a whole (see `doc/known_issues.rst`) and is not yet in CI | `make coverage` |
-| Formal proofs (bounded, sizes and depths in `formal/sby/README.rst`) | 11 of 12 tasks pass and one listed known failure fails: tracker order and loss to 11 steps, turn to 10, re-tag hold to 15, head progress to 21 in one domain (to 22 over four domains fails in step 21, listed), expiry bound to 29, three reachability covers to 14 and 15; semaphore ownership to 11, cover to 12 (9.7 minutes at `JOBS=2` on a loaded machine) | `make formal` |
+| Line and branch coverage, Verilator | ingress 98.9% of lines, 96.9% of branches; egress 99.4% of lines, 98.2% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason; 102 runs pass, one listed known failure; 21 minutes at `JOBS=4` while the formal proofs ran beside it | `make coverage` |
+| Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 12 of 12 tasks pass: tracker order and loss to 11 steps, turn to 10, re-tag hold to 14, head progress to 21 in one domain and to 30 in four domains at the stated bound, expiry bound to 29, three reachability covers to 14 and 15; semaphore ownership to 11, cover to 12 (5.4 minutes at `JOBS=4` with the coverage run beside it) | `make formal` |
 | Planted faults | 30 rows: 27 killed, 2 proved equivalent with eqy (m10, m34), 1 waived (m02) | `make mutants` |
 | Ordering protocol models | message model: 3,882,889 states, no error, 158 s; pipeline model with the retry: 3,757,722 states, no error, in 2,293 s of a run by hand with four verifier threads on a loaded machine, past the 1,200 s limit of the target, so `make model` has not passed on it yet (see `formal/murphi/README.rst`) | `make model` |
 
@@ -161,8 +161,7 @@ part of `make pnr`) has not passed yet. `make pnr` and `make gate` are not part 
 | `make gate` | The synthesized reduced netlists in the simulator: reset check from X and the smoke test (outside CI) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants`, `make test`, the register
-header check and `make formal`, and closes with the test tally. `make coverage` is not in CI yet,
-because its last run failed (see `doc/known_issues.rst`). Tests listed in
+header check, `make formal` and `make coverage`, and closes with the test tally. Tests listed in
 `dv/known_fails.txt` run but do not fail CI. The tools and the steps they run are listed in
 `tools/README.rst`.
 
