@@ -168,8 +168,8 @@ header check, `make formal` and `make coverage`, and closes with the test tally.
 ## Not yet there
 
 This is not release 1.0. See `doc/known_issues.rst` for the list with reasons. In short: the
-full design misses 2.08 ns at the slow corner by 151.3 ps (ingress) and 193.8 ps (egress), the
+full design misses 2.08 ns at the slow corner by 188.7 ps (ingress) and 136.1 ps (egress), the
 routed netlists are not yet proved equal to the RTL, the layout covers the reduced configuration
-only, the formal proofs are bounded and their deep tasks run with narrowed inputs, the head
-progress proof over several domains fails, and one random top-level test trips the release
-engine's progress assertion.
+only and predates the current RTL, the formal proofs are bounded and their deep tasks run with
+narrowed inputs, and the pipeline model with the release engine's retry has passed only in a
+run by hand past the time limit of `make model`.
