@@ -71,7 +71,18 @@ def build_image(args, sim, top, build):
     start = time.monotonic()
     with open(log, "w", encoding="utf-8") as handle:
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, check=False)
+    if result.returncode == 0:
+        drop_objects(os.path.join(work, "obj"))
     return work, result.returncode, log, time.monotonic() - start
+
+
+def drop_objects(folder):
+    """Delete a built image's generated sources and objects, which take gigabytes over a full run."""
+    if not os.path.isdir(folder):
+        return
+    for name in os.listdir(folder):
+        if name.endswith((".o", ".a", ".cpp", ".h", ".d", ".gch")):
+            os.remove(os.path.join(folder, name))
 
 
 def test_name(entry):
