@@ -226,16 +226,20 @@ module tb_err;
     end
   endfunction
 
-  // Log head, count, overflow and event counts of this cycle
+  // Log head, count, overflow and event counts of this cycle. An entry popped in this cycle
+  // is already gone from the head and the count.
   function automatic void check_log();
     int       counts[ERR_KINDS];
+    int       shown;
     err_log_t head;
 
-    expect_true(log_valid === (model_log.size() != 0), $sformatf(
-                "log valid %b with %0d entries", log_valid, model_log.size()));
-    expect_true(log_count === 6'(model_log.size()), $sformatf(
-                "log count %0d, expected %0d", log_count, model_log.size()));
-    head = (model_log.size() != 0) ? model_log[0] : '0;
+    shown = model_log.size();
+    if (log_pop && shown != 0) shown--;
+    expect_true(log_valid === (shown != 0), $sformatf(
+                "log valid %b with %0d entries shown", log_valid, shown));
+    expect_true(log_count === 6'(shown), $sformatf(
+                "log count %0d, expected %0d", log_count, shown));
+    head = (shown != 0) ? model_log[model_log.size()-shown] : '0;
     expect_true(log_entry === head, $sformatf("log head %h, expected %h", log_entry, head));
     expect_true(log_overflow === model_overflow, $sformatf(
                 "log overflow %b, expected %b", log_overflow, model_overflow));
@@ -359,9 +363,12 @@ module tb_err;
     log_overflow_clear = 1'b0;
   endfunction
 
+  // The log's head and count follow the pop input at once, so they settle before a test
+  // reads them
   task automatic tick();
     @(negedge clk);
     clear_pulses();
+    #1;
   endtask
 
   task automatic wait_cycles(longint cycles);
