@@ -1,8 +1,11 @@
 // Register block. The APB4 slave decodes the address in the setup phase and
-// registers the read data and error response, so every access completes in its
-// first access cycle once the block is out of reset. Counter and interrupt events
-// are registered on entry, so a counter moves one cycle after its unit reports
-// an event, and a software write wins over the increment that lands with it.
+// registers the read data, the error response and the write selects, so every
+// access completes in its first access cycle once the block is out of reset and a
+// write in that cycle sees only flops, the strobes and the write data. A pop of the
+// error log is registered and reaches the log one cycle after its access. Counter
+// and interrupt events are registered on entry, so a counter moves one cycle after
+// its unit reports an event, and a software write wins over the increment that
+// lands with it.
 module adc_regs
   import adc_pkg::*;
 #(
@@ -77,6 +80,17 @@ module adc_regs
   localparam int unsigned CNT_SLOT_W = $clog2(CNT_SLOTS);
   localparam int unsigned INC_W = 3;
   localparam int unsigned LOG_OVERFLOW_BIT = 8;
+
+  // Write selects of the single registers
+  localparam int unsigned SEL_CTRL = 0;
+  localparam int unsigned SEL_STARVE = 1;
+  localparam int unsigned SEL_WDOG = 2;
+  localparam int unsigned SEL_QREL = 3;
+  localparam int unsigned SEL_IRQ_STATUS = 4;
+  localparam int unsigned SEL_IRQ_ENABLE = 5;
+  localparam int unsigned SEL_LOG_POP = 6;
+  localparam int unsigned SEL_LOG_STATUS = 7;
+  localparam int unsigned SEL_COUNT = 8;
 
   typedef logic [APB_ADDR_W-1:0] addr_t;
   typedef logic [WORD_W-1:0] word_t;
@@ -168,21 +182,19 @@ module adc_regs
   logic                       capture;
   logic                       write;
 
-  // Decode
+  // Decode, taken in the setup phase and held for the access phase
   logic                       hit;
   word_t                      read_value;
-  logic                       sel_ctrl;
-  logic                       sel_starve;
-  logic                       sel_wdog;
-  logic                       sel_qrel;
-  logic                       sel_irq_status;
-  logic                       sel_irq_enable;
-  logic                       sel_log_pop;
-  logic                       sel_log_status;
-  logic                       sel_thread_en;
-  logic                       sel_counter;
+  logic    [   SEL_COUNT-1:0] sel_d;
+  logic    [   SEL_COUNT-1:0] sel_q;
+  logic    [  WORD_SLOTS-1:0] thread_sel_d;
+  logic    [  WORD_SLOTS-1:0] thread_sel_q;
+  logic    [   CNT_SLOTS-1:0] counter_sel_d;
+  logic    [   CNT_SLOTS-1:0] counter_sel_q;
   logic    [WORD_INDEX_W-1:0] word_index;
   logic    [  CNT_SLOT_W-1:0] slot_index;
+  logic                       log_pop_q;
+  logic                       log_pop_d;
 
   // Configuration and interrupt registers
   logic                       dispatch_en_q;
@@ -225,63 +237,56 @@ module adc_regs
 
   // Address decode
   always_comb begin
-    word_index     = apb_paddr_i[2+:WORD_INDEX_W];
-    slot_index     = apb_paddr_i[2+:CNT_SLOT_W];
-    sel_ctrl       = 1'b0;
-    sel_starve     = 1'b0;
-    sel_wdog       = 1'b0;
-    sel_qrel       = 1'b0;
-    sel_irq_status = 1'b0;
-    sel_irq_enable = 1'b0;
-    sel_log_pop    = 1'b0;
-    sel_log_status = 1'b0;
-    sel_thread_en  = 1'b0;
-    sel_counter    = 1'b0;
-    hit            = 1'b1;
-    read_value     = '0;
+    word_index    = apb_paddr_i[2+:WORD_INDEX_W];
+    slot_index    = apb_paddr_i[2+:CNT_SLOT_W];
+    sel_d         = '0;
+    thread_sel_d  = '0;
+    counter_sel_d = '0;
+    hit           = 1'b1;
+    read_value    = '0;
 
     if (apb_paddr_i[1:0] != 2'b00) begin
       hit = 1'b0;
     end else if (apb_paddr_i[APB_ADDR_W-1:5] == ADDR_THREAD_EN[APB_ADDR_W-1:5]) begin
-      sel_thread_en = 1'b1;
-      read_value    = thread_en_word[word_index];
+      thread_sel_d[word_index] = 1'b1;
+      read_value               = thread_en_word[word_index];
     end else if (apb_paddr_i[APB_ADDR_W-1:5] == ADDR_QUAR_STATUS[APB_ADDR_W-1:5]) begin
       read_value = quar_word[word_index];
     end else if (apb_paddr_i[APB_ADDR_W-1:7] == ADDR_COUNTERS[APB_ADDR_W-1:7]) begin
-      sel_counter = SLOT_USED[slot_index];
-      hit         = SLOT_USED[slot_index];
-      read_value  = count_q[slot_index];
+      counter_sel_d[slot_index] = SLOT_USED[slot_index];
+      hit                       = SLOT_USED[slot_index];
+      read_value                = count_q[slot_index];
     end else begin
       unique case (apb_paddr_i)
         ADDR_CTRL: begin
-          sel_ctrl   = 1'b1;
+          sel_d[SEL_CTRL] = 1'b1;
           read_value = WORD_W'(dispatch_en_q);
         end
         ADDR_STATUS:       read_value = WORD_W'(init_done_i);
         ADDR_THREADS:      read_value = (WORD_W'(free_count_i) << 16) | WORD_W'(inflight_count_i);
         ADDR_QUAR_COUNT:   read_value = WORD_W'(quar_count_i);
         ADDR_STARVE_LIMIT: begin
-          sel_starve = 1'b1;
+          sel_d[SEL_STARVE] = 1'b1;
           read_value = WORD_W'(starve_q);
         end
         ADDR_WDOG_LIMIT: begin
-          sel_wdog   = 1'b1;
+          sel_d[SEL_WDOG] = 1'b1;
           read_value = WORD_W'(wdog_q);
         end
-        ADDR_QUAR_RELEASE: sel_qrel = 1'b1;
+        ADDR_QUAR_RELEASE: sel_d[SEL_QREL] = 1'b1;
         ADDR_BUILD:        read_value = BUILD_VALUE;
         ADDR_IRQ_STATUS: begin
-          sel_irq_status = 1'b1;
-          read_value     = WORD_W'(irq_status_q);
+          sel_d[SEL_IRQ_STATUS] = 1'b1;
+          read_value            = WORD_W'(irq_status_q);
         end
         ADDR_IRQ_ENABLE: begin
-          sel_irq_enable = 1'b1;
-          read_value     = WORD_W'(irq_enable_q);
+          sel_d[SEL_IRQ_ENABLE] = 1'b1;
+          read_value            = WORD_W'(irq_enable_q);
         end
         ADDR_ERRLOG_DATA:  read_value = log_valid_i ? log_word(log_entry_i) : '0;
-        ADDR_ERRLOG_POP:   sel_log_pop = 1'b1;
+        ADDR_ERRLOG_POP:   sel_d[SEL_LOG_POP] = 1'b1;
         ADDR_ERRLOG_STATUS: begin
-          sel_log_status = 1'b1;
+          sel_d[SEL_LOG_STATUS] = 1'b1;
           read_value = (WORD_W'(log_overflow_i) << LOG_OVERFLOW_BIT) | WORD_W'(log_count_i);
         end
         default:           hit = 1'b0;
@@ -295,19 +300,19 @@ module adc_regs
     starve_d      = starve_q;
     wdog_d        = wdog_q;
     irq_enable_d  = irq_enable_q;
-    qrel_valid_d  = write && sel_qrel;
+    qrel_valid_d  = write && sel_q[SEL_QREL];
     qrel_thread_d = qrel_valid_d ? apb_pwdata_i[THREAD_W-1:0] : qrel_thread_q;
 
-    if (write && sel_ctrl && apb_pstrb_i[0]) begin
+    if (write && sel_q[SEL_CTRL] && apb_pstrb_i[0]) begin
       dispatch_en_d = apb_pwdata_i[0];
     end
-    if (write && sel_starve) begin
+    if (write && sel_q[SEL_STARVE]) begin
       starve_d = STARVE_W'(merge_bytes(WORD_W'(starve_q), apb_pwdata_i, apb_pstrb_i));
     end
-    if (write && sel_wdog) begin
+    if (write && sel_q[SEL_WDOG]) begin
       wdog_d = WDOG_W'(merge_bytes(WORD_W'(wdog_q), apb_pwdata_i, apb_pstrb_i));
     end
-    if (write && sel_irq_enable) begin
+    if (write && sel_q[SEL_IRQ_ENABLE]) begin
       irq_enable_d = IRQ_W'(merge_bytes(WORD_W'(irq_enable_q), apb_pwdata_i, apb_pstrb_i));
     end
   end
@@ -316,7 +321,7 @@ module adc_regs
   always_comb begin
     logic [IRQ_W-1:0] clear;
     clear = '0;
-    if (write && sel_irq_status) begin
+    if (write && sel_q[SEL_IRQ_STATUS]) begin
       clear = IRQ_W'(apb_pwdata_i & strobe_mask(apb_pstrb_i));
     end
     for (int k = 0; k < ERR_KINDS; k++) begin
@@ -327,8 +332,12 @@ module adc_regs
   end
 
   // Error log control
-  assign log_pop_o = write && sel_log_pop && log_valid_i;
-  assign log_overflow_clear_o = write && sel_log_status && apb_pstrb_i[LOG_OVERFLOW_BIT/8]
+  //
+  // The pop is registered to keep the enable of the access phase off the log's write path.
+  // The log leaves the popped entry out of its head and count in the cycle of the pop, and
+  // the next transfer takes its read data no earlier than that cycle.
+  assign log_pop_d = write && sel_q[SEL_LOG_POP] && log_valid_i;
+  assign log_overflow_clear_o = write && sel_q[SEL_LOG_STATUS] && apb_pstrb_i[LOG_OVERFLOW_BIT/8]
       && apb_pwdata_i[LOG_OVERFLOW_BIT];
 
   // Counter increments
@@ -354,7 +363,7 @@ module adc_regs
   // Counter updates
   always_comb begin
     for (int s = 0; s < CNT_SLOTS; s++) begin
-      if (write && sel_counter && (slot_index == CNT_SLOT_W'(s))) begin
+      if (write && counter_sel_q[s]) begin
         count_d[s] = merge_bytes(count_q[s], apb_pwdata_i, apb_pstrb_i);
       end else begin
         count_d[s] = count_q[s] + WORD_W'(inc_q[s]);
@@ -378,6 +387,10 @@ module adc_regs
       overflow_seen_q <= 1'b0;
       qrel_valid_q    <= 1'b0;
       qrel_thread_q   <= '0;
+      sel_q           <= '0;
+      thread_sel_q    <= '0;
+      counter_sel_q   <= '0;
+      log_pop_q       <= 1'b0;
     end else begin
       ready_q         <= ready_d;
       rdata_q         <= rdata_d;
@@ -392,6 +405,10 @@ module adc_regs
       overflow_seen_q <= log_overflow_i;
       qrel_valid_q    <= qrel_valid_d;
       qrel_thread_q   <= qrel_thread_d;
+      sel_q           <= capture ? sel_d : '0;
+      thread_sel_q    <= capture ? thread_sel_d : '0;
+      counter_sel_q   <= capture ? counter_sel_d : '0;
+      log_pop_q       <= log_pop_d;
     end
   end
 
@@ -414,7 +431,7 @@ module adc_regs
   for (genvar w = 0; w < THREAD_WORDS; w++) begin : gen_thread_en
     always_comb begin
       thread_en_d[w] = thread_en_q[w];
-      if (write && sel_thread_en && word_index == WORD_INDEX_W'(w)) begin
+      if (write && thread_sel_q[w]) begin
         thread_en_d[w] = merge_bytes(thread_en_q[w], apb_pwdata_i, apb_pstrb_i);
       end
     end
@@ -455,6 +472,7 @@ module adc_regs
   assign wdog_limit_o      = wdog_q;
   assign qrel_valid_o      = qrel_valid_q;
   assign qrel_thread_o     = qrel_thread_q;
+  assign log_pop_o         = log_pop_q;
   assign irq_o             = irq_q;
 
   // Assertions
@@ -463,12 +481,17 @@ module adc_regs
   `ADC_ASSERT(a_apb_addr_stable, (apb_psel_i && apb_penable_i) |-> $stable({apb_paddr_i,
                                                                             apb_pwrite_i}))
   `ADC_NEVER(a_ready_outside_access, apb_pready_o && !(apb_psel_i && apb_penable_i))
-  `ADC_NEVER(a_pop_empty, log_pop_o && !log_valid_i)
+  `ADC_ASSERT(a_decode_held, ready_q |-> sel_q == sel_d)
+  `ADC_ASSERT(a_slot_held,
+              ready_q |-> thread_sel_q == thread_sel_d && counter_sel_q == counter_sel_d)
+  `ADC_ASSERT(a_pop_next_cycle, log_pop_d |=> log_pop_o && !log_pop_d)
+  `ADC_NEVER(a_pop_with_capture, log_pop_d && capture)
   `ADC_KNOWN(a_prdata_known, apb_pready_o, {apb_prdata_o, apb_pslverr_o})
   `ADC_ASSERT(a_irq_level, irq_o == |(irq_status_q & irq_enable_q))
 
-  `ADC_COVER(c_write_with_increment, write && sel_counter && (inc_q[slot_index] != '0))
-  `ADC_COVER(c_clear_with_set, write && sel_irq_status && (irq_set_q != '0))
+  `ADC_COVER(c_write_with_increment, write && counter_sel_q != '0 && (inc_q[slot_index] != '0))
+  `ADC_COVER(c_clear_with_set, write && sel_q[SEL_IRQ_STATUS] && (irq_set_q != '0))
+  `ADC_COVER(c_read_after_pop, log_pop_o && capture)
   `ADC_COVER(c_slverr, apb_pslverr_o)
 
 endmodule

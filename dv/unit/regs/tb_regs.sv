@@ -240,6 +240,7 @@ module tb_regs;
   bit model_overflow_seen;
   bit model_ready;
   bit model_qrel_valid;
+  bit model_log_pop;
   logic [7:0] model_qrel_thread;
   logic [31:0] expect_rdata;
   bit expect_err;
@@ -255,6 +256,7 @@ module tb_regs;
     model_overflow_seen = 1'b0;
     model_ready = 1'b0;
     model_qrel_valid = 1'b0;
+    model_log_pop = 1'b0;
   endfunction
 
   function automatic logic [31:0] model_read(reg_index_t index);
@@ -325,7 +327,9 @@ module tb_regs;
       if (model_qrel_valid) begin
         check(T_WO, qrel_thread == model_qrel_thread, "quarantine release thread");
       end
-      check(T_WO, log_pop == (write && (index == IDX_LOG_POP) && log_valid), "log pop pulse");
+      // A pop reaches the log one cycle after its access
+      check(T_WO, log_pop == model_log_pop, "log pop pulse");
+      model_log_pop = write && (index == IDX_LOG_POP) && log_valid;
       check(T_W1C,
             log_overflow_clear == (write && (index == IDX_LOG_STATUS) && pstrb[1]
                                           && pwdata[ERRLOG_OVERFLOW]),
