@@ -615,7 +615,9 @@ An access to an unmapped address, or to an address whose bits [1:0] are
 not zero, completes with ``apb_pslverr_o`` high, read data 0, and no
 effect. A write to a read-only register or field is ignored without an
 error. A write takes effect at the end of its access phase, so the new
-value is seen by the block from the next cycle. The write-only
+value is seen by the block from the next cycle. The one exception is
+``ERRLOG_POP``, whose pop reaches the error log in the cycle after the
+access phase and takes effect at the end of that cycle. The write-only
 registers (``QUAR_RELEASE`` and ``ERRLOG_POP``) act on any write,
 whatever the strobes.
 
@@ -837,7 +839,11 @@ Register fields
 
 ``ERRLOG_POP``
    Any write removes the oldest entry. A write to an empty log has no
-   effect. Reads return 0.
+   effect. Reads return 0. The pop is registered and acts in the cycle
+   after the access phase. The log already leaves the popped entry out
+   of ``ERRLOG_DATA`` and ``COUNT`` in that cycle, and the next transfer
+   cannot take its read data earlier, so a read right after a pop always
+   returns the next entry (or 0 when the pop emptied the log).
 
 ``ERRLOG_STATUS``
    ``COUNT`` is the number of entries, 0 to 32. An entry is visible in
@@ -1095,10 +1101,12 @@ the statement that the order between them is free.
        increment lands one cycle after the event it counts.
    * - APB write 1 to an ``IRQ_STATUS`` bit in the cycle an event sets it
      - The bit stays set.
-   * - ``ERRLOG_POP`` in a cycle that logs new events
-     - Both happen. The pop removes the oldest entry and frees its place
-       for the new entries of the same cycle, so a full log with a pop
-       still takes one new entry.
+   * - ``ERRLOG_POP`` acting in a cycle that logs new events
+     - Both happen. The pop acts in the cycle after the access phase of
+       its write, removes the oldest entry and frees its place for the
+       new entries of that cycle, so a full log with a pop still takes
+       one new entry. An event in the access phase of the pop itself
+       meets the full log and sets ``OVERFLOW``.
    * - More than two error events in one cycle
      - The first two in source order are logged: completion events of
        port 0, then of port 1, then the tracker's timeout, context
