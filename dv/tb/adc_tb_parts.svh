@@ -77,6 +77,8 @@ task automatic run_part();
     "murphi_v8_retag_hold_expiry": test_murphi_v8();
     default: found = 0;
   endcase
+`elsif ADC_TB_PART_release
+  run_release_test(found);
 `else
   run_test();
 `endif

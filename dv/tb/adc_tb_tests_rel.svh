@@ -1,0 +1,317 @@
+// Release path against a held record stream: record parity, chains, re-tags and copies
+
+// Ready windows of the record stream set by these tests, and what the stream showed
+cycle_t      rel_low_from[$];
+cycle_t      rel_low_to[$];
+cycle_t      rel_first_valid[int unsigned];
+record_t     rel_first_record[int unsigned];
+longint      rel_first_index[int unsigned];
+longint      rel_records_taken;
+cycle_t      rel_last_valid = -1;
+int unsigned rel_held_run;
+int unsigned rel_held_run_max;
+int unsigned rel_held_cycles;
+bit          rel_watching;
+
+// Record parity events seen at the error unit, with the state of the release path then
+cycle_t      rel_parity_cycle = -1;
+bit          rel_parity_held;
+bit          rel_parity_stream_held;
+int unsigned rel_parity_events;
+
+// Domains of these tests, taken modulo the domain count so that the reduced builds keep
+// every range apart
+function automatic int unsigned rel_domain(int unsigned number);
+  return number % NUM_DOMAINS;
+endfunction
+
+// Ready is low in every cycle from `from` up to but not including `to`
+function automatic void ready_low(cycle_t from, cycle_t to);
+  rel_low_from.push_back(from);
+  rel_low_to.push_back(to);
+endfunction
+
+// Ready patterns from `from` for `span` cycles. Kinds 0 to 3 give low runs of one, two,
+// three and eleven cycles between runs of `high` cycles, kind 4 a random half of the cycles.
+function automatic void ready_pattern(cycle_t from, int unsigned kind, int unsigned span, int unsigned high = 1);
+  int unsigned run;
+  cycle_t at;
+  at = from;
+  run = (kind == 3) ? 11 : kind + 1;
+  if (kind < 4) begin
+    while (at < from + span) begin
+      ready_low(at, at + run);
+      at += run + high;
+    end
+  end else begin
+    for (; at < from + span; at++) if (chance(50)) ready_low(at, at + 1);
+  end
+endfunction
+
+// The tracker presents a release that the enqueue arbiter does not take, so its skid is full
+function automatic bit tracker_held();
+`ifdef ADC_TB_NETLIST
+  return 0;
+`else
+  return tb_top.u_dut.u_trk.rel_valid_o[0] && !tb_top.u_dut.u_trk.rel_ready_i;
+`endif
+endfunction
+
+function automatic bit record_parity_event();
+`ifdef ADC_TB_NETLIST
+  return 0;
+`else
+  foreach (tb_top.u_dut.u_err.trk_err_i[i])
+    if (tb_top.u_dut.u_err.trk_err_i[i].valid && tb_top.u_dut.u_err.trk_err_i[i].kind == ERR_PARITY_RECORD) return 1;
+  return 0;
+`endif
+endfunction
+
+function automatic void note_stream_record(record_t record, bit taken);
+  int unsigned id;
+  id = packet_id(record.handle);
+  if (!rel_first_valid.exists(id)) rel_first_valid[id] = cycle;
+  if (taken && !rel_first_record.exists(id)) begin
+    rel_first_record[id] = record;
+    rel_first_index[id] = rel_records_taken;
+  end
+  if (taken) rel_records_taken++;
+endfunction
+
+// Stream order of the first records of two packets that have both left
+function automatic bit left_before(adc_packet first, adc_packet second);
+  if (!rel_first_index.exists(first.id) || !rel_first_index.exists(second.id)) begin
+    adc_tb_report::error($sformatf("order of %s and %s asked before both left", first.name(), second.name()));
+    return 0;
+  end
+  return rel_first_index[first.id] < rel_first_index[second.id];
+endfunction
+
+// Runs after the environment has sampled the cycle and sets ready for the next one
+task automatic release_watch();
+  if (rel_watching) return;
+  rel_watching = 1;
+  forever begin
+    @(tick);
+    for (int i = rel_low_from.size() - 1; i >= 0; i--)
+      if (rel_low_to[i] <= cycle + 1) begin
+        rel_low_from.delete(i);
+        rel_low_to.delete(i);
+      end
+    foreach (rel_low_from[i])
+      if (cycle + 1 >= rel_low_from[i] && cycle + 1 < rel_low_to[i]) env.qm.ready = 1'b0;
+
+    if (vif.m_enq_tvalid) begin
+      rel_last_valid = cycle;
+      note_stream_record(vif.m_enq_tdata[RECORD_W-1:0], vif.m_enq_tready);
+      if (vif.m_enq_tkeep == 16'hFFFF) note_stream_record(vif.m_enq_tdata[AXIS_W-1:RECORD_W], vif.m_enq_tready);
+    end
+
+    if (vif.rst_ni && tracker_held()) begin
+      rel_held_cycles++;
+      rel_held_run++;
+      if (rel_held_run > rel_held_run_max) rel_held_run_max = rel_held_run;
+    end else begin
+      rel_held_run = 0;
+    end
+
+    if (vif.rst_ni && record_parity_event()) begin
+      rel_parity_events++;
+      rel_parity_cycle = cycle;
+      rel_parity_held = tracker_held() || rel_held_run != 0;
+      rel_parity_stream_held = vif.m_enq_tvalid && !vif.m_enq_tready;
+    end
+  end
+endtask
+
+task automatic start_release_watch();
+  fork
+    release_watch();
+  join_none
+  step();
+endtask
+
+// A completion whose handle and length differ from the descriptor's, so a record shows
+// which of the two it was built from
+function automatic completion_t rewritten(adc_packet packet, op_e op, int unsigned copies = 1);
+  completion_t cmp;
+  cmp = plain_completion(packet, op, $urandom_range(cfg.num_queues() - 1, 0));
+  cmp.handle = packet.desc.handle | HANDLE_REWRITE;
+  cmp.length = length_t'(packet.desc.length - 1);
+  if (op == OP_COPIES) begin
+    cmp.copies = NCOPIES_W'(copies);
+    for (int i = 0; i < MAX_COPIES; i++) cmp.queues[i] = queue_t'($urandom_range(cfg.num_queues() - 1, 0));
+  end
+  return cmp;
+endfunction
+
+// Copies in the egress build when asked, otherwise an enqueue or now and then a drop
+function automatic completion_t any_outcome(adc_packet packet, bit copies, int unsigned most = MAX_COPIES);
+  if (copies && cfg.build == BUILD_EGRESS) return rewritten(packet, OP_COPIES, $urandom_range(most, 2));
+  return rewritten(packet, chance(15) ? OP_DROP : OP_ENQUEUE);
+endfunction
+
+task automatic wait_all_done(adc_packet packets[$], int unsigned first, int unsigned limit = 3000);
+  cycle_t start;
+  start = cycle;
+  for (int i = first; i < packets.size(); i++)
+    while (packets[i].state != PKT_DONE) begin
+      if (cycle - start > limit) begin
+        finish_test($sformatf("%s did not complete within %0d cycles", packets[i].name(), limit));
+        return;
+      end
+      step();
+    end
+endtask
+
+// The one record of a flushed packet. It carries the completion's handle and length only
+// when the packet had completed and its record was read intact.
+function automatic void expect_flush_drop(adc_packet packet, bit record_intact, string label);
+  record_t record;
+  handle_t handle;
+  length_t length;
+  if (!packet.finished || !rel_first_record.exists(packet.id)) begin
+    adc_tb_report::error($sformatf("%s: %s has not left", label, packet.name()));
+    return;
+  end
+  record = rel_first_record[packet.id];
+  handle = (record_intact && packet.cmp_seen) ? packet.cmp.handle : packet.desc.handle;
+  length = (record_intact && packet.cmp_seen) ? packet.cmp.length : packet.desc.length;
+  if (!packet.flushed || packet.records_seen != 1 || record.status != REC_DROP_FLUSH)
+    adc_tb_report::error($sformatf("%s: %s left with %0d records, first %s, expected one flush drop", label, packet.name(),
+                                   packet.records_seen, record.status.name()));
+  if (record.handle != handle || record.length != length)
+    adc_tb_report::error($sformatf("%s: flush drop of %s has handle %h length %0d, expected %h and %0d", label, packet.name(),
+                                   record.handle, record.length, handle, length));
+endfunction
+
+function automatic void expect_not_flushed(adc_packet packet, string label);
+  if (!packet.finished) adc_tb_report::error($sformatf("%s: %s has not left", label, packet.name()));
+  else if (packet.flushed) adc_tb_report::error($sformatf("%s: %s was flushed", label, packet.name()));
+endfunction
+
+function automatic void expect_list_order(adc_packet packets[$], string label);
+  for (int i = 1; i < packets.size(); i++)
+    if (!left_before(packets[i-1], packets[i]))
+      adc_tb_report::error($sformatf("%s: %s left before %s", label, packets[i].name(), packets[i-1].name()));
+endfunction
+
+// Record parity
+
+// A domain holds a late head, finished packets and one running entry at its tail. The
+// finished packet at `bad` has its record broken. The head completes while a filler chain
+// in another domain keeps the arbiter's queue full behind the ready pattern, so the bad
+// record is read while the stream is held. Index 1 is read as the new head when the late
+// head leaves, a later index as a chained release.
+task automatic parity_round(int unsigned round, int unsigned kind, int unsigned phase, int unsigned bad, bit copies,
+                            ref int unsigned met_stream[5], ref int unsigned met_skid[5]);
+  adc_packet filler[$];
+  adc_packet chain[$];
+  adc_packet tail;
+  int unsigned domain;
+  int unsigned id;
+  int unsigned events;
+  cycle_t start;
+  string label;
+  domain = rel_domain(1300 + round);
+  label = $sformatf("round %0d (pattern %0d, phase %0d, bad entry %0d)", round, kind, phase, bad);
+  fill_domain(rel_domain(1400 + round), copies ? 12 : 24, filler);
+  fill_domain(domain, bad + 3, chain);
+  id = env.source.push(CLASS_DATA, domain);
+  hang_plan(id);
+  wait_dispatch(id, tail);
+  for (int i = 1; i < filler.size(); i++) finish_after(filler[i], $urandom_range(20, 0), any_outcome(filler[i], copies));
+  for (int i = 1; i < chain.size(); i++) finish_after(chain[i], $urandom_range(20, 0), any_outcome(chain[i], copies));
+  wait_all_done(filler, 1);
+  wait_all_done(chain, 1);
+  step(10);
+
+  if (!flip_record_entry(chain[bad].thread)) begin
+    finish_test("parity injection path not given");
+    return;
+  end
+  env.model.flush_domain[domain] = 1;
+  env.model.log_exact(ERR_PARITY_RECORD, chain[bad].thread, domain);
+  env.model.log_exact(ERR_FLUSH, chain[bad].thread, domain);
+  events = rel_parity_events;
+
+  start = cycle + 8;
+  finish_at(filler[0], start, any_outcome(filler[0], copies));
+  ready_low(start, start + 30);
+  ready_pattern(start + 31, kind, 120, (kind == 3) ? 1 : 1 + phase % 3);
+  finish_at(chain[0], start + ((kind == 3) ? 34 : 26) + phase,
+            (copies && cfg.build == BUILD_EGRESS) ? rewritten(chain[0], OP_COPIES, MAX_COPIES) : rewritten(chain[0], OP_ENQUEUE));
+
+  foreach (chain[i]) wait_released(chain[i], 5000);
+  wait_released(tail, 5000);
+  unhang(tail, plain_completion(tail, OP_ENQUEUE, 1));
+  foreach (filler[i]) wait_released(filler[i], 5000);
+  step(2);
+
+  for (int i = 0; i < bad; i++) expect_not_flushed(chain[i], label);
+  expect_flush_drop(chain[bad], 0, label);
+  for (int i = bad + 1; i < chain.size(); i++) expect_flush_drop(chain[i], 1, label);
+  expect_flush_drop(tail, 0, label);
+  chain.push_back(tail);
+  expect_list_order(chain, label);
+  foreach (filler[i]) expect_not_flushed(filler[i], label);
+  if (rel_parity_events != events + 1)
+    adc_tb_report::error($sformatf("%s: %0d record parity events, expected one", label, rel_parity_events - events));
+  else begin
+    if (rel_parity_stream_held) met_stream[kind]++;
+    if (rel_parity_held) met_skid[kind]++;
+  end
+
+  // The flushed domain takes new packets again, which leave normally
+  begin
+    adc_packet after[$];
+    fill_domain(domain, 2, after);
+    foreach (after[i]) finish_after(after[i], i, rewritten(after[i], OP_ENQUEUE));
+    foreach (after[i]) wait_released(after[i], 2000);
+    step(2);
+    foreach (after[i]) begin
+      expect_not_flushed(after[i], {label, " after the flush"});
+      if (after[i].records_seen != 1 || rel_first_record[after[i].id].handle != after[i].cmp.handle)
+        adc_tb_report::error($sformatf("%s: %s after the flush left with a wrong record", label, after[i].name()));
+    end
+  end
+endtask
+
+// Each pattern must once show its parity event in a cycle with the stream held, and the
+// long runs must once show it with the skid full
+task automatic test_rel_parity_held(bit copies);
+  int unsigned met_stream[5];
+  int unsigned met_skid[5];
+  int unsigned round;
+  directed_mode();
+  cfg.auto_quar_release = 0;
+  bring_up();
+  start_release_watch();
+  met_stream = '{default: 0};
+  met_skid = '{default: 0};
+  round = 0;
+  for (int kind = 0; kind < 4; kind++)
+    for (int phase = 0; phase < 6; phase++) begin
+      parity_round(round, kind, phase, (phase % 2 == 0) ? 1 : 3, copies, met_stream, met_skid);
+      round++;
+    end
+  for (int kind = 0; kind < 4; kind++) begin
+    measure($sformatf("parity_pattern%0d_stream_held", kind), $sformatf("%0d of 6", met_stream[kind]));
+    measure($sformatf("parity_pattern%0d_skid_full", kind), $sformatf("%0d of 6", met_skid[kind]));
+    if (met_stream[kind] == 0)
+      adc_tb_report::error($sformatf("no record parity error of ready pattern %0d met a held stream", kind));
+  end
+  if (met_skid[3] == 0) adc_tb_report::error("no record parity error of the long low runs met a full skid");
+  measure("skid_full_cycles", $sformatf("%0d", rel_held_cycles));
+  measure("skid_full_run_max", $sformatf("%0d", rel_held_run_max));
+  finish_traffic();
+endtask
+
+task automatic run_release_test(output bit found);
+  found = 1;
+  case (test_name)
+    "rel_parity_held": test_rel_parity_held(0);
+    "rel_parity_copies": test_rel_parity_held(1);
+    default: found = 0;
+  endcase
+endtask
