@@ -307,11 +307,135 @@ task automatic test_rel_parity_held(bit copies);
   finish_traffic();
 endtask
 
+// An expired head paired with a finished successor whose record is broken. The successor
+// and everything behind it leave as flush drops. A running successor's record is read for
+// the pair too, but must not count, because no pair forms.
+task automatic test_rel_parity_pair();
+  int unsigned limit;
+  int unsigned met_held;
+  int unsigned timeout_drops;
+  directed_mode();
+  cfg.auto_quar_release = 0;
+  limit = 400;
+  cfg.wdog_limit = limit;
+  bring_up();
+  start_release_watch();
+  met_held = 0;
+  timeout_drops = 0;
+  for (int round = 0; round < 16; round++) begin
+    adc_packet filler[$];
+    adc_packet head;
+    adc_packet next;
+    adc_packet third;
+    adc_packet tail;
+    int unsigned ids[4];
+    int unsigned domain;
+    int unsigned kind;
+    int unsigned events;
+    bit next_done;
+    cycle_t expiry;
+    string label;
+    domain = rel_domain(1500 + round);
+    kind = round % 4;
+    next_done = (round % 8) < 6;
+    label = $sformatf("pair round %0d (pattern %0d, successor %s)", round, kind, next_done ? "done" : "running");
+    fill_domain(rel_domain(1600 + round), 16, filler);
+
+    // The others follow the head late enough not to expire with it
+    ids[0] = env.source.push(CLASS_DATA, domain);
+    hang_plan(ids[0]);
+    wait_dispatch(ids[0], head);
+    step(200);
+    for (int i = 1; i < 4; i++) ids[i] = env.source.push(CLASS_DATA, domain);
+    if (!next_done) hang_plan(ids[1]);
+    hang_plan(ids[3]);
+    wait_dispatch(ids[1], next);
+    wait_dispatch(ids[2], third);
+    wait_dispatch(ids[3], tail);
+    for (int i = 1; i < filler.size(); i++) finish_after(filler[i], $urandom_range(20, 0), any_outcome(filler[i], 1, 4));
+    if (next_done) finish_after(next, $urandom_range(10, 0), any_outcome(next, 1));
+    finish_after(third, $urandom_range(10, 0), any_outcome(third, 1));
+    wait_all_done(filler, 1);
+    while (third.state != PKT_DONE || (next_done && next.state != PKT_DONE)) step();
+    step(4);
+
+    if (!flip_record_entry(next.thread)) begin
+      finish_test("parity injection path not given");
+      return;
+    end
+    events = rel_parity_events;
+    if (next_done) begin
+      env.model.flush_domain[domain] = 1;
+      env.model.log_exact(ERR_PARITY_RECORD, next.thread, domain);
+      env.model.log_exact(ERR_FLUSH, next.thread, domain);
+    end
+
+    // The filler fills the queue and the skid before the expiry
+    expiry = head.dispatch_cycle + effective_limit(limit);
+    if (expiry < cycle + 40) begin
+      finish_test($sformatf("%s: set-up took until cycle %0d, past the expiry in %0d", label, cycle, expiry));
+      return;
+    end
+    while (cycle < expiry - 30) step();
+    finish_at(filler[0], expiry - 24, any_outcome(filler[0], 1, 4));
+    ready_low(expiry - 24, expiry - 2);
+    ready_pattern(expiry - 1, kind, 80);
+
+    wait_released(head, 5000);
+    if (!next_done) begin
+      if (next.finished) adc_tb_report::error($sformatf("%s: running %s left", label, next.name()));
+      unhang(next, any_outcome(next, 1));
+    end
+    wait_released(next, 5000);
+    wait_released(third, 5000);
+    wait_released(tail, 5000);
+    unhang(head, plain_completion(head, OP_ENQUEUE, 1));
+    unhang(tail, plain_completion(tail, OP_ENQUEUE, 1));
+    foreach (filler[i]) wait_released(filler[i], 5000);
+    step(2);
+
+    if (!head.timed_out || head.records_seen != 1)
+      adc_tb_report::error($sformatf("%s: %s expected one drop after its expiry", label, head.name()));
+    else if (rel_first_record[head.id].handle != head.desc.handle || rel_first_record[head.id].length != head.desc.length)
+      adc_tb_report::error($sformatf("%s: drop of the expired %s does not carry its descriptor", label, head.name()));
+    if (next_done) begin
+      // The specification leaves open whether the expired head's drop still leaves as a
+      // timeout drop or goes with the flush, so both are taken
+      if (rel_first_record[head.id].status == REC_DROP_TIMEOUT) timeout_drops++;
+      expect_flush_drop(next, 0, label);
+      expect_flush_drop(third, 1, label);
+      expect_flush_drop(tail, 0, label);
+      if (rel_parity_events != events + 1)
+        adc_tb_report::error($sformatf("%s: %0d record parity events, expected one", label, rel_parity_events - events));
+      else if (rel_parity_held && rel_parity_stream_held) met_held++;
+    end else begin
+      if (rel_first_record[head.id].status != REC_DROP_TIMEOUT)
+        adc_tb_report::error($sformatf("%s: %s left as %s, expected a timeout drop", label, head.name(), rel_first_record[head.id].status.name()));
+      expect_not_flushed(next, label);
+      expect_not_flushed(third, label);
+      expect_not_flushed(tail, label);
+      if (rel_parity_events != events)
+        adc_tb_report::error($sformatf("%s: the unused record of the running successor was taken as a parity error", label));
+    end
+    begin
+      adc_packet order[$];
+      order = '{head, next, third, tail};
+      expect_list_order(order, label);
+    end
+    foreach (filler[i]) expect_not_flushed(filler[i], label);
+  end
+  measure("pair_parity_with_skid_full", $sformatf("%0d of 12", met_held));
+  measure("pair_head_timeout_drops", $sformatf("%0d of 12", timeout_drops));
+  if (met_held == 0) adc_tb_report::error("no record parity error on a pair met a full skid and a held stream");
+  finish_traffic();
+endtask
+
 task automatic run_release_test(output bit found);
   found = 1;
   case (test_name)
     "rel_parity_held": test_rel_parity_held(0);
     "rel_parity_copies": test_rel_parity_held(1);
+    "rel_parity_pair": test_rel_parity_pair();
     default: found = 0;
   endcase
 endtask
