@@ -430,12 +430,157 @@ task automatic test_rel_parity_pair();
   finish_traffic();
 endtask
 
+// Chains, the chain limit, re-tags held by the query and copies under ready patterns
+
+// Chains of finished packets released by their late head while the stream follows a pattern
+task automatic rel_chains(int unsigned trials);
+  for (int trial = 0; trial < trials; trial++) begin
+    adc_packet chain[$];
+    int unsigned kind;
+    cycle_t start;
+    kind = trial % 5;
+    fill_domain(rel_domain(1800 + trial), $urandom_range(24, 3), chain);
+    for (int i = 1; i < chain.size(); i++) finish_after(chain[i], $urandom_range(30, 0), any_outcome(chain[i], chance(60)));
+    wait_all_done(chain, 1);
+    step(6);
+    start = cycle + 6;
+    finish_at(chain[0], start, any_outcome(chain[0], chance(50)));
+    ready_pattern(start + $urandom_range(4, 0), kind, 60);
+    foreach (chain[i]) wait_released(chain[i], 3000);
+    step(2);
+    expect_list_order(chain, $sformatf("chain trial %0d", trial));
+  end
+endtask
+
+// A lone head completes beside a chain of 48 (all threads but four in the reduced builds).
+// The chain limit lets it go after at most CHAIN_LIMIT chained commits once it could commit,
+// whatever the ready pattern does. Ahead of it on the stream there can also be what had been
+// committed before it completed: eight releases in the arbiter's queue, two in the skid and
+// the output beat, and a few chained commits while it goes through the mask.
+localparam int unsigned REL_AHEAD_MAX = 8 + 2 + 2 + CHAIN_LIMIT + 5;
+
+task automatic rel_chain_limit(int unsigned trials, ref int unsigned ahead_max);
+  for (int trial = 0; trial < trials; trial++) begin
+    adc_packet chain[$];
+    adc_packet lone[$];
+    int unsigned ahead;
+    cycle_t start;
+    fill_domain(rel_domain(1900 + trial), (NUM_THREADS >= 52) ? 48 : NUM_THREADS - 4, chain);
+    fill_domain(rel_domain(1950 + trial), 1, lone);
+    for (int i = 1; i < chain.size(); i++) finish_after(chain[i], $urandom_range(10, 0), any_outcome(chain[i], chance(30), 3));
+    wait_all_done(chain, 1);
+    start = cycle + 6;
+    finish_at(chain[0], start, rewritten(chain[0], OP_ENQUEUE));
+    ready_pattern(start + 2, trial % 5, 200);
+    finish_at(lone[0], start + 4 + 2 * (trial % 5), rewritten(lone[0], OP_ENQUEUE));
+    wait_released(lone[0], 3000);
+    foreach (chain[i]) wait_released(chain[i], 3000);
+    step(2);
+    ahead = 0;
+    foreach (chain[i])
+      if (chain[i].first_record_cycle >= lone[0].cmp_cycle && left_before(chain[i], lone[0])) ahead++;
+    if (ahead > ahead_max) ahead_max = ahead;
+    if (left_before(chain[chain.size() - 1], lone[0]))
+      adc_tb_report::error($sformatf("chain limit trial %0d: %s waited for the whole chain of %0d", trial, lone[0].name(), chain.size()));
+    if (ahead > REL_AHEAD_MAX)
+      adc_tb_report::error($sformatf("chain limit trial %0d: %0d chain packets left between the completion and the record of %s, above %0d",
+                                     trial, ahead, lone[0].name(), REL_AHEAD_MAX));
+  end
+endtask
+
+// The re-tag hold of test retag_hold with the stream held around the re-tagged release
+task automatic rel_retag_hold(int unsigned rounds);
+  for (int round = 0; round < rounds; round++) begin
+    adc_packet head;
+    adc_packet moving;
+    adc_packet resident;
+    adc_packet resident_head;
+    int unsigned variant;
+    int unsigned a;
+    int unsigned b;
+    int unsigned ids[4];
+    completion_t cmp;
+    cycle_t start;
+    string label;
+    variant = round % 4;
+    a = rel_domain(2000 + 2 * round);
+    b = rel_domain(2001 + 2 * round);
+    label = $sformatf("re-tag round %0d (variant %0d, pattern %0d)", round, variant, (round / 4) % 5);
+    ids[0] = env.source.push(CLASS_DATA, a);
+    ids[1] = env.source.push(CLASS_DATA, b);
+    ids[2] = env.source.push(CLASS_DATA, a);
+    ids[3] = env.source.push(CLASS_DATA, b);
+    wait_dispatch(ids[0], head);
+    wait_dispatch(ids[1], resident_head);
+    wait_dispatch(ids[2], moving);
+    wait_dispatch(ids[3], resident);
+    start = cycle + 4;
+    cmp = any_outcome(moving, round % 3 == 0, MAX_COPIES);
+    cmp.retag = 1;
+    cmp.retag_domain = domain_t'(b);
+    finish_at(moving, start, cmp);
+    finish_at(resident_head, start + ((variant == 1) ? 40 : 1), any_outcome(resident_head, round % 2 == 0));
+    finish_at(resident, (variant == 2) ? start - 1 : start + 3, any_outcome(resident, 1));
+    finish_at(head, start + ((variant == 3) ? 2 : 60), any_outcome(head, 0));
+    ready_pattern(start - 2 + (round % 3), (round / 4) % 5, 90);
+    wait_released(resident, 2000);
+    wait_released(moving, 2000);
+    wait_released(head, 2000);
+    wait_released(resident_head, 2000);
+    step(2);
+    if (variant != 2 && left_before(resident, moving))
+      adc_tb_report::error($sformatf("%s: %s left before the older re-tagged %s", label, resident.name(), moving.name()));
+    if (left_before(moving, resident_head))
+      adc_tb_report::error($sformatf("%s: re-tagged %s overtook older %s of its new domain", label, moving.name(), resident_head.name()));
+    if (left_before(moving, head))
+      adc_tb_report::error($sformatf("%s: re-tagged %s left before the head %s of its old domain", label, moving.name(), head.name()));
+  end
+endtask
+
+// Copies in the egress build: packets of one to eight copies in chains and alone,
+// back to back in several domains, under every pattern
+task automatic rel_copies(int unsigned trials);
+  for (int trial = 0; trial < trials; trial++) begin
+    adc_packet chain[$];
+    adc_packet lone[$];
+    cycle_t start;
+    fill_domain(rel_domain(2100 + trial), $urandom_range(8, 2), chain);
+    fill_domain(rel_domain(2150 + trial), 3, lone);
+    for (int i = 1; i < chain.size(); i++) finish_after(chain[i], $urandom_range(10, 0), rewritten(chain[i], OP_COPIES, (i % 2) ? MAX_COPIES : $urandom_range(MAX_COPIES, 1)));
+    wait_all_done(chain, 1);
+    start = cycle + 6;
+    finish_at(chain[0], start, rewritten(chain[0], OP_COPIES, MAX_COPIES));
+    foreach (lone[i]) finish_at(lone[i], start + 1 + $urandom_range(6, 0), rewritten(lone[i], OP_COPIES, $urandom_range(MAX_COPIES, 1)));
+    ready_pattern(start + $urandom_range(3, 0), trial % 5, 120);
+    foreach (chain[i]) wait_released(chain[i], 3000);
+    foreach (lone[i]) wait_released(lone[i], 3000);
+  end
+endtask
+
+task automatic test_rel_patterns();
+  int unsigned ahead_max;
+  directed_mode();
+  bring_up();
+  start_release_watch();
+  rel_chains(20);
+  ahead_max = 0;
+  rel_chain_limit(10, ahead_max);
+  measure("chain_limit_packets_ahead_max", $sformatf("%0d", ahead_max));
+  rel_retag_hold(20);
+  if (cfg.build == BUILD_EGRESS) rel_copies(15);
+  measure("skid_full_cycles", $sformatf("%0d", rel_held_cycles));
+  measure("skid_full_run_max", $sformatf("%0d", rel_held_run_max));
+  if (rel_held_cycles == 0) adc_tb_report::error("the patterns never filled the skid");
+  finish_traffic();
+endtask
+
 task automatic run_release_test(output bit found);
   found = 1;
   case (test_name)
     "rel_parity_held": test_rel_parity_held(0);
     "rel_parity_copies": test_rel_parity_held(1);
     "rel_parity_pair": test_rel_parity_pair();
+    "rel_patterns": test_rel_patterns();
     default: found = 0;
   endcase
 endtask
