@@ -574,6 +574,119 @@ task automatic test_rel_patterns();
   finish_traffic();
 endtask
 
+// Load with ready low on a random share of cycles
+
+// A lone head's first record is valid three cycles after its completion, held or not, when
+// the stream is empty (specification, Pipelines and latencies)
+task automatic rel_lone_valid(int unsigned count, ref int unsigned worst);
+  for (int i = 0; i < count; i++) begin
+    adc_packet lone[$];
+    completion_t cmp;
+    cycle_t at;
+    int gap;
+    fill_domain(rel_domain(2200 + i), 1, lone);
+    case (i % 4)
+      0: cmp = rewritten(lone[0], OP_ENQUEUE);
+      1: cmp = rewritten(lone[0], OP_DROP);
+      2: begin
+        cmp = rewritten(lone[0], OP_ENQUEUE);
+        cmp.retag = 1;
+        cmp.retag_domain = domain_t'(rel_domain(2300 + i));
+      end
+      default: cmp = any_outcome(lone[0], 1);
+    endcase
+    at = cycle + 8;
+    finish_at(lone[0], at, cmp);
+    ready_low(at - 3 + (i % 8), at + 6);
+    wait_released(lone[0], 500);
+    step(12);
+    gap = int'(rel_first_valid[lone[0].id] - lone[0].cmp_cycle);
+    if (gap > int'(worst)) worst = gap;
+    if (gap != 3)
+      adc_tb_report::error($sformatf("%s: first record valid %0d cycles after its completion, expected 3", lone[0].name(), gap));
+  end
+endtask
+
+// Enqueue latency as the targets define it, from the completion of the packet's last
+// predecessor in its domain or its own, less its rank in a chain freed by one completion
+function automatic void load_latency(output int unsigned worst, output real mean, output int unsigned above);
+  cycle_t last_cmp[int unsigned];
+  cycle_t last_base[int unsigned];
+  int unsigned rank[int unsigned];
+  adc_packet ordered[$];
+  longint total;
+  ordered = env.model.history;
+  ordered.sort with (item.first_record_cycle * 64'd1000000 + item.order);
+  worst = 0;
+  total = 0;
+  above = 0;
+  foreach (ordered[i]) begin
+    adc_packet packet;
+    int unsigned domain;
+    cycle_t base;
+    int latency;
+    packet = ordered[i];
+    domain = packet.domain();
+    base = packet.cmp_cycle;
+    if (last_cmp.exists(domain) && last_cmp[domain] > base) base = last_cmp[domain];
+    if (last_base.exists(domain) && last_base[domain] == base) rank[domain]++;
+    else rank[domain] = 0;
+    last_base[domain] = base;
+    if (!last_cmp.exists(domain) || packet.cmp_cycle > last_cmp[domain]) last_cmp[domain] = packet.cmp_cycle;
+    latency = int'(packet.first_record_cycle - base) - int'(rank[domain]);
+    if (latency > int'(worst)) worst = latency;
+    if (latency > 4) above++;
+    total += latency;
+  end
+  mean = (ordered.size() == 0) ? 0.0 : real'(total) / real'(ordered.size());
+endfunction
+
+// Records per cycle and enqueue latency with every thread busy and ready low on `low_pct`
+// percent of the cycles. The specification gives 0.95 records per cycle at 10% and states
+// no figure for 50%, nor an enqueue latency under backpressure, so those are reported only.
+task automatic test_rel_load(int unsigned low_pct);
+  int unsigned lone_worst;
+  int unsigned worst;
+  int unsigned above;
+  real mean;
+  real rate;
+  int unsigned warmup;
+  directed_mode();
+  bring_up();
+  start_release_watch();
+  lone_worst = 0;
+  rel_lone_valid(24, lone_worst);
+  measure("lone_first_valid_max", $sformatf("%0d", lone_worst));
+  drain();
+
+  cfg.auto_source = 1;
+  cfg.auto_cluster = 1;
+  cfg.packets = (packets != 0) ? packets : 24000;
+  cfg.domain_hi = 1023;
+  cfg.run_min = 20;
+  cfg.run_max = 400;
+  cfg.tready_pct = 100 - low_pct;
+  cfg.copies_pct = 0;
+  cfg.drop_pct = 0;
+  cfg.retag_pct = 0;
+  cfg.rewrite_pct = 30;
+  env.model.keep_history = 1;
+  warmup = env.model.dispatch_count[0] + env.model.dispatch_count[1] + env.model.dispatch_count[2] + cfg.packets / 8;
+  while (env.model.dispatch_count[0] + env.model.dispatch_count[1] + env.model.dispatch_count[2] < warmup) step();
+  env.start_window();
+  while (env.source.generated < cfg.packets) step();
+  rate = env.stop_window();
+  drain();
+  load_latency(worst, mean, above);
+  measure($sformatf("load%0d_records_per_cycle", low_pct), $sformatf("%.4f", rate));
+  measure($sformatf("load%0d_enqueue_latency_max", low_pct), $sformatf("%0d", worst));
+  measure($sformatf("load%0d_enqueue_latency_mean", low_pct), $sformatf("%.2f", mean));
+  measure($sformatf("load%0d_packets_above_4_cycles", low_pct), $sformatf("%0d of %0d", above, env.model.history.size()));
+  if (low_pct <= 10 && NUM_THREADS >= 256 && rate < 0.95)
+    adc_tb_report::error($sformatf("%.4f records per cycle with ready low on %0d%% of cycles, below 0.95", rate, low_pct));
+  finish_traffic();
+endtask
+
 task automatic run_release_test(output bit found);
   found = 1;
   case (test_name)
@@ -581,6 +694,8 @@ task automatic run_release_test(output bit found);
     "rel_parity_copies": test_rel_parity_held(1);
     "rel_parity_pair": test_rel_parity_pair();
     "rel_patterns": test_rel_patterns();
+    "rel_load_10": test_rel_load(10);
+    "rel_load_50": test_rel_load(50);
     default: found = 0;
   endcase
 endtask
