@@ -216,6 +216,30 @@ Verification not yet done
        does not expect. No top-level test completes a thread of a
        flushed domain in that window. The unit testbench sees the
        revoke cycle and checks the rule exactly.
+   * - The ``rel_`` tests see the skid and the record parity events
+       through internal ports.
+     - They read the tracker's ``rel_valid_o`` and ``rel_ready_i`` and
+       the error unit's tracker events, as the coverage sampler does.
+       A netlist keeps neither, so at gate level these probes stay
+       quiet and the tests fail on their own reach checks rather than
+       pass. None of them runs at gate level or in the Verilator lists
+       of ``make coverage`` yet. Their image part (``release``) is
+       compiled only when a list names it.
+   * - The ``rel_load`` tests check no figure at 50% backpressure, nor
+       an enqueue latency under backpressure.
+     - The specification states 0.95 records per cycle at 10% and the
+       four-cycle latency at no backpressure only. The tests report the
+       rate at 50% and the latencies, and check only the 0.95 at 10% in
+       the full builds and the three-cycle first beat of a lone head
+       into an empty stream.
+   * - The expired head's drop has no stated status when its pair fails
+       on the successor's record.
+     - The specification says that a record that fails parity is not
+       committed and that its domain is flushed, but not whether the
+       expired head of that pair still leaves as a timeout drop or
+       waits for the flush. ``rel_parity_pair`` takes either, as long as
+       the drop carries the head's descriptor. Every round so far gave
+       a timeout drop.
    * - Planted fault m02 is waived.
      - It changes the reset value of the watchdog's enable flag, which
        only gates threads that are armed, and arming is reset with it.

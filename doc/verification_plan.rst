@@ -351,6 +351,50 @@ measures the targets, and the second the errors, semaphores and resets.
      - A domain-table parity error in a domain whose packets have all
        left, and in one not used since reset. The flush finds no head,
        and the dispatch that found the error leaves normally.
+   * - ``rel_parity_held``
+     - A record parity error on a domain's new head, read when the
+       late head in front of it leaves, or on a packet further down the
+       chain. A filler chain in another domain and the ready pattern
+       keep the enqueue arbiter's queue full: ready is low for 30
+       cycles, then in runs of one, two, three or eleven cycles. The bad
+       packet leaves as a flush drop with its dispatched handle and
+       length, the finished packets behind it with those of their
+       completions, and the running tail last, all in list order. The
+       domain then takes new packets, which leave normally. Each
+       pattern must show the parity event once in a cycle with the
+       stream held, and the runs of eleven once with the skid full.
+   * - ``rel_parity_copies``
+     - The same with outcomes of two to eight copies (egress).
+   * - ``rel_parity_pair``
+     - An expired head whose finished successor has a broken record,
+       with the queue filled before the expiry and a ready pattern
+       after it. The successor and every packet behind it leave as
+       flush drops. The expired head's drop carries its descriptor, as
+       a timeout drop or a flush drop, because the specification does
+       not say which. With a running successor whose record entry is
+       broken, the record read for the pair must not count: no parity
+       error and no flush.
+   * - ``rel_patterns``
+     - Chains of 3 to 24 finished packets, a lone head beside a chain
+       of 48 (28 at reduced size), the four cases of ``retag_hold`` and,
+       in the egress build, chains and lone packets of one to eight
+       copies, each under the ready patterns above and a random one.
+       Besides the scoreboard, at most 25 chain packets may leave
+       between the lone head's completion and its record (8 in the
+       arbiter's queue, 2 in the skid, 2 in the output beat,
+       ``CHAIN_LIMIT`` chained commits and 5 while the head goes through
+       the mask), and a re-tagged packet must leave after the head of
+       its old domain and the older packets of its new one.
+   * - ``rel_load_10``, ``rel_load_50``
+     - First 24 lone packets with every outcome, each of whose first
+       record must be valid exactly three cycles after its completion
+       while ready is low around it and the stream is otherwise empty.
+       Then unicast traffic in 1,024 domains with every thread busy,
+       random completion order, and ready low on a random 10% or 50% of
+       cycles. At 10% the full builds must reach 0.95 records per cycle.
+       The specification gives no figure at 50% and no enqueue latency
+       under backpressure, so the rate at 50% and the latencies are
+       only reported.
    * - ``long``
      - Every outcome, hangs, bad completions, semaphores and
        backpressure. ``make test`` runs it with 20,000 packets in the
@@ -366,6 +410,17 @@ array through its instance path while random traffic runs in other
 domains. ``tail_error`` rewrites a whole domain-table entry instead and
 flips its parity bit once for every data bit it changes, so the entry
 still passes its check whichever sense of parity the RAM wrapper uses.
+
+The ``rel_`` tests drive ``m_enq_tready_i`` from windows set by the test
+on top of the queue manager's random ready. They read the tracker's
+``rel_valid_o`` and ``rel_ready_i`` to see the skid full, and the error
+unit's tracker events to find the cycle of a record parity error, the
+same ports that the coverage sampler reads. Each of them also reports a
+digest of every output port in every cycle after reset, with data lines
+taken only while their valid is high. The digest checks nothing by
+itself, but two versions of the RTL that agree at every port in every
+cycle of a test give the same digest for its seed, so it shows whether a
+timing change inside the release path left the ports alone.
 
 Model cases
 -----------
