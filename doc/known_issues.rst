@@ -223,8 +223,9 @@ Verification not yet done
        A netlist keeps neither, so at gate level these probes stay
        quiet and the tests fail on their own reach checks rather than
        pass. None of them runs at gate level or in the Verilator lists
-       of ``make coverage`` yet. Their image part (``release``) is
-       compiled only when a list names it.
+       of ``make coverage`` yet. Their image part (``release``) was
+       built once on Verilator for ``ingress_reduced`` (about six
+       minutes), where ``rel_parity_held`` and ``rel_patterns`` pass.
    * - The ``rel_load`` tests check no figure at 50% backpressure, nor
        an enqueue latency under backpressure.
      - The specification states 0.95 records per cycle at 10% and the

@@ -419,8 +419,9 @@ same ports that the coverage sampler reads. Each of them also reports a
 digest of every output port in every cycle after reset, with data lines
 taken only while their valid is high. The digest checks nothing by
 itself, but two versions of the RTL that agree at every port in every
-cycle of a test give the same digest for its seed, so it shows whether a
-timing change inside the release path left the ports alone.
+cycle of a test give the same digest for its seed on one simulator, so
+it shows whether a timing change inside the release path left the ports
+alone.
 
 Model cases
 -----------
