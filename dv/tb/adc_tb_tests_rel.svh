@@ -7,14 +7,12 @@ cycle_t      rel_first_valid[int unsigned];
 record_t     rel_first_record[int unsigned];
 longint      rel_first_index[int unsigned];
 longint      rel_records_taken;
-cycle_t      rel_last_valid = -1;
 int unsigned rel_held_run;
 int unsigned rel_held_run_max;
 int unsigned rel_held_cycles;
 bit          rel_watching;
 
 // Record parity events seen at the error unit, with the state of the release path then
-cycle_t      rel_parity_cycle = -1;
 bit          rel_parity_held;
 bit          rel_parity_stream_held;
 int unsigned rel_parity_events;
@@ -118,7 +116,6 @@ task automatic release_watch();
       if (cycle + 1 >= rel_low_from[i] && cycle + 1 < rel_low_to[i]) env.qm.ready = 1'b0;
 
     if (vif.m_enq_tvalid) begin
-      rel_last_valid = cycle;
       note_stream_record(vif.m_enq_tdata[RECORD_W-1:0], vif.m_enq_tready);
       if (vif.m_enq_tkeep == 16'hFFFF) note_stream_record(vif.m_enq_tdata[AXIS_W-1:RECORD_W], vif.m_enq_tready);
     end
@@ -135,8 +132,7 @@ task automatic release_watch();
 
     if (vif.rst_ni && record_parity_event()) begin
       rel_parity_events++;
-      rel_parity_cycle = cycle;
-      rel_parity_held = tracker_held() || rel_held_run != 0;
+      rel_parity_held = tracker_held();
       rel_parity_stream_held = vif.m_enq_tvalid && !vif.m_enq_tready;
     end
   end
