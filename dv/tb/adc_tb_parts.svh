@@ -62,6 +62,7 @@ task automatic run_part();
     "chain_limit": test_chain_limit();
     "murphi_v4_turn_handover": test_murphi_v4();
     "murphi_v5_stale_request": test_murphi_v5();
+    "sem_latency": test_sem_latency();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_stress

@@ -372,6 +372,7 @@ endfunction
 
 `include "adc_tb_tests_err.svh"
 `include "adc_tb_tests_race.svh"
+`include "adc_tb_tests_semx.svh"
 
 task automatic run_test();
   case (test_name)
@@ -393,6 +394,7 @@ task automatic run_test();
     default: begin
       bit found;
       run_error_test(found);
+      if (!found) run_semx_test(found);
       if (!found) finish_test($sformatf("unknown test %s", test_name));
     end
   endcase

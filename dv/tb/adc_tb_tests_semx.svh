@@ -1,0 +1,394 @@
+// Semaphore tests at the top level: grant cycles, ordered and unordered contention, ends
+
+// Cycles from a request handshake to its GNT_OK on the port, for a free semaphore with an
+// empty queue and nothing else competing: checked c + 1, appended c + 2, selected c + 3,
+// performed c + 4, shown c + 5 (semaphore chapter, Timing summary)
+localparam int unsigned SEM_REQUEST_TO_GRANT = 5;
+
+// Release handshake to the next waiter's grant: checked c + 1, selected c + 2, shown c + 4
+localparam int unsigned SEM_RELEASE_TO_GRANT = 4;
+
+typedef struct {
+  sem_gnt_t gnt;
+  cycle_t   shown;
+  cycle_t   taken;
+} semx_grant_t;
+
+typedef struct {
+  sem_req_t req;
+  cycle_t   cycle;
+} semx_request_t;
+
+// Port log kept by a monitor of its own, so that a test can wait in any helper
+semx_grant_t   semx_grants[$];
+semx_request_t semx_requests[$];
+sem_rel_t      semx_releases[$];
+cycle_t        semx_release_cycles[$];
+int unsigned   semx_same_cycle;
+int unsigned   semx_same_cycle_sem;
+int unsigned   semx_same_cycle_other;
+int unsigned   semx_stall_cycles;
+int unsigned   semx_ready_low;
+
+// Handshakes and grants before this cycle belong to earlier steps of a test
+cycle_t        semx_since;
+
+// Semaphore picker position, from the semaphore of the last grant selected from a queue
+int            semx_last_pick = -1;
+
+task automatic semx_watch();
+  bit shown;
+  shown = 0;
+  forever begin
+    @(tick);
+    if (!vif.rst_ni) begin
+      shown = 0;
+      continue;
+    end
+    if (vif.sem_req_valid && vif.sem_req_ready && vif.sem_rel_valid && vif.sem_rel_ready) begin
+      semx_same_cycle++;
+      if (vif.sem_rel_data.op == SEM_RELEASE && vif.sem_rel_data.sem == vif.sem_req_data.sem &&
+          vif.sem_rel_data.thread != vif.sem_req_data.thread)
+        semx_same_cycle_sem++;
+      if (vif.sem_rel_data.op == SEM_RELEASE && vif.sem_rel_data.sem != vif.sem_req_data.sem) semx_same_cycle_other++;
+    end
+    if (vif.sem_req_valid && vif.sem_req_ready) semx_requests.push_back('{req: vif.sem_req_data, cycle: cycle});
+    if (vif.sem_rel_valid && vif.sem_rel_ready) begin
+      semx_releases.push_back(vif.sem_rel_data);
+      semx_release_cycles.push_back(cycle);
+    end
+    if (vif.sem_gnt_valid && !shown) begin
+      semx_grants.push_back('{gnt: vif.sem_gnt_data, shown: cycle, taken: -1});
+      if (vif.sem_gnt_data.status == GNT_OK) semx_last_pick = int'(vif.sem_gnt_data.sem);
+      shown = 1;
+    end
+    if (vif.sem_gnt_valid && !vif.sem_gnt_ready) semx_stall_cycles++;
+    if (vif.sem_gnt_valid && vif.sem_gnt_ready) begin
+      semx_grants[$].taken = cycle;
+      shown = 0;
+    end
+  end
+endtask
+
+function automatic void semx_clear();
+  semx_grants.delete();
+  semx_requests.delete();
+  semx_releases.delete();
+  semx_release_cycles.delete();
+  semx_same_cycle = 0;
+  semx_same_cycle_sem = 0;
+  semx_same_cycle_other = 0;
+  semx_stall_cycles = 0;
+  semx_since = 0;
+endfunction
+
+function automatic void semx_mark();
+  semx_since = cycle + 1;
+endfunction
+
+function automatic int semx_grant_index(adc_packet packet, sem_t sem);
+  foreach (semx_grants[i])
+    if (semx_grants[i].shown >= semx_since && semx_grants[i].gnt.thread == packet.thread && semx_grants[i].gnt.seq == packet.seq &&
+        semx_grants[i].gnt.sem == sem)
+      return i;
+  return -1;
+endfunction
+
+function automatic cycle_t semx_request_cycle(adc_packet packet, sem_t sem);
+  for (int i = semx_requests.size() - 1; i >= 0; i--)
+    if (semx_requests[i].cycle >= semx_since && semx_requests[i].req.thread == packet.thread && semx_requests[i].req.seq == packet.seq &&
+        semx_requests[i].req.sem == sem)
+      return semx_requests[i].cycle;
+  return -1;
+endfunction
+
+function automatic cycle_t semx_release_cycle(adc_packet packet, sem_t sem);
+  for (int i = semx_releases.size() - 1; i >= 0; i--)
+    if (semx_release_cycles[i] >= semx_since && semx_releases[i].thread == packet.thread && semx_releases[i].seq == packet.seq &&
+        semx_releases[i].sem == sem && semx_releases[i].op == SEM_RELEASE)
+      return semx_release_cycles[i];
+  return -1;
+endfunction
+
+task automatic semx_wait_grant(adc_packet packet, sem_t sem, output int index, input int unsigned limit = 400);
+  cycle_t start;
+  start = cycle;
+  index = semx_grant_index(packet, sem);
+  while (index < 0) begin
+    if (cycle - start > limit) begin
+      finish_test($sformatf("no grant of semaphore %0d to %s within %0d cycles", sem, packet.name(), limit));
+      return;
+    end
+    step();
+    index = semx_grant_index(packet, sem);
+  end
+endtask
+
+task automatic semx_wait_request(adc_packet packet, sem_t sem, output cycle_t taken, input int unsigned limit = 100);
+  cycle_t start;
+  start = cycle;
+  taken = semx_request_cycle(packet, sem);
+  while (taken < 0) begin
+    if (cycle - start > limit) begin
+      finish_test($sformatf("request of %s for semaphore %0d not taken within %0d cycles", packet.name(), sem, limit));
+      return;
+    end
+    step();
+    taken = semx_request_cycle(packet, sem);
+  end
+endtask
+
+task automatic semx_wait_release(adc_packet packet, sem_t sem, output cycle_t taken, input int unsigned limit = 100);
+  cycle_t start;
+  start = cycle;
+  taken = semx_release_cycle(packet, sem);
+  while (taken < 0) begin
+    if (cycle - start > limit) begin
+      finish_test($sformatf("release of %s for semaphore %0d not taken within %0d cycles", packet.name(), sem, limit));
+      return;
+    end
+    step();
+    taken = semx_release_cycle(packet, sem);
+  end
+endtask
+
+// Grant shown a given number of cycles after a handshake
+function automatic void semx_expect_at(int index, cycle_t from, int unsigned cycles, string label);
+  if (index < 0) return;
+  if (semx_grants[index].gnt.status != GNT_OK)
+    adc_tb_report::error($sformatf("%s: grant %s, expected GNT_OK", label, semx_grants[index].gnt.status.name()));
+  if (semx_grants[index].shown != from + cycles)
+    adc_tb_report::error($sformatf("%s: grant shown %0d cycles after the handshake in cycle %0d, expected %0d",
+                                   label, semx_grants[index].shown - from, from, cycles));
+endfunction
+
+// Lone threads, each the only packet of its domain and so holding its ordered turn, taken
+// alternately from the two completion ports
+task automatic semx_lone_threads(int unsigned count, int unsigned domain_base, ref adc_packet lone[$]);
+  adc_packet port_side[2][$];
+  int unsigned need[2];
+  int unsigned domain;
+  need = '{(count + 1) / 2, count / 2};
+  domain = domain_base;
+  while (port_side[0].size() < need[0] || port_side[1].size() < need[1]) begin
+    adc_packet packet;
+    int unsigned id;
+    int unsigned port;
+    id = env.source.push(CLASS_DATA, domain % NUM_DOMAINS);
+    domain++;
+    wait_dispatch(id, packet);
+    port = packet.thread[THREAD_W-1];
+    if (port_side[port].size() < need[port]) port_side[port].push_back(packet);
+    else finish_after(packet, 0, plain_completion(packet, OP_DROP, 0));
+    if (domain - domain_base > 8 * count + 16) begin
+      finish_test("threads of both completion ports not dispatched");
+      return;
+    end
+  end
+  lone.delete();
+  for (int i = 0; i < count; i++) lone.push_back(port_side[i % 2][i / 2]);
+endtask
+
+function automatic sem_t semx_sem(int unsigned index);
+  return sem_t'(index % NUM_SEMS);
+endfunction
+
+// Which of two semaphores that become candidates in one cycle the round-robin selects
+// first: the first at or after the position behind the last pick
+function automatic bit semx_first_of(sem_t a, sem_t b);
+  int unsigned base;
+  base = (semx_last_pick < 0) ? 0 : (semx_last_pick + 1) % NUM_SEMS;
+  return ((int'(a) - int'(base) + NUM_SEMS) % NUM_SEMS) < ((int'(b) - int'(base) + NUM_SEMS) % NUM_SEMS);
+endfunction
+
+// Grant cycles of the semaphore chapter on an idle engine: request to a free semaphore,
+// release to the next waiter, a request and a release in one cycle, and two semaphores
+// that become candidates near one another
+task automatic test_sem_latency();
+  adc_packet lone[$];
+  int index;
+  int unsigned checked;
+  int unsigned collisions;
+  directed_mode();
+  bring_up();
+  fork
+    semx_watch();
+  join_none
+  semx_lone_threads(8, 40, lone);
+  checked = 0;
+  collisions = 0;
+
+  // A free semaphore with an empty queue, both modes from both ports
+  foreach (lone[i]) begin
+    sem_t sem;
+    sem_mode_e mode;
+    cycle_t taken;
+    sem = semx_sem(3 * i + 1);
+    mode = ((i / 2) % 2 == 1) ? SEM_ORDERED : SEM_UNORDERED;
+    semx_mark();
+    env.cluster.raw_request(lone[i].thread, lone[i].seq, sem, mode);
+    semx_wait_request(lone[i], sem, taken);
+    semx_wait_grant(lone[i], sem, index);
+    semx_expect_at(index, taken, SEM_REQUEST_TO_GRANT, $sformatf("%s request %s of free semaphore %0d", lone[i].name(), mode.name(), sem));
+    checked++;
+    env.cluster.raw_release(lone[i].thread, lone[i].seq, sem, SEM_RELEASE);
+    step(12);
+  end
+
+  // A holder and three waiters, released one after the other
+  for (int round = 0; round < 2; round++) begin
+    sem_t sem;
+    cycle_t taken;
+    sem = semx_sem(2 + round);
+    semx_mark();
+    env.cluster.raw_request(lone[round].thread, lone[round].seq, sem, SEM_UNORDERED);
+    semx_wait_grant(lone[round], sem, index);
+    for (int w = 1; w <= 3; w++) begin
+      adc_packet waiter;
+      waiter = lone[(round + 2 * w) % lone.size()];
+      env.cluster.raw_request(waiter.thread, waiter.seq, sem, (round == 1) ? SEM_ORDERED : SEM_UNORDERED);
+      step(3);
+    end
+    step(10);
+    for (int w = 0; w < 3; w++) begin
+      adc_packet holder;
+      adc_packet waiter;
+      holder = (w == 0) ? lone[round] : lone[(round + 2 * w) % lone.size()];
+      waiter = lone[(round + 2 * (w + 1)) % lone.size()];
+      env.cluster.raw_release(holder.thread, holder.seq, sem, SEM_RELEASE);
+      semx_wait_release(holder, sem, taken);
+      semx_wait_grant(waiter, sem, index);
+      semx_expect_at(index, taken, SEM_RELEASE_TO_GRANT, $sformatf("round %0d: %s after the release of semaphore %0d", round, waiter.name(), sem));
+      checked++;
+      step(6);
+    end
+    env.cluster.raw_release(lone[(round + 6) % lone.size()].thread, lone[(round + 6) % lone.size()].seq, sem, SEM_RELEASE);
+    step(12);
+  end
+
+  // Request and release of one semaphore in one cycle by different threads, without and
+  // with an earlier waiter, then by the owner itself
+  for (int variant = 0; variant < 3; variant++) begin
+    adc_packet holder;
+    adc_packet asker;
+    adc_packet earlier;
+    sem_t sem;
+    cycle_t released;
+    cycle_t asked;
+    holder = lone[variant];
+    asker = (variant == 2) ? holder : lone[variant + 3];
+    earlier = lone[variant + 5];
+    sem = semx_sem(4 + variant);
+    semx_mark();
+    env.cluster.raw_request(holder.thread, holder.seq, sem, SEM_UNORDERED);
+    semx_wait_grant(holder, sem, index);
+    if (variant == 1) begin
+      env.cluster.raw_request(earlier.thread, earlier.seq, sem, SEM_UNORDERED);
+      step(10);
+    end
+    semx_mark();
+    env.cluster.raw_release(holder.thread, holder.seq, sem, SEM_RELEASE);
+    env.cluster.raw_request(asker.thread, asker.seq, sem, SEM_UNORDERED);
+    semx_wait_release(holder, sem, released);
+    semx_wait_request(asker, sem, asked);
+    if (released != asked)
+      adc_tb_report::error($sformatf("variant %0d: release in cycle %0d and request in cycle %0d, not in one cycle", variant, released, asked));
+    if (variant == 0) begin
+      semx_wait_grant(asker, sem, index);
+      semx_expect_at(index, asked, SEM_REQUEST_TO_GRANT, $sformatf("%s asking in the cycle of the release", asker.name()));
+      checked++;
+    end else if (variant == 1) begin
+      cycle_t second;
+      semx_wait_grant(earlier, sem, index);
+      semx_expect_at(index, released, SEM_RELEASE_TO_GRANT, $sformatf("%s waiting before the release", earlier.name()));
+      step(5);
+      if (semx_grant_index(asker, sem) >= 0) adc_tb_report::error($sformatf("%s was granted ahead of the earlier waiter's release", asker.name()));
+      env.cluster.raw_release(earlier.thread, earlier.seq, sem, SEM_RELEASE);
+      semx_wait_release(earlier, sem, second);
+      semx_wait_grant(asker, sem, index);
+      semx_expect_at(index, second, SEM_RELEASE_TO_GRANT, $sformatf("%s behind the earlier waiter", asker.name()));
+      checked += 2;
+    end else begin
+      semx_wait_grant(asker, sem, index);
+      if (index >= 0 && semx_grants[index].gnt.status != GNT_ERR_REQUEST)
+        adc_tb_report::error($sformatf("owner asking in the cycle of its release got %s, expected GNT_ERR_REQUEST", semx_grants[index].gnt.status.name()));
+      checked++;
+    end
+    if (variant != 2) env.cluster.raw_release(asker.thread, asker.seq, sem, SEM_RELEASE);
+    step(12);
+  end
+
+  // A waiter freed by a release and a request of another semaphore, swept around each
+  // other. When both become candidates in one cycle the round-robin decides.
+  for (int offset = -3; offset <= 3; offset++)
+    for (int turn = 0; turn < 2; turn++) begin
+      adc_packet holder;
+      adc_packet waiter;
+      adc_packet asker;
+      sem_t freed_sem;
+      sem_t asked_sem;
+      cycle_t released;
+      cycle_t asked;
+      cycle_t freed_ready;
+      cycle_t asked_ready;
+      int freed_index;
+      int asked_index;
+      int trial;
+      trial = 2 * (offset + 3) + turn;
+      holder = lone[trial % 8];
+      waiter = lone[(trial + 3) % 8];
+      asker = lone[(trial + 6) % 8];
+      freed_sem = semx_sem(trial);
+      asked_sem = semx_sem(trial + 1 + turn * (NUM_SEMS / 2));
+      if (asked_sem == freed_sem) asked_sem = semx_sem(trial + 1);
+      semx_mark();
+      env.cluster.raw_request(holder.thread, holder.seq, freed_sem, SEM_UNORDERED);
+      semx_wait_grant(holder, freed_sem, index);
+      env.cluster.raw_request(waiter.thread, waiter.seq, freed_sem, SEM_UNORDERED);
+      step(10);
+      if (offset < 0) begin
+        env.cluster.raw_request(asker.thread, asker.seq, asked_sem, SEM_UNORDERED);
+        step(-offset);
+        env.cluster.raw_release(holder.thread, holder.seq, freed_sem, SEM_RELEASE);
+      end else begin
+        env.cluster.raw_release(holder.thread, holder.seq, freed_sem, SEM_RELEASE);
+        step(offset);
+        env.cluster.raw_request(asker.thread, asker.seq, asked_sem, SEM_UNORDERED);
+      end
+      semx_wait_release(holder, freed_sem, released);
+      semx_wait_request(asker, asked_sem, asked);
+      semx_wait_grant(waiter, freed_sem, freed_index);
+      semx_wait_grant(asker, asked_sem, asked_index);
+      if (freed_index < 0 || asked_index < 0) return;
+
+      // First cycle each can be selected in
+      freed_ready = released + 2;
+      asked_ready = asked + 3;
+      if (freed_ready == asked_ready) begin
+        collisions++;
+        if (semx_first_of(freed_sem, asked_sem)) asked_ready++;
+        else freed_ready++;
+      end
+      semx_expect_at(freed_index, freed_ready - 2, 4, $sformatf("offset %0d: %s freed on semaphore %0d", offset, waiter.name(), freed_sem));
+      semx_expect_at(asked_index, asked_ready - 3, 5, $sformatf("offset %0d: %s asking for semaphore %0d", offset, asker.name(), asked_sem));
+      checked += 2;
+      env.cluster.raw_release(waiter.thread, waiter.seq, freed_sem, SEM_RELEASE);
+      env.cluster.raw_release(asker.thread, asker.seq, asked_sem, SEM_RELEASE);
+      step(12);
+    end
+
+  foreach (lone[i]) finish_after(lone[i], 0, plain_completion(lone[i], OP_ENQUEUE, 1));
+  foreach (lone[i]) wait_released(lone[i]);
+  measure("sem_latency_grants_checked", $sformatf("%0d", checked));
+  measure("sem_latency_same_cycle_candidates", $sformatf("%0d", collisions));
+  if (collisions == 0) adc_tb_report::error("no two semaphores became grant candidates in one cycle");
+  finish_traffic();
+endtask
+
+task automatic run_semx_test(output bit found);
+  found = 1;
+  case (test_name)
+    "sem_latency": test_sem_latency();
+    default: found = 0;
+  endcase
+endtask
