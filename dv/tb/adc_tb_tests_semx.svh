@@ -385,10 +385,157 @@ task automatic test_sem_latency();
   finish_traffic();
 endtask
 
+// Completion with a re-tag, made before the dispatch from the descriptor just pushed
+function automatic completion_t semx_retag_completion(int unsigned target);
+  completion_t cmp;
+  desc_t desc;
+  desc = env.source.queued[CLASS_DATA][$];
+  cmp = '0;
+  cmp.op = OP_ENQUEUE;
+  cmp.copies = 1;
+  cmp.queues[0] = queue_t'($urandom_range(cfg.num_queues() - 1, 0));
+  cmp.handle = desc.handle;
+  cmp.length = desc.length;
+  cmp.retag = 1;
+  cmp.retag_domain = domain_t'(target);
+  return cmp;
+endfunction
+
+// Ordered grants of one semaphore in one domain, in the order they were shown
+function automatic void semx_ordered_grants(sem_t sem, adc_packet members[$], ref adc_packet granted[$]);
+  granted.delete();
+  foreach (semx_grants[i])
+    if (semx_grants[i].gnt.status == GNT_OK && semx_grants[i].gnt.sem == sem)
+      foreach (members[m])
+        if (members[m].thread == semx_grants[i].gnt.thread && members[m].seq == semx_grants[i].gnt.seq) granted.push_back(members[m]);
+endfunction
+
+// Many threads of several domains ask for two semaphores in order, in shuffled order and
+// with releases of other threads in the same cycles. Some pass by a skip, some by their
+// completion, and some complete with a re-tag into another domain of the set while its
+// threads still wait for their turn. Unordered threads of other domains share the
+// semaphores. Each domain's ordered grants of a semaphore must follow its dispatch order.
+task automatic test_sem_ordered_mix();
+  int unsigned domain_count;
+  int unsigned per_domain;
+  int unsigned strangers;
+  int unsigned rounds;
+  int unsigned retags;
+  int unsigned compared;
+  sem_t sems[2];
+  directed_mode();
+  bring_up();
+  fork
+    semx_watch();
+  join_none
+  domain_count = 3;
+  per_domain = (NUM_THREADS >= 64) ? 12 : 6;
+  strangers = (NUM_THREADS >= 64) ? 8 : 4;
+  rounds = 4;
+  retags = 0;
+  compared = 0;
+  sems = '{semx_sem(5), semx_sem(6)};
+
+  for (int round = 0; round < rounds; round++) begin
+    int unsigned domains[3];
+    int unsigned ids[$];
+    int unsigned owner_domain[int unsigned];
+    bit asks[int unsigned][2];
+    adc_packet members[3][$];
+    adc_packet others[$];
+    foreach (domains[d]) domains[d] = (600 + 4 * round + d) % NUM_DOMAINS;
+    semx_clear();
+
+    // Descriptors of the domains interleaved at random, each with its program
+    for (int i = 0; i < domain_count * per_domain; i++) begin
+      action_t steps[$];
+      int unsigned d;
+      int unsigned id;
+      d = $urandom_range(domain_count - 1, 0);
+      id = env.source.push(CLASS_DATA, domains[d]);
+      ids.push_back(id);
+      owner_domain[id] = d;
+      asks[id] = '{0, 0};
+      steps.push_back(env.cluster.wait_action($urandom_range(40, 2)));
+      for (int s = 0; s < 2; s++)
+        if (chance(s == 0 ? 80 : 50)) begin
+          int unsigned which;
+          which = (s == 0) ? $urandom_range(1, 0) : (asks[id][0] ? 1 : 0);
+          if (asks[id][which]) continue;
+          asks[id][which] = 1;
+          steps.push_back(env.cluster.sem_action(ACT_REQUEST, sems[which], SEM_ORDERED));
+          steps.push_back(env.cluster.wait_action($urandom_range(5, 0)));
+          steps.push_back(env.cluster.sem_action(ACT_RELEASE, sems[which], SEM_ORDERED));
+        end
+      if (chance(50)) steps.push_back(env.cluster.simple(ACT_SKIP));
+      steps.push_back(env.cluster.wait_action($urandom_range(30, 0)));
+      steps.push_back(env.cluster.simple(ACT_COMPLETE));
+      env.cluster.plan(id, steps);
+      if (chance(20)) begin
+        env.cluster.planned_cmp[id] = semx_retag_completion(domains[(d + 1 + $urandom_range(domain_count - 2, 0)) % domain_count]);
+        retags++;
+      end
+    end
+
+    // Unordered traffic of other domains on the same semaphores
+    for (int i = 0; i < strangers; i++) begin
+      action_t steps[$];
+      int unsigned id;
+      id = env.source.push(CLASS_DATA, (640 + 8 * round + i) % NUM_DOMAINS);
+      steps.push_back(env.cluster.wait_action($urandom_range(50, 0)));
+      for (int r = 0; r < 3; r++) begin
+        steps.push_back(env.cluster.sem_action(ACT_REQUEST, sems[$urandom_range(1, 0)], SEM_UNORDERED));
+        steps.push_back(env.cluster.wait_action($urandom_range(4, 0)));
+        steps.push_back(env.cluster.sem_action(ACT_RELEASE, steps[steps.size() - 2].sem, SEM_UNORDERED));
+      end
+      steps.push_back(env.cluster.simple(ACT_COMPLETE));
+      env.cluster.plan(id, steps);
+      ids.push_back(id);
+    end
+
+    foreach (ids[i]) begin
+      adc_packet packet;
+      wait_dispatch(ids[i], packet);
+      if (owner_domain.exists(ids[i])) members[owner_domain[ids[i]]].push_back(packet);
+      else others.push_back(packet);
+    end
+    foreach (members[d, i]) wait_released(members[d][i], 20000);
+    foreach (others[i]) wait_released(others[i], 20000);
+
+    // Dispatch order within each domain, among the threads that asked
+    foreach (members[d])
+      for (int s = 0; s < 2; s++) begin
+        adc_packet expected[$];
+        adc_packet granted[$];
+        foreach (members[d][i]) if (asks[members[d][i].id][s]) expected.push_back(members[d][i]);
+        semx_ordered_grants(sems[s], members[d], granted);
+        if (granted.size() != expected.size())
+          adc_tb_report::error($sformatf("round %0d domain %0d semaphore %0d: %0d ordered grants, expected %0d",
+                                         round, domains[d], sems[s], granted.size(), expected.size()));
+        foreach (expected[i])
+          if (i < granted.size() && granted[i] != expected[i]) begin
+            adc_tb_report::error($sformatf("round %0d domain %0d semaphore %0d: ordered grant %0d went to %s, expected %s",
+                                           round, domains[d], sems[s], i, granted[i].name(), expected[i].name()));
+            break;
+          end
+        compared += expected.size();
+      end
+    measure($sformatf("sem_ordered_mix_round%0d_request_release_cycles", round), $sformatf("%0d", semx_same_cycle));
+    measure($sformatf("sem_ordered_mix_round%0d_same_semaphore_cycles", round), $sformatf("%0d", semx_same_cycle_sem));
+    if (semx_same_cycle == 0) adc_tb_report::error($sformatf("round %0d: no request and release were taken in one cycle", round));
+    step(20);
+  end
+  measure("sem_ordered_mix_grants_compared", $sformatf("%0d", compared));
+  measure("sem_ordered_mix_retags", $sformatf("%0d", retags));
+  if (retags == 0) adc_tb_report::error("no thread completed with a re-tag into another domain of the set");
+  finish_traffic();
+endtask
+
 task automatic run_semx_test(output bit found);
   found = 1;
   case (test_name)
     "sem_latency": test_sem_latency();
+    "sem_ordered_mix": test_sem_ordered_mix();
     default: found = 0;
   endcase
 endtask
