@@ -64,6 +64,7 @@ task automatic run_part();
     "murphi_v5_stale_request": test_murphi_v5();
     "sem_latency": test_sem_latency();
     "sem_ordered_mix": test_sem_ordered_mix();
+    "sem_unordered_mix": test_sem_unordered_mix();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_stress

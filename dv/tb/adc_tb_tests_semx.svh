@@ -531,11 +531,112 @@ task automatic test_sem_ordered_mix();
   finish_traffic();
 endtask
 
+// Unordered requests from threads of both completion ports on three semaphores, with
+// releases and requests of different semaphores in one cycle and a stalled grant port.
+// Each semaphore's grants must follow its request handshakes, and a stall must hold
+// neither input channel.
+task automatic test_sem_unordered_mix();
+  int unsigned threads;
+  int unsigned compared;
+  int unsigned stall_checked;
+  int unsigned mixed_cycles;
+  sem_t sems[3];
+  directed_mode();
+  cfg.gnt_ready_pct = 60;
+  bring_up();
+  fork
+    semx_watch();
+  join_none
+  threads = (NUM_THREADS >= 64) ? 48 : 24;
+  sems = '{semx_sem(1), semx_sem(2), semx_sem(NUM_SEMS - 1)};
+  compared = 0;
+  stall_checked = 0;
+  mixed_cycles = 0;
+
+  for (int round = 0; round < 3; round++) begin
+    int unsigned ids[$];
+    adc_packet packets[$];
+    int unsigned ports[2];
+    semx_clear();
+    for (int i = 0; i < threads; i++) begin
+      action_t steps[$];
+      int unsigned id;
+      id = env.source.push(CLASS_DATA, (700 + 64 * round + i) % NUM_DOMAINS);
+      steps.push_back(env.cluster.wait_action($urandom_range(30, 0)));
+      for (int r = 0; r < 2; r++) begin
+        sem_t sem;
+        sem = sems[$urandom_range(2, 0)];
+        steps.push_back(env.cluster.sem_action(ACT_REQUEST, sem, SEM_UNORDERED));
+        steps.push_back(env.cluster.wait_action($urandom_range(round == 1 ? 40 : 6, 0)));
+        steps.push_back(env.cluster.sem_action(ACT_RELEASE, sem, SEM_UNORDERED));
+      end
+      steps.push_back(env.cluster.simple(ACT_COMPLETE));
+      env.cluster.plan(id, steps);
+      ids.push_back(id);
+    end
+    ports = '{0, 0};
+    foreach (ids[i]) begin
+      adc_packet packet;
+      wait_dispatch(ids[i], packet);
+      packets.push_back(packet);
+      ports[packet.thread[THREAD_W-1]]++;
+    end
+    if (ports[0] == 0 || ports[1] == 0) adc_tb_report::error($sformatf("round %0d: threads of one completion port only", round));
+
+    // In the middle round the grant port stops for 200 cycles while holders release and
+    // others ask
+    if (round == 1) begin
+      step(20);
+      cfg.gnt_ready_pct = 0;
+      step(2);
+      for (int c = 0; c < 200; c++) begin
+        step();
+        stall_checked++;
+        if (!vif.sem_req_ready || !vif.sem_rel_ready)
+          adc_tb_report::error($sformatf("semaphore %s channel held not ready while only the grant port stalls",
+                                         vif.sem_req_ready ? "release" : "request"));
+        if (vif.sem_gnt_valid && vif.sem_gnt_ready) adc_tb_report::error("grant taken while the grant port is stalled");
+      end
+      cfg.gnt_ready_pct = 60;
+    end
+    foreach (packets[i]) wait_released(packets[i], 20000);
+
+    // Grants of each semaphore in the order of its request handshakes
+    foreach (sems[s]) begin
+      semx_request_t asked[$];
+      semx_grant_t granted[$];
+      foreach (semx_requests[i]) if (semx_requests[i].req.sem == sems[s]) asked.push_back(semx_requests[i]);
+      foreach (semx_grants[i]) if (semx_grants[i].gnt.sem == sems[s]) granted.push_back(semx_grants[i]);
+      if (asked.size() != granted.size())
+        adc_tb_report::error($sformatf("round %0d semaphore %0d: %0d requests and %0d grants", round, sems[s], asked.size(), granted.size()));
+      foreach (asked[i])
+        if (i < granted.size()) begin
+          if (granted[i].gnt.thread != asked[i].req.thread || granted[i].gnt.seq != asked[i].req.seq || granted[i].gnt.status != GNT_OK) begin
+            adc_tb_report::error($sformatf("round %0d semaphore %0d: grant %0d went to thread %0d seq %0d with %s, expected the request of thread %0d seq %0d in cycle %0d",
+                                           round, sems[s], i, granted[i].gnt.thread, granted[i].gnt.seq, granted[i].gnt.status.name(),
+                                           asked[i].req.thread, asked[i].req.seq, asked[i].cycle));
+            break;
+          end
+          compared++;
+        end
+    end
+    mixed_cycles += semx_same_cycle_other;
+    measure($sformatf("sem_unordered_mix_round%0d_stalled_grant_cycles", round), $sformatf("%0d", semx_stall_cycles));
+    step(20);
+  end
+  measure("sem_unordered_mix_grants_compared", $sformatf("%0d", compared));
+  measure("sem_unordered_mix_request_release_cycles", $sformatf("%0d", mixed_cycles));
+  if (mixed_cycles == 0) adc_tb_report::error("no request and release of different semaphores were taken in one cycle");
+  if (stall_checked != 200) adc_tb_report::error("the grant stall was not run");
+  finish_traffic();
+endtask
+
 task automatic run_semx_test(output bit found);
   found = 1;
   case (test_name)
     "sem_latency": test_sem_latency();
     "sem_ordered_mix": test_sem_ordered_mix();
+    "sem_unordered_mix": test_sem_unordered_mix();
     default: found = 0;
   endcase
 endtask
