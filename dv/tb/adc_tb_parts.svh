@@ -65,6 +65,7 @@ task automatic run_part();
     "sem_latency": test_sem_latency();
     "sem_ordered_mix": test_sem_ordered_mix();
     "sem_unordered_mix": test_sem_unordered_mix();
+    "sem_ends": test_sem_ends();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_stress

@@ -631,12 +631,197 @@ task automatic test_sem_unordered_mix();
   finish_traffic();
 endtask
 
+int unsigned semx_domain = 800;
+
+// One packet in a domain of its own, idle until the test gives it a program
+task automatic semx_single(output adc_packet packet, input int domain = -1);
+  int unsigned id;
+  if (domain < 0) begin
+    semx_domain = (semx_domain + 1 >= NUM_DOMAINS) ? 800 % NUM_DOMAINS : semx_domain + 1;
+    domain = semx_domain;
+  end
+  id = env.source.push(CLASS_DATA, domain);
+  wait_dispatch(id, packet);
+endtask
+
+function automatic void semx_give(adc_packet packet, action_kind_e first, sem_t sem, sem_mode_e mode, int unsigned hold = 0);
+  action_t steps[$];
+  steps.push_back(env.cluster.sem_action(first, sem, mode));
+  if (first == ACT_REQUEST) begin
+    steps.push_back(env.cluster.wait_action(hold));
+    steps.push_back(env.cluster.sem_action(ACT_RELEASE, sem, mode));
+  end
+  steps.push_back(env.cluster.simple(ACT_COMPLETE));
+  env.cluster.give(packet.thread, steps);
+endfunction
+
+// A holder that keeps its semaphore until the test lets it go
+function automatic void semx_hold(adc_packet packet, sem_t sem, sem_mode_e mode);
+  action_t steps[$];
+  steps.push_back(env.cluster.sem_action(ACT_REQUEST, sem, mode));
+  steps.push_back(env.cluster.simple(ACT_HANG));
+  env.cluster.give(packet.thread, steps);
+endfunction
+
+// Expiry and flush of holders and of waiters, ordered and unordered. Holders that expire
+// or are flushed lose their semaphore to the next waiter and are logged as revoked, and
+// waiters that expire or are flushed are never granted and let the next waiter through.
+task automatic test_sem_ends();
+  int unsigned limit;
+  int unsigned rounds;
+  int index;
+  directed_mode();
+  limit = 2000;
+  cfg.wdog_limit = limit;
+  bring_up();
+  fork
+    semx_watch();
+  join_none
+  rounds = 2;
+
+  for (int round = 0; round < rounds; round++) begin
+    adc_packet held_expiry;
+    adc_packet turn_waiter;
+    adc_packet queue_expiry;
+    adc_packet blocker;
+    adc_packet behind;
+    adc_packet held_flush;
+    adc_packet turn_flush;
+    adc_packet queue_flush;
+    adc_packet holder;
+    adc_packet after_holder;
+    adc_packet after_waiter;
+    adc_packet trigger;
+    sem_t sems[4];
+    int unsigned flush_domain;
+    int unsigned id;
+    cycle_t released;
+    foreach (sems[i]) sems[i] = semx_sem(4 * round + i);
+    flush_domain = (900 + round) % NUM_DOMAINS;
+    semx_clear();
+
+    // Expiry of a holder with a younger thread of its domain waiting for the turn, and of
+    // an ordered waiter queued behind a holder, with another waiter behind it
+    semx_single(held_expiry);
+    semx_hold(held_expiry, sems[0], SEM_ORDERED);
+    semx_wait_grant(held_expiry, sems[0], index);
+    step(100);
+    semx_single(turn_waiter, held_expiry.domain());
+    semx_give(turn_waiter, ACT_REQUEST, sems[0], SEM_ORDERED);
+    semx_single(queue_expiry);
+    step(150);
+    semx_single(blocker);
+    semx_hold(blocker, sems[1], SEM_UNORDERED);
+    semx_wait_grant(blocker, sems[1], index);
+    semx_give(queue_expiry, ACT_REQUEST, sems[1], SEM_ORDERED);
+    wait_request(queue_expiry, sems[1]);
+    step(4);
+    semx_single(behind);
+    semx_give(behind, ACT_REQUEST, sems[1], SEM_UNORDERED);
+    wait_request(behind, sems[1]);
+
+    while (!held_expiry.timed_out || !queue_expiry.timed_out) begin
+      if (cycle > queue_expiry.dispatch_cycle + limit + 100) begin
+        finish_test($sformatf("round %0d: the holder or the queued waiter did not expire", round));
+        return;
+      end
+      step();
+    end
+    semx_wait_grant(turn_waiter, sems[0], index);
+    if (index >= 0 && semx_grants[index].shown <= held_expiry.expiry_cycle)
+      adc_tb_report::error($sformatf("%s was granted in cycle %0d, before the holder's expiry in cycle %0d",
+                                     turn_waiter.name(), semx_grants[index].shown, held_expiry.expiry_cycle));
+    if (index >= 0) measure($sformatf("sem_ends_round%0d_expiry_to_turn_grant", round), $sformatf("%0d", semx_grants[index].shown - held_expiry.expiry_cycle));
+    step(20);
+    begin
+      action_t steps[$];
+      steps.push_back(env.cluster.sem_action(ACT_RELEASE, sems[1], SEM_UNORDERED));
+      steps.push_back(env.cluster.simple(ACT_COMPLETE));
+      resume(blocker, steps);
+    end
+    semx_wait_release(blocker, sems[1], released);
+    semx_wait_grant(behind, sems[1], index);
+    semx_expect_at(index, released, SEM_RELEASE_TO_GRANT, $sformatf("round %0d: %s behind an expired waiter", round, behind.name()));
+    if (semx_grant_index(queue_expiry, sems[1]) >= 0)
+      adc_tb_report::error($sformatf("round %0d: %s was granted after it expired in the queue", round, queue_expiry.name()));
+    wait_released(turn_waiter, 4000);
+    wait_released(blocker, 4000);
+    wait_released(behind, 4000);
+    wait_released(held_expiry, 4000);
+    wait_released(queue_expiry, 4000);
+
+    // Flush of a holder with a younger thread of its domain waiting for the turn, and of an
+    // unordered waiter queued behind a holder of another domain, with waiters behind both
+    semx_single(held_flush, flush_domain);
+    semx_hold(held_flush, sems[2], SEM_ORDERED);
+    semx_wait_grant(held_flush, sems[2], index);
+    semx_single(turn_flush, flush_domain);
+    semx_give(turn_flush, ACT_REQUEST, sems[2], SEM_ORDERED);
+    semx_single(holder);
+    semx_hold(holder, sems[3], SEM_UNORDERED);
+    semx_wait_grant(holder, sems[3], index);
+    semx_single(queue_flush, flush_domain);
+    semx_give(queue_flush, ACT_REQUEST, sems[3], SEM_UNORDERED);
+    wait_request(queue_flush, sems[3]);
+    step(4);
+
+    // The waiter behind the flushed holder keeps the semaphore for longer than the flush can
+    // take, so that the younger thread of the flushed domain is revoked before it could join
+    semx_single(after_holder);
+    semx_give(after_holder, ACT_REQUEST, sems[2], SEM_UNORDERED, 2 * NUM_THREADS + 40);
+    wait_request(after_holder, sems[2]);
+    semx_single(after_waiter);
+    semx_give(after_waiter, ACT_REQUEST, sems[3], SEM_UNORDERED);
+    wait_request(after_waiter, sems[3]);
+    step(10);
+
+    env.model.flush_domain[flush_domain] = 1;
+    if (!flip_domain_entry(flush_domain)) begin
+      finish_test("parity injection path not given");
+      return;
+    end
+    id = env.source.push(CLASS_DATA, flush_domain);
+    quick_plan(id, 3);
+    wait_dispatch(id, trigger, 3000);
+    env.model.log_exact(ERR_PARITY_DOMAIN, trigger.thread, flush_domain);
+    env.model.log_exact(ERR_FLUSH, trigger.thread, flush_domain);
+    if (!held_flush.flushed || !turn_flush.flushed || !queue_flush.flushed)
+      adc_tb_report::error($sformatf("round %0d: not every thread of domain %0d was flushed", round, flush_domain));
+    semx_wait_grant(after_holder, sems[2], index, 3000);
+    if (index >= 0) measure($sformatf("sem_ends_round%0d_drop_to_revoked_grant", round), $sformatf("%0d", int'(semx_grants[index].shown - held_flush.first_record_cycle)));
+    step(20);
+    begin
+      action_t steps[$];
+      steps.push_back(env.cluster.sem_action(ACT_RELEASE, sems[3], SEM_UNORDERED));
+      steps.push_back(env.cluster.simple(ACT_COMPLETE));
+      resume(holder, steps);
+    end
+    semx_wait_release(holder, sems[3], released);
+    semx_wait_grant(after_waiter, sems[3], index);
+    semx_expect_at(index, released, SEM_RELEASE_TO_GRANT, $sformatf("round %0d: %s behind a flushed waiter", round, after_waiter.name()));
+    wait_released(after_holder, 4000);
+    wait_released(after_waiter, 4000);
+    wait_released(holder, 4000);
+    wait_released(trigger, 4000);
+    if (semx_grant_index(turn_flush, sems[2]) >= 0)
+      adc_tb_report::error($sformatf("round %0d: %s was granted after its domain was flushed", round, turn_flush.name()));
+    if (semx_grant_index(queue_flush, sems[3]) >= 0)
+      adc_tb_report::error($sformatf("round %0d: %s was granted after its domain was flushed", round, queue_flush.name()));
+    step(40);
+  end
+  finish_traffic();
+
+  // The two holders of each round never release, so each round revokes two semaphores
+  reg_expect(REG_CNT_ERR + 4 * ERR_SEM_REVOKE, 2 * rounds, "CNT_ERR semaphore revokes");
+endtask
+
 task automatic run_semx_test(output bit found);
   found = 1;
   case (test_name)
     "sem_latency": test_sem_latency();
     "sem_ordered_mix": test_sem_ordered_mix();
     "sem_unordered_mix": test_sem_unordered_mix();
+    "sem_ends": test_sem_ends();
     default: found = 0;
   endcase
 endtask
