@@ -197,14 +197,41 @@ Verification not yet done
        every counter is compared exactly. The directed test
        ``errlog_full`` spaces its events and stops the reader, so there
        every kept and every dropped entry is predicted.
-   * - A semaphore revoke by a flush is optional in the model.
-     - The specification revokes a running entry as its flush drop is
-       released, which the ports do not show, and the interface gives no
-       cycle from which a revoked thread counts as ended. A release of
-       the semaphore by the thread near that cycle may or may not come
-       first, so the model takes the revoke entry as optional. The test
-       ``sem_four_ends``, where no release races the revoke, checks the
-       revoke count exactly. Only that test and the parity tests flush.
+   * - A release taken shortly before a flush drop leaves cannot be
+       placed against the revoke.
+     - The specification revokes a running entry in the cycle R in
+       which its flush drop is released, which the ports do not show,
+       and the interface gives no cycle from which a revoked thread
+       counts as ended. R comes at least one cycle before the drop's
+       beat, so the model logs an exact ``ERR_SEM_REVOKE`` for every
+       semaphore that the thread still holds, with no release taken, in
+       the cycle of that beat. A release taken between R and the beat
+       is stale in the design, but the model takes it as a release and
+       expects neither the revoke nor ``ERR_SEM_STALE``. No test
+       releases in that window. ``sem_ends`` and ``sem_four_ends`` flush
+       holders that never release, and the parity tests flush no holder.
+   * - The grant that follows a thread end has no stated cycle.
+     - The semaphore chapter applies an end one cycle after
+       ``thread_end_i``, but no document gives the cycle of
+       ``thread_end_i`` after a completion handshake, an expiry or a
+       revoke, nor the join cycle of an ordered request whose turn
+       arrives (``thr_turn_i`` is internal). ``sem_ends``,
+       ``sem_ordered_mix`` and ``sem_turn_link`` therefore check the
+       order of those grants and that cancelled requests are never
+       granted, and only measure the cycles (11 from an expiry to the
+       younger thread's ordered grant, 5 from a flush drop's beat to the
+       next waiter's grant, in the last runs). Grants after a stall of
+       the grant port are likewise checked for order only, because the
+       chapter bounds the output buffer but not the cycle of each grant
+       once ``sem_gnt_ready_i`` returns.
+   * - The specification and the semaphore chapter differ on the grant
+       latency.
+     - The specification's table of latencies gives 4 cycles from a
+       request to a free semaphore to its ``GNT_OK`` on the port, and the
+       interface says 4 at the earliest. The semaphore chapter's stages
+       (check, append, select, perform) give 5, and so does the design.
+       ``sem_latency`` checks 5, the chapter's figure, and the table is
+       still to be corrected.
    * - The top-level model cannot place a completion against a flush
        revoke.
      - A completion of a running packet in a flushed domain may come

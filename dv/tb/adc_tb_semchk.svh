@@ -230,7 +230,7 @@ class adc_sem_checker;
       owner[gnt.sem].release_cycle = cycle;
       if (entry.packet.cmp_seen) auto_release_exact++;
       else if (entry.packet.expiry_cycle >= 0) log_sem(ERR_SEM_REVOKE, gnt.thread, gnt.sem);
-      else if (entry.packet.flushed) log_sem(ERR_SEM_REVOKE, gnt.thread, gnt.sem, 1);
+      else if (entry.packet.flushed) log_sem(ERR_SEM_REVOKE, gnt.thread, gnt.sem);
     end
   endfunction
 
@@ -269,7 +269,9 @@ class adc_sem_checker;
   endfunction
 
   // Semaphores still held when an expiry reaches the unit are revoked. A release checked
-  // before that still frees its semaphore.
+  // before that still frees its semaphore. A flush revokes its thread in the cycle it
+  // releases the drop, at least one cycle before the drop's beat, so a semaphore still
+  // held with no release taken by that beat is surely revoked.
   function void tick(cycle_t cycle);
     foreach (model.by_thread[t]) begin
       adc_packet packet;
@@ -282,7 +284,7 @@ class adc_sem_checker;
       foreach (owner[s])
         if (owner[s] != null && owner[s].packet == packet && owner[s].release_cycle < 0) begin
           owner[s].release_cycle = cycle;
-          log_sem(ERR_SEM_REVOKE, packet.thread, sem_t'(s), revoked);
+          log_sem(ERR_SEM_REVOKE, packet.thread, sem_t'(s));
         end
       foreach (pending[i])
         if (pending[i].packet == packet && pending[i].cancel_cycle < 0)
