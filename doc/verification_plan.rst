@@ -295,6 +295,34 @@ measures the targets, and the second the errors, semaphores and resets.
        fails unless one cycle shows all four end slots valid at the
        semaphore unit's ``thread_end_i``. Every trial must count two
        revokes.
+   * - ``sem_latency``
+     - Grant cycles on an idle engine, from the semaphore chapter's
+       timing: a request to a free semaphore is granted on the port 5
+       cycles after its handshake and the next waiter 4 cycles after a
+       release, in both modes and from both completion ports. Also a
+       request and a release of one semaphore in one cycle (with and
+       without an earlier waiter, and by the owner, which must get
+       ``GNT_ERR_REQUEST``), and a release of one semaphore swept around
+       a request of another, where two candidates that meet in one cycle
+       are taken in round-robin order.
+   * - ``sem_ordered_mix``
+     - Threads of three domains ask for two semaphores in order, in
+       shuffled order, beside unordered threads of other domains, and
+       some complete with a re-tag into another domain of the set. Each
+       domain's ordered grants of a semaphore must follow its dispatch
+       order exactly.
+   * - ``sem_unordered_mix``
+     - Unordered requests from both completion ports on three
+       semaphores with 40% grant backpressure and a 200-cycle stall of
+       the grant port. Grants must follow each semaphore's request
+       handshakes exactly, and the stall must hold neither input
+       channel.
+   * - ``sem_ends``
+     - Expiry and flush of a holder with a younger thread of its domain
+       waiting for the turn, and of a waiter queued behind another
+       domain's holder. The waiter behind a cancelled one is granted 4
+       cycles after the holder's release, the cancelled waiters are never
+       granted, and each round revokes exactly two semaphores.
    * - ``reset_traffic``
      - Reset under full traffic, then a register access, a descriptor
        and a completion in the first cycle after reset.
