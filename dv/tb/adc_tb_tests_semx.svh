@@ -28,7 +28,6 @@ int unsigned   semx_same_cycle;
 int unsigned   semx_same_cycle_sem;
 int unsigned   semx_same_cycle_other;
 int unsigned   semx_stall_cycles;
-int unsigned   semx_ready_low;
 
 // Handshakes and grants before this cycle belong to earlier steps of a test
 cycle_t        semx_since;
