@@ -304,7 +304,7 @@ measures the targets, and the second the errors, semaphores and resets.
        without an earlier waiter, and by the owner, which must get
        ``GNT_ERR_REQUEST``), and a release of one semaphore swept around
        a request of another, where two candidates that meet in one cycle
-       are taken in round-robin order.
+       are taken in round-robin order, once each way round.
    * - ``sem_ordered_mix``
      - Threads of three domains ask for two semaphores in order, in
        shuffled order, beside unordered threads of other domains, and

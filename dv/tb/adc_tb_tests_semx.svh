@@ -207,7 +207,8 @@ task automatic test_sem_latency();
   adc_packet lone[$];
   int index;
   int unsigned checked;
-  int unsigned collisions;
+  int unsigned freed_first;
+  int unsigned asked_first;
   directed_mode();
   bring_up();
   fork
@@ -215,7 +216,8 @@ task automatic test_sem_latency();
   join_none
   semx_lone_threads(8, 40, lone);
   checked = 0;
-  collisions = 0;
+  freed_first = 0;
+  asked_first = 0;
 
   // A free semaphore with an empty queue, both modes from both ports
   foreach (lone[i]) begin
@@ -344,6 +346,18 @@ task automatic test_sem_latency();
       env.cluster.raw_request(holder.thread, holder.seq, freed_sem, SEM_UNORDERED);
       semx_wait_grant(holder, freed_sem, index);
       env.cluster.raw_request(waiter.thread, waiter.seq, freed_sem, SEM_UNORDERED);
+
+      // In the second turn a grant of the semaphore just below the freed one moves the
+      // round-robin position, so that the freed semaphore wins a meeting
+      if (turn == 1) begin
+        adc_packet mover;
+        sem_t below;
+        mover = lone[(trial + 1) % 8];
+        below = sem_t'((int'(freed_sem) + NUM_SEMS - 1) % NUM_SEMS);
+        env.cluster.raw_request(mover.thread, mover.seq, below, SEM_UNORDERED);
+        semx_wait_grant(mover, below, index);
+        env.cluster.raw_release(mover.thread, mover.seq, below, SEM_RELEASE);
+      end
       step(10);
       if (offset < 0) begin
         env.cluster.raw_request(asker.thread, asker.seq, asked_sem, SEM_UNORDERED);
@@ -364,9 +378,13 @@ task automatic test_sem_latency();
       freed_ready = released + 2;
       asked_ready = asked + 3;
       if (freed_ready == asked_ready) begin
-        collisions++;
-        if (semx_first_of(freed_sem, asked_sem)) asked_ready++;
-        else freed_ready++;
+        if (semx_first_of(freed_sem, asked_sem)) begin
+          asked_ready++;
+          freed_first++;
+        end else begin
+          freed_ready++;
+          asked_first++;
+        end
       end
       semx_expect_at(freed_index, freed_ready - 2, 4, $sformatf("offset %0d: %s freed on semaphore %0d", offset, waiter.name(), freed_sem));
       semx_expect_at(asked_index, asked_ready - 3, 5, $sformatf("offset %0d: %s asking for semaphore %0d", offset, asker.name(), asked_sem));
@@ -379,8 +397,10 @@ task automatic test_sem_latency();
   foreach (lone[i]) finish_after(lone[i], 0, plain_completion(lone[i], OP_ENQUEUE, 1));
   foreach (lone[i]) wait_released(lone[i]);
   measure("sem_latency_grants_checked", $sformatf("%0d", checked));
-  measure("sem_latency_same_cycle_candidates", $sformatf("%0d", collisions));
-  if (collisions == 0) adc_tb_report::error("no two semaphores became grant candidates in one cycle");
+  measure("sem_latency_meetings_freed_first", $sformatf("%0d", freed_first));
+  measure("sem_latency_meetings_asked_first", $sformatf("%0d", asked_first));
+  if (freed_first == 0 || asked_first == 0)
+    adc_tb_report::error("two semaphores that became grant candidates in one cycle were not taken in both orders");
   finish_traffic();
 endtask
 
