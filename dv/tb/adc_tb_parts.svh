@@ -62,6 +62,10 @@ task automatic run_part();
     "chain_limit": test_chain_limit();
     "murphi_v4_turn_handover": test_murphi_v4();
     "murphi_v5_stale_request": test_murphi_v5();
+    "sem_latency": test_sem_latency();
+    "sem_ordered_mix": test_sem_ordered_mix();
+    "sem_unordered_mix": test_sem_unordered_mix();
+    "sem_ends": test_sem_ends();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_stress
