@@ -446,7 +446,7 @@ cancelled, while a request in cycle 202 gets ``GNT_ERR_THREAD``.
 Every request yields exactly one grant unless its thread completes,
 expires or is revoked while the request is pending, in which case the
 request is cancelled and no grant is sent. A grant with ``GNT_OK`` to a
-free semaphore with an empty queue is valid on the port four cycles
+free semaphore with an empty queue is valid on the port five cycles
 after the request handshake at the earliest. Grants to one thread leave
 in the order of its requests, while grants to different threads may
 interleave. The one exception is the error grant of a second request

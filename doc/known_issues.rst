@@ -224,14 +224,6 @@ Verification not yet done
        the grant port are likewise checked for order only, because the
        chapter bounds the output buffer but not the cycle of each grant
        once ``sem_gnt_ready_i`` returns.
-   * - The specification and the semaphore chapter differ on the grant
-       latency.
-     - The specification's table of latencies gives 4 cycles from a
-       request to a free semaphore to its ``GNT_OK`` on the port, and the
-       interface says 4 at the earliest. The semaphore chapter's stages
-       (check, append, select, perform) give 5, and so does the design.
-       ``sem_latency`` checks 5, the chapter's figure, and the table is
-       still to be corrected.
    * - The top-level model cannot place a completion against a flush
        revoke.
      - A completion of a running packet in a flushed domain may come

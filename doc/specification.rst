@@ -153,7 +153,7 @@ idle. Cycle 0 is the cycle of the handshake named in the first column.
      - 4
      - The dispatch is valid on the dispatch bus.
    * - Semaphore request to a free semaphore
-     - 4
+     - 5
      - Its ``GNT_OK`` grant is presented.
 
 A completion of a domain's head goes through three stages. In cycle 1
