@@ -722,6 +722,10 @@ class adc_apb_txn;
   cycle_t                  start_cycle;
   cycle_t                  done_cycle;
   int unsigned             wait_states;
+
+  // Idle cycles ahead of the setup phase, and cycles the setup phase is held beyond one
+  int unsigned             idle;
+  int unsigned             setup_hold;
 endclass
 
 class adc_apb_master;
@@ -762,12 +766,17 @@ class adc_apb_master;
         current.wait_states++;
       end
     end else if (phase == 1) begin
-      phase = 2;
+      if (current.setup_hold != 0) current.setup_hold--;
+      else phase = 2;
     end
     if (phase == 0 && queue.size() != 0) begin
-      current = queue.pop_front();
-      current.start_cycle = cycle + 1;
-      phase = 1;
+      if (queue[0].idle != 0) begin
+        queue[0].idle--;
+      end else begin
+        current = queue.pop_front();
+        current.start_cycle = cycle + 1;
+        phase = 1;
+      end
     end
     return finished;
   endfunction
@@ -783,9 +792,11 @@ class adc_apb_master;
   endfunction
 
   // Starts a transfer in the next cycle, ahead of anything queued
-  function adc_apb_txn post_now(bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data, cycle_t cycle);
+  function adc_apb_txn post_now(bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data, cycle_t cycle,
+                                logic [APB_DATA_W/8-1:0] strb = '1);
     adc_apb_txn txn;
     txn = new();
+    txn.strb = strb;
     txn.write = write;
     txn.addr = addr;
     txn.data = data;

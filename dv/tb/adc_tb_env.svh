@@ -36,6 +36,10 @@ class adc_tb_env;
   int unsigned log_left;
   cycle_t      log_next_poll;
 
+  // Completion handshake cycles by port, kept while a test asks for them
+  bit     keep_handshakes;
+  cycle_t cmp_handshakes[2][$];
+
   // Dispatch enable as last written
   bit     dispatch_enabled = 1;
   cycle_t disable_cycle;
@@ -94,9 +98,10 @@ class adc_tb_env;
       adc_tb_report::error($sformatf("APB access to %h took %0d wait states", txn.addr, txn.wait_states));
     if (!txn.write || txn.slverr) return;
     case (txn.addr)
-      REG_WDOG_LIMIT: model.set_limit(txn.data & 32'hF_FFFF, txn.done_cycle);
+      REG_WDOG_LIMIT:
+        model.set_limit(strobe_merge(model.limit_value[$], txn.data, txn.strb) & 32'hF_FFFF, txn.done_cycle);
       REG_QUAR_RELEASE: model.on_quar_release(thread_t'(txn.data), txn.done_cycle);
-      REG_CTRL: begin
+      REG_CTRL: if (txn.strb[0]) begin
         if (dispatch_enabled && !txn.data[0]) begin
           disable_cycle = txn.done_cycle;
           dispatches_after_disable = 0;
@@ -106,8 +111,12 @@ class adc_tb_env;
       default:
         if (txn.addr >= REG_THREAD_EN && txn.addr < REG_THREAD_EN + 32) begin
           int unsigned word;
+          logic [APB_DATA_W-1:0] bits;
           word = (txn.addr - REG_THREAD_EN) / 4;
-          for (int i = 0; i < 32; i++) if (word * 32 + i < NUM_THREADS) model.thread_enable[word * 32 + i] = txn.data[i];
+          bits = '0;
+          for (int i = 0; i < 32; i++) if (word * 32 + i < NUM_THREADS) bits[i] = model.thread_enable[word * 32 + i];
+          bits = strobe_merge(bits, txn.data, txn.strb);
+          for (int i = 0; i < 32; i++) if (word * 32 + i < NUM_THREADS) model.thread_enable[word * 32 + i] = bits[i];
           model.enable_change_cycle = txn.done_cycle;
         end
     endcase
@@ -133,12 +142,14 @@ class adc_tb_env;
     end
     if (vif.cmp0_valid && vif.cmp0_ready) begin
       adc_packet packet;
+      if (keep_handshakes) cmp_handshakes[0].push_back(cycle);
       packet = model.on_completion(0, vif.cmp0_data, cycle);
       if (packet != null) semchk.on_completion(packet, cycle);
       progress();
     end
     if (vif.cmp1_valid && vif.cmp1_ready) begin
       adc_packet packet;
+      if (keep_handshakes) cmp_handshakes[1].push_back(cycle);
       packet = model.on_completion(1, vif.cmp1_data, cycle);
       if (packet != null) semchk.on_completion(packet, cycle);
       progress();

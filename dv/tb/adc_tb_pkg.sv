@@ -27,6 +27,9 @@ package adc_tb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_SEM_AUTO_RELEASE = 12'h138;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_ERR = 12'h140;
 
+  // Entries of the error log
+  localparam int unsigned ERRLOG_DEPTH = 32;
+
   // Register words of THREAD_EN and QUAR_STATUS that hold threads
   localparam int unsigned THREAD_WORDS = (NUM_THREADS + 31) / 32;
 
@@ -36,6 +39,15 @@ package adc_tb_pkg;
 
   function automatic int unsigned packet_id(handle_t handle);
     return int'(handle & ~HANDLE_REWRITE);
+  endfunction
+
+  // Register value after a write with byte strobes
+  function automatic logic [APB_DATA_W-1:0] strobe_merge(logic [APB_DATA_W-1:0] old, logic [APB_DATA_W-1:0] data,
+                                                         logic [APB_DATA_W/8-1:0] strb);
+    logic [APB_DATA_W-1:0] merged;
+    merged = old;
+    for (int b = 0; b < APB_DATA_W / 8; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+    return merged;
   endfunction
 
   function automatic bit chance(int unsigned percent);
