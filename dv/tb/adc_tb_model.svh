@@ -822,3 +822,267 @@ class adc_ref_model;
                       total_expected + error_optional.size()));
   endfunction
 endclass
+
+// Register block as software sees it, cycle by cycle. An action in cycle x is visible from
+// cycle x + 1. A write acts in its access phase, except ERRLOG_POP, which acts in the
+// cycle after it and frees its place for the entries logged in that cycle. An error event
+// of cycle E is logged in E and sets its status bit and moves its counter in E + 1, and a
+// counted handshake of cycle H moves its counter in H + 1. OVERFLOW rises in E and sets
+// IRQ_STATUS bit 16 in E + 2.
+class adc_reg_model;
+  localparam int unsigned POP_DELAY = 1;
+  localparam logic [APB_DATA_W-1:0] IRQ_MASK = 32'h1_FFFF;
+
+  typedef struct {
+    logic [APB_DATA_W-1:0]   data;
+    logic [APB_DATA_W/8-1:0] strb;
+  } counter_write_t;
+
+  typedef struct {
+    err_log_t              entries[$];
+    bit                    overflow;
+    logic [APB_DATA_W-1:0] irq_status;
+    logic [APB_DATA_W-1:0] irq_enable;
+    logic [APB_DATA_W-1:0] counters[int unsigned];
+  } reg_state_t;
+
+  adc_tb_cfg cfg;
+
+  // Configuration registers in program order
+  logic [APB_DATA_W-1:0] stored[int unsigned];
+
+  // State visible from cycle applied + 1, and the one before it
+  cycle_t     applied;
+  reg_state_t state;
+  reg_state_t previous;
+
+  // Actions by the cycle in which they act
+  err_log_t              events[cycle_t][$];
+  bit                    pops[cycle_t];
+  logic [APB_DATA_W-1:0] irq_sets[cycle_t];
+  logic [APB_DATA_W-1:0] irq_clears[cycle_t];
+  bit                    overflow_clears[cycle_t];
+  logic [APB_DATA_W-1:0] enable_writes[cycle_t];
+  logic [APB_DATA_W-1:0] enable_written;
+  int unsigned           increments[int unsigned][cycle_t];
+  counter_write_t        counter_writes[int unsigned][cycle_t];
+
+  int unsigned lost_events;
+
+  function new(adc_tb_cfg cfg);
+    this.cfg = cfg;
+  endfunction
+
+  function void error(string message);
+    adc_tb_report::error(message);
+  endfunction
+
+  function bit is_counter(int unsigned addr);
+    return (addr >= REG_CNT_DISPATCH && addr < REG_CNT_DISPATCH + 12) || (addr >= REG_CNT_REC && addr < REG_CNT_REC + 20) ||
+           (addr >= REG_CNT_RETAG && addr < REG_CNT_RETAG + 12) || (addr >= REG_CNT_ERR && addr < REG_CNT_ERR + 4 * ERR_KINDS);
+  endfunction
+
+  function bit mapped(int unsigned addr);
+    if (addr[1:0] != 0 || addr >= (1 << APB_ADDR_W)) return 0;
+    if (addr <= REG_ERRLOG_STATUS) return 1;
+    if (addr >= REG_THREAD_EN && addr < REG_QUAR_STATUS + 32) return 1;
+    return is_counter(addr);
+  endfunction
+
+  // Bits of a THREAD_EN word that hold threads of this build
+  function logic [APB_DATA_W-1:0] thread_bits(int unsigned word);
+    logic [APB_DATA_W-1:0] bits;
+    for (int i = 0; i < APB_DATA_W; i++) bits[i] = (word * 32 + i < NUM_THREADS);
+    return bits;
+  endfunction
+
+  // Writable bits of the RW configuration registers
+  function logic [APB_DATA_W-1:0] rw_mask(int unsigned addr);
+    case (addr)
+      REG_CTRL: return 32'h1;
+      REG_STARVE_LIMIT: return 32'hFF;
+      REG_WDOG_LIMIT: return 32'hF_FFFF;
+      default: if (addr >= REG_THREAD_EN && addr < REG_THREAD_EN + 32) return thread_bits((addr - REG_THREAD_EN) / 4);
+    endcase
+    return '0;
+  endfunction
+
+  function logic [APB_DATA_W-1:0] build_word();
+    return {16'(cfg.num_queues()), 8'(cfg.max_copies()), 7'b0, cfg.build == BUILD_EGRESS};
+  endfunction
+
+  // Reset values, the domain table initialized and no traffic since
+  function void start(cycle_t cycle);
+    stored.delete();
+    stored[REG_CTRL] = 32'h1;
+    stored[REG_STARVE_LIMIT] = 32'h8;
+    stored[REG_WDOG_LIMIT] = 32'h1_0000;
+    for (int w = 0; w < 8; w++) stored[REG_THREAD_EN + 4 * w] = thread_bits(w);
+    applied = cycle;
+    state.entries.delete();
+    state.overflow = 0;
+    state.irq_status = '0;
+    state.irq_enable = '0;
+    state.counters.delete();
+    for (int addr = REG_CNT_DISPATCH; addr < REG_CNT_ERR + 4 * ERR_KINDS; addr += 4) if (is_counter(addr)) state.counters[addr] = '0;
+    previous = state;
+    enable_written = '0;
+    events.delete();
+    pops.delete();
+    irq_sets.delete();
+    irq_clears.delete();
+    overflow_clears.delete();
+    enable_writes.delete();
+    increments.delete();
+    counter_writes.delete();
+    lost_events = 0;
+  endfunction
+
+  function void check_future(cycle_t cycle, string what);
+    if (cycle <= applied) error($sformatf("register model: %s for cycle %0d, which was already applied", what, cycle));
+  endfunction
+
+  // Error event of cycle `cycle`, in the source order of that cycle
+  function void add_event(cycle_t cycle, err_log_t entry);
+    check_future(cycle, "error event");
+    events[cycle].push_back(entry);
+  endfunction
+
+  function void add_increment(int unsigned addr, cycle_t cycle);
+    if (!increments.exists(addr) || !increments[addr].exists(cycle)) increments[addr][cycle] = 0;
+    increments[addr][cycle]++;
+  endfunction
+
+  // Handshake of cycle `cycle` counted by `addr`
+  function void add_count(int unsigned addr, cycle_t cycle);
+    check_future(cycle, "counted handshake");
+    add_increment(addr, cycle + 1);
+  endfunction
+
+  function void apply(cycle_t cycle);
+    logic [APB_DATA_W-1:0] set;
+    bit lost;
+    previous = state;
+
+    // The pop goes first and frees its place for the entries of its cycle
+    if (pops.exists(cycle) && state.entries.size() != 0) void'(state.entries.pop_front());
+
+    set = '0;
+    lost = 0;
+    if (events.exists(cycle))
+      for (int i = 0; i < events[cycle].size(); i++) begin
+        set[events[cycle][i].kind] = 1'b1;
+        add_increment(REG_CNT_ERR + 4 * int'(events[cycle][i].kind), cycle + 1);
+        if (i < 2 && state.entries.size() < ERRLOG_DEPTH) begin
+          state.entries.push_back(events[cycle][i]);
+        end else begin
+          lost = 1;
+          lost_events++;
+        end
+      end
+    if (overflow_clears.exists(cycle)) begin
+      if (lost) error("register model: OVERFLOW cleared in the cycle of a lost event, an order the documents leave open");
+      state.overflow = 0;
+    end
+    if (set != 0) irq_sets[cycle + 1] = (irq_sets.exists(cycle + 1) ? irq_sets[cycle + 1] : '0) | set;
+
+    // Bit 16 takes OVERFLOW going to 1, visible from the next cycle, as its event
+    if (lost && !state.overflow) begin
+      state.overflow = 1;
+      irq_sets[cycle + 2] = (irq_sets.exists(cycle + 2) ? irq_sets[cycle + 2] : '0) | (32'h1 << 16);
+    end
+
+    // A set in the cycle of a clearing write wins
+    if (irq_clears.exists(cycle)) state.irq_status &= ~irq_clears[cycle];
+    if (irq_sets.exists(cycle)) state.irq_status |= irq_sets[cycle];
+    if (enable_writes.exists(cycle)) state.irq_enable = enable_writes[cycle];
+
+    // A write to a counter wins over the increment of its cycle
+    foreach (state.counters[addr]) begin
+      if (counter_writes.exists(addr) && counter_writes[addr].exists(cycle))
+        state.counters[addr] = strobe_merge(state.counters[addr], counter_writes[addr][cycle].data, counter_writes[addr][cycle].strb);
+      else if (increments.exists(addr) && increments[addr].exists(cycle))
+        state.counters[addr] += increments[addr][cycle];
+    end
+    applied = cycle;
+  endfunction
+
+  function void apply_through(cycle_t cycle);
+    while (applied < cycle) apply(applied + 1);
+  endfunction
+
+  // Level of irq_o in cycle `cycle`
+  function bit irq_at(cycle_t cycle);
+    apply_through(cycle - 1);
+    return (state.irq_status & state.irq_enable) != 0;
+  endfunction
+
+  function int unsigned log_count();
+    return state.entries.size();
+  endfunction
+
+  function logic [APB_DATA_W-1:0] log_word(err_log_t entry);
+    return {4'(entry.kind), 4'b0, 8'(entry.thread), 16'(entry.aux)};
+  endfunction
+
+  function logic [APB_DATA_W-1:0] value(reg_state_t view, int unsigned addr);
+    if (!mapped(addr)) return '0;
+    if (stored.exists(addr)) return stored[addr];
+    if (view.counters.exists(addr)) return view.counters[addr];
+    case (addr)
+      REG_STATUS: return 32'h1;
+      REG_THREADS: return 32'(NUM_THREADS) << 16;
+      REG_BUILD: return build_word();
+      REG_IRQ_STATUS: return view.irq_status;
+      REG_IRQ_ENABLE: return view.irq_enable;
+      REG_ERRLOG_DATA: return (view.entries.size() != 0) ? log_word(view.entries[0]) : '0;
+      REG_ERRLOG_STATUS: return {23'b0, view.overflow, 2'b0, 6'(view.entries.size())};
+      default: return '0;
+    endcase
+  endfunction
+
+  // Read data of a read with its access phase in cycle `cycle`, the engine idle. The
+  // interface does not say whether a read returns the state of its access phase or of its
+  // setup phase, so both are given.
+  function void read(int unsigned addr, cycle_t cycle, output logic [APB_DATA_W-1:0] access_value,
+                     output logic [APB_DATA_W-1:0] setup_value);
+    apply_through(cycle - 1);
+    if (applied != cycle - 1) error($sformatf("register model: read of cycle %0d after cycle %0d was applied", cycle, applied));
+    access_value = value(state, addr);
+    setup_value = value(previous, addr);
+  endfunction
+
+  // Write whose access phase is in cycle `cycle`
+  function void write(int unsigned addr, logic [APB_DATA_W-1:0] data, logic [APB_DATA_W/8-1:0] strb, cycle_t cycle);
+    logic [APB_DATA_W-1:0] bits;
+    if (!mapped(addr)) return;
+    bits = strobe_merge('0, data, strb);
+    if (stored.exists(addr)) begin
+      stored[addr] = strobe_merge(stored[addr], data, strb) & rw_mask(addr);
+    end else if (is_counter(addr)) begin
+      check_future(cycle, "counter write");
+      counter_writes[addr][cycle] = '{data: data, strb: strb};
+    end else begin
+      case (addr)
+        REG_IRQ_STATUS: begin
+          check_future(cycle, "IRQ_STATUS write");
+          irq_clears[cycle] = (irq_clears.exists(cycle) ? irq_clears[cycle] : '0) | (bits & IRQ_MASK);
+        end
+        REG_IRQ_ENABLE: begin
+          check_future(cycle, "IRQ_ENABLE write");
+          enable_written = strobe_merge(enable_written, data, strb) & IRQ_MASK;
+          enable_writes[cycle] = enable_written;
+        end
+        REG_ERRLOG_STATUS: if (bits[8]) begin
+          check_future(cycle, "OVERFLOW clear");
+          overflow_clears[cycle] = 1;
+        end
+        REG_ERRLOG_POP: begin
+          check_future(cycle + POP_DELAY, "pop");
+          pops[cycle + POP_DELAY] = 1;
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+endclass
