@@ -46,6 +46,11 @@ task automatic run_part();
     "stamp_guard": test_stamp_guard();
     "sem_four_ends": test_sem_four_ends();
     "errlog_full": test_errlog_full();
+    "apb_regs": test_apb_regs();
+    "reg_races": test_reg_races();
+    "errlog_pops": test_errlog_pops();
+    "errlog_pop_race": test_errlog_pop_race();
+    "apb_setup_hold": test_apb_setup_hold();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_sems

@@ -372,6 +372,7 @@ endfunction
 
 `include "adc_tb_tests_err.svh"
 `include "adc_tb_tests_race.svh"
+`include "adc_tb_tests_regs.svh"
 
 task automatic run_test();
   case (test_name)
@@ -390,6 +391,11 @@ task automatic run_test();
     "sem_four_ends": test_sem_four_ends();
     "reset_every_port": test_reset_every_port();
     "errlog_full": test_errlog_full();
+    "apb_regs": test_apb_regs();
+    "reg_races": test_reg_races();
+    "errlog_pops": test_errlog_pops();
+    "errlog_pop_race": test_errlog_pop_race();
+    "apb_setup_hold": test_apb_setup_hold();
     default: begin
       bit found;
       run_error_test(found);
