@@ -61,6 +61,25 @@ so that they run in every CI run without failing it.
        the ingress and egress runs of ``tb_trk all`` reached one to
        three. The order checks of the test pass. See also Verification
        not yet done.
+   * - ``errlog_pop_race`` (ingress, egress, reduced egress)
+     - A write to ``ERRLOG_POP`` is to act in the cycle after its access
+       phase and free its place for the entries logged in that cycle.
+       The register block still pops in the access phase, and the
+       interface still says so. With the log full and a new event
+       logged in the cycle of the access phase, the model drops the
+       event and sets ``OVERFLOW`` (``ERRLOG_STATUS`` 0x11F), while the
+       block keeps it (0x020). With an empty log the block drops the
+       new entry that the model keeps. The first error is the exact
+       one. The later ones follow from it. The test is to pass once the
+       pop moves, and ``errlog_pops`` checks the cycles around it, which
+       agree under both rules.
+   * - ``apb_setup_hold`` (ingress, egress)
+     - A transfer whose setup phase is held for more than one cycle is
+       answered with one wait state, and the register block's own
+       assertions on the access phase fire. The APB protocol allows a
+       setup phase of one cycle only, and the interface does not say
+       whether the block must accept a longer one. Either the interface
+       forbids it or the block takes it.
 
 Verification not yet done
 -------------------------
@@ -189,14 +208,30 @@ Verification not yet done
        with a higher error rate overflow the log (in the last full run
        ``malformed``, ``bad_completions``, ``hang_random``,
        ``sem_ordered``, ``sem_ordered_reuse``, ``wdog_limit_lower``,
-       ``torture`` and ``expiry_storm``). The interface says what a full
-       log does, but not in which cycle each kind of event reaches the
-       log after the handshake or expiry that causes it, so the model
-       cannot tell which events were left out when events and pops meet
-       near a full log. Every entry that was read is still matched, and
-       every counter is compared exactly. The directed test
-       ``errlog_full`` spaces its events and stops the reader, so there
-       every kept and every dropped entry is predicted.
+       ``torture`` and ``expiry_storm``). The documents do not define
+       which entries a full log keeps in these tests, for three reasons.
+       The interface gives the cycle of an entry relative to its event
+       but not the cycle of each kind of event relative to the ports
+       (the handshake or expiry that causes it). It leaves the kind of
+       some completion events and the ``AUX`` of others free. And it
+       does not say whether a read returns the state of its setup or
+       its access phase. Every entry that was read is still matched,
+       and every counter is compared exactly. The directed tests
+       ``errlog_full``, ``errlog_pops`` and ``errlog_pop_race`` use
+       wrong-port completions only, take their event cycle once from
+       the rise of ``irq_o`` and predict every kept and every dropped
+       entry.
+   * - The register tests accept a read that returns the state of its
+       setup phase.
+     - The interface gives the cycle from which a value is visible but
+       not which cycle of a read samples it. The register block returns
+       the state of the setup phase for counters read as they move
+       (11 reads in ``reg_races``, seed 303). The model gives both
+       values and the tests accept either, except for a read of the
+       error log right behind a pop, which must see the pop. The bit
+       16 of ``IRQ_STATUS`` is taken as set two cycles after the
+       overflowing event, one cycle after ``OVERFLOW`` rises, which is
+       one of two readings of the interface.
    * - A semaphore revoke by a flush is optional in the model.
      - The specification revokes a running entry as its flush drop is
        released, which the ports do not show, and the interface gives no

@@ -96,7 +96,8 @@ from the second cycle after its completion handshake or expiry cycle,
 as the interface document gives it. Each message therefore has one
 expected answer and one expected log entry or none.
 
-Every test except ``regs`` and ``errlog_full`` reads the error log while it runs. The
+Every test except ``regs``, the error log tests and the register race
+tests reads the error log while it runs. The
 APB agent polls ``ERRLOG_STATUS`` whenever it is otherwise idle, then
 reads and pops each entry. Each entry must match an event that the model
 expects, by kind, thread and ``AUX``, and at the end of the test every
@@ -113,6 +114,23 @@ predicts exactly for every kind. The model cannot tell which events
 those were, because the interface gives no cycle in which each kind of
 event reaches the log. The directed test ``errlog_full`` stops the
 reader instead and predicts every kept and every dropped entry.
+
+The register tests use a second model, of the register block cycle by
+cycle. A write acts in its access phase and is visible from the next
+cycle, except a write to ``ERRLOG_POP``, which acts in the cycle after
+its access phase and frees its place for the entries logged in that
+cycle. An error event of cycle E is written to the log in E, and sets
+its ``IRQ_STATUS`` bit and moves its counter in E + 1. A counted
+handshake of cycle H moves its counter in H + 1. ``irq_o`` is compared
+with the model in every cycle. The interface does not give the cycle of
+an error event relative to the ports, so these tests use wrong-port
+completions only and take their event cycle from the first rise of
+``irq_o`` (two cycles after the event), twice per port. Every later
+event must then raise ``irq_o``, set its bit and fill its log place in
+the cycles the model gives. Nor does the interface say whether a read
+returns the state of its setup or its access phase. The model gives
+both and the tests accept either, except for a read of the error log
+right behind a pop, which must see the pop.
 
 Unit testbenches
 ----------------
@@ -315,6 +333,37 @@ measures the targets, and the second the errors, semaphores and resets.
        then two more after two pops, must read back in order, and the
        other nine must be dropped, counted and flagged in ``OVERFLOW``
        and ``IRQ_STATUS``.
+   * - ``apb_regs``
+     - The reset value of every word up to 0x1FC and a few above, then
+       every mapped word written with random data and byte strobes and
+       read back, back to back and with idle cycles, unaligned and
+       unmapped reads and writes (``PSLVERR``, read data 0, no effect),
+       and 600 random transfers. The reduced build checks the
+       ``THREAD_EN`` bits of threads that do not exist. Traffic then
+       checks the counters after they are written back to 0.
+   * - ``reg_races``
+     - ``irq_o`` against ``IRQ_ENABLE`` and ``IRQ_STATUS`` writes with
+       partial strobes, a clear of ``IRQ_STATUS`` with a new event of its
+       bit two cycles before to two cycles after it, and writes and
+       reads of ``CNT_ERR``, ``CNT_DISPATCH_CTRL`` and
+       ``CNT_REC_ENQUEUE`` over the same range around their increment.
+       The dispatch and record handshakes are placed by holding their
+       ready low.
+   * - ``errlog_pops``
+     - ``OVERFLOW`` set by a full log, ``IRQ_STATUS`` bit 16 raised only
+       when it rises, and cleared only by a 1 in its byte lane. Pops of
+       a full, a partly full and an empty log with one or two events one
+       cycle before or one or two cycles after the access phase of the
+       pop, back-to-back ``ERRLOG_DATA`` and ``ERRLOG_POP``, and pops of
+       an empty log. Every entry is read back and compared.
+   * - ``errlog_pop_race``
+     - The same trials with the events logged in the cycle of the pop's
+       access phase, and one cycle either side. Under the rule that the
+       pop acts in the next cycle, one event into a full log is dropped
+       and sets ``OVERFLOW``, and of two events neither is kept.
+   * - ``apb_setup_hold``
+     - Transfers whose setup phase is held for up to six cycles. Each
+       must act once, in its access phase, with no wait state.
    * - ``parity_domain``
      - A domain-table parity error found by a dispatch into a domain with
        three running entries, which are flushed in list order.
