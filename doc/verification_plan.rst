@@ -124,8 +124,9 @@ its ``IRQ_STATUS`` bit and moves its counter in E + 1. A counted
 handshake of cycle H moves its counter in H + 1. ``irq_o`` is compared
 with the model in every cycle. The interface does not give the cycle of
 an error event relative to the ports, so these tests use wrong-port
-completions only and take their event cycle from the first rise of
-``irq_o`` (two cycles after the event), twice per port. Every later
+completions and requests of threads that are not running, and take
+the event cycle of each from the first rise of ``irq_o`` (two cycles
+after the event), twice per port. Every later
 event must then raise ``irq_o``, set its bit and fill its log place in
 the cycles the model gives. Nor does the interface say whether a read
 returns the state of its setup or its access phase. The model gives
@@ -340,7 +341,9 @@ measures the targets, and the second the errors, semaphores and resets.
        unmapped reads and writes (``PSLVERR``, read data 0, no effect),
        and 600 random transfers. The reduced build checks the
        ``THREAD_EN`` bits of threads that do not exist. Traffic then
-       checks the counters after they are written back to 0.
+       checks the counters after they are written back to 0, and a
+       ``QUAR_RELEASE`` write without strobes releases an expired
+       thread, which the same write at an unaligned address does not.
    * - ``reg_races``
      - ``irq_o`` against ``IRQ_ENABLE`` and ``IRQ_STATUS`` writes with
        partial strobes, a clear of ``IRQ_STATUS`` with a new event of its
@@ -355,7 +358,9 @@ measures the targets, and the second the errors, semaphores and resets.
        a full, a partly full and an empty log with one or two events one
        cycle before or one or two cycles after the access phase of the
        pop, back-to-back ``ERRLOG_DATA`` and ``ERRLOG_POP``, and pops of
-       an empty log. Every entry is read back and compared.
+       an empty log. Two wrong-port completions and a request of a
+       thread that is not running, all logged in one cycle, with 10 and
+       31 entries in the log. Every entry is read back and compared.
    * - ``errlog_pop_race``
      - The same trials with the events logged in the cycle of the pop's
        access phase, and one cycle either side. Under the rule that the

@@ -39,6 +39,7 @@ class adc_tb_env;
   // Completion handshake cycles by port, kept while a test asks for them
   bit     keep_handshakes;
   cycle_t cmp_handshakes[2][$];
+  cycle_t sem_req_handshakes[$];
 
   // Dispatch enable as last written
   bit     dispatch_enabled = 1;
@@ -160,6 +161,7 @@ class adc_tb_env;
       progress();
     end
     if (vif.sem_req_valid && vif.sem_req_ready) begin
+      if (keep_handshakes) sem_req_handshakes.push_back(cycle);
       semchk.on_request(vif.sem_req_data, cycle);
       progress();
     end

@@ -12,6 +12,8 @@ int unsigned  setup_reads;
 // interface gives no such figure, so it is taken from the rise of irq_o, two cycles after
 // the event, and must then hold for every later event.
 int           event_latency[2];
+int           sem_event_latency;
+localparam int unsigned LOG_SEM = 3 % NUM_SEMS;
 
 task automatic regs_bring_up();
   directed_mode();
@@ -24,6 +26,8 @@ task automatic regs_bring_up();
   foreach (env.cmp_handshakes[p]) env.cmp_handshakes[p].delete();
   next_log_thread = 0;
   event_latency = '{-1, -1};
+  sem_event_latency = -1;
+  env.sem_req_handshakes.delete();
   last_pop_access = -10;
   setup_reads = 0;
 endtask
@@ -302,6 +306,36 @@ task automatic test_apb_regs();
   foreach (mapped_words[i]) txns.push_back(make_txn(0, mapped_words[i], '0));
   run_txns(txns, "restore");
   for (int i = 0; i < 40; i++) quick_plan(env.source.push(random_class_of(i), $urandom_range(NUM_DOMAINS - 1, 0)), $urandom_range(20, 1));
+  drain();
+
+  // QUAR_RELEASE acts whatever its strobes, and not from an unaligned address
+  begin
+    int unsigned id;
+    adc_packet packet;
+    adc_apb_txn txn;
+    bit slverr;
+    int unsigned word;
+    cfg.auto_quar_release = 0;
+    set_limit(300);
+    id = env.source.push(CLASS_DATA, 77);
+    hang_plan(id);
+    wait_dispatch(id, packet);
+    wait_released(packet);
+    step(4);
+    word = packet.thread / 32;
+    reg_expect(REG_QUAR_COUNT, 1, "QUAR_COUNT after an expiry");
+    reg_expect(REG_QUAR_STATUS + 4 * word, 32'h1 << (packet.thread % 32), "QUAR_STATUS after an expiry");
+    reg_access(1, REG_QUAR_RELEASE + 2, 32'(packet.thread), data, slverr);
+    if (!slverr) adc_tb_report::error("unaligned QUAR_RELEASE write without PSLVERR");
+    step(8);
+    reg_expect(REG_QUAR_COUNT, 1, "QUAR_COUNT after an unaligned release");
+    txn = env.apb.post(1, REG_QUAR_RELEASE, 32'(packet.thread), 4'b0000);
+    while (!txn.done) step();
+    step(8);
+    reg_expect(REG_QUAR_COUNT, 0, "QUAR_COUNT after a release without strobes");
+    reg_expect(REG_QUAR_STATUS + 4 * word, 0, "QUAR_STATUS after a release without strobes");
+    set_limit(32'h1_0000);
+  end
   finish_traffic();
 endtask
 
@@ -525,6 +559,92 @@ task automatic pop_trial(int offset, int unsigned events, int unsigned level);
   reg_rw(0, REG_CNT_ERR + 4 * ERR_WRONG_PORT, 0, label);
 endtask
 
+// Request from a thread that is not running, logged as ERR_SEM_THREAD. The request is
+// shown from the second cycle after this call, and the semaphore channel takes it there.
+function automatic err_log_t stray_request(output cycle_t handshake);
+  thread_t thread;
+  err_log_t entry;
+  thread = log_thread(next_log_thread % 2);
+  env.cluster.raw_request(thread, 32'h4000_0000 | 32'(thread), sem_t'(LOG_SEM), SEM_UNORDERED);
+  handshake = cycle + 2;
+  entry.kind = ERR_SEM_THREAD;
+  entry.reserved = '0;
+  entry.thread = thread;
+  entry.aux = 16'(LOG_SEM);
+  return entry;
+endfunction
+
+function automatic void check_request_handshake(cycle_t planned, string label);
+  if (env.sem_req_handshakes.size() != 1 || env.sem_req_handshakes[0] != planned)
+    adc_tb_report::error($sformatf("%s: %0d request handshakes, the first in cycle %0d, planned one in %0d", label,
+                                   env.sem_req_handshakes.size(), env.sem_req_handshakes.size() ? env.sem_req_handshakes[0] : -1, planned));
+  env.sem_req_handshakes.delete();
+endfunction
+
+// Latency of ERR_SEM_THREAD from the rise of irq_o, twice
+task automatic calibrate_sem_event();
+  for (int round = 0; round < 2; round++) begin
+    err_log_t entry;
+    cycle_t handshake;
+    cycle_t rise;
+    int latency;
+    reg_rw(1, REG_IRQ_ENABLE, 32'h1 << ERR_SEM_THREAD, "enable for the request event latency");
+    reg_rw(0, REG_IRQ_STATUS, 0, "IRQ_STATUS before the request event latency");
+    irq_checked = 0;
+    entry = stray_request(handshake);
+    rise = -1;
+    for (int i = 0; i < 40 && rise < 0; i++) begin
+      step();
+      if (vif.irq) rise = cycle;
+    end
+    check_request_handshake(handshake, "request event latency");
+    latency = int'(rise - 2 - handshake);
+    if (rise < 0 || latency < 0 || latency > 8) begin
+      finish_test($sformatf("irq_o after a request of a thread that is not running: rise in cycle %0d, request in %0d", rise, handshake));
+      return;
+    end
+    if (round == 0) sem_event_latency = latency;
+    else if (sem_event_latency != latency)
+      adc_tb_report::error($sformatf("request event latency is %0d, and was %0d before", latency, sem_event_latency));
+    reg_model.add_event(rise - 2, entry);
+    irq_checked = 1;
+    reg_rw(1, REG_IRQ_STATUS, 32'h1 << ERR_SEM_THREAD, "clear after the request event latency");
+    reg_rw(1, REG_IRQ_ENABLE, 0, "disable after the request event latency");
+    reg_step(8);
+  end
+  measure("sem_thread_event_latency", $sformatf("%0d", sem_event_latency));
+endtask
+
+// Two wrong-port completions and a semaphore event in one cycle: the first two in source
+// order are logged, the third is counted and sets OVERFLOW
+task automatic three_events(int unsigned level);
+  string label;
+  cycle_t event_cycle;
+  cycle_t request_cycle;
+  cycle_t planned;
+  err_log_t entry;
+  label = $sformatf("three events in one cycle, %0d entries", level);
+  clear_overflow(label);
+  fill_log(level, label);
+  reg_rw(1, REG_IRQ_ENABLE, 32'h1 << 16, label);
+  event_cycle = cycle + 16;
+  plan_event(0, event_cycle);
+  plan_event(1, event_cycle);
+  request_cycle = event_cycle - sem_event_latency;
+  while (cycle < request_cycle - 2) reg_step();
+  entry = stray_request(planned);
+  if (planned != request_cycle) adc_tb_report::error($sformatf("%s: request planned for cycle %0d, due in %0d", label, planned, request_cycle));
+  reg_model.add_event(event_cycle, entry);
+  reg_step(int'(event_cycle - cycle) + 8);
+  check_handshakes(label);
+  check_request_handshake(request_cycle, label);
+  reg_rw(0, REG_ERRLOG_STATUS, 0, label);
+  reg_rw(0, REG_IRQ_STATUS, 0, label);
+  reg_rw(0, REG_CNT_ERR + 4 * ERR_SEM_THREAD, 0, label);
+  reg_rw(1, REG_IRQ_ENABLE, 0, label);
+  read_log_down(0, label);
+endtask
+
 // OVERFLOW is set by an event that finds the log full, raises IRQ_STATUS bit 16 only on
 // its rise, and is cleared by a 1 in its own byte lane
 task automatic overflow_flag();
@@ -565,7 +685,10 @@ task automatic test_errlog_pops();
   int offsets[3] = '{-1, 1, 2};
   regs_bring_up();
   calibrate_events();
+  calibrate_sem_event();
   overflow_flag();
+  three_events(10);
+  three_events(ERRLOG_DEPTH - 1);
   foreach (offsets[i]) begin
     pop_trial(offsets[i], 1, ERRLOG_DEPTH);
     pop_trial(offsets[i], 2, ERRLOG_DEPTH);
