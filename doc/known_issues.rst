@@ -218,9 +218,10 @@ Verification not yet done
        its access phase. Every entry that was read is still matched,
        and every counter is compared exactly. The directed tests
        ``errlog_full``, ``errlog_pops`` and ``errlog_pop_race`` use
-       wrong-port completions only, take their event cycle once from
-       the rise of ``irq_o`` and predict every kept and every dropped
-       entry.
+       wrong-port completions and requests of threads that are not
+       running, whose event cycle ``errlog_pops`` and
+       ``errlog_pop_race`` take from the rise of ``irq_o``, and predict
+       every kept and every dropped entry.
    * - The register tests accept a read that returns the state of its
        setup phase.
      - The interface gives the cycle from which a value is visible but

@@ -135,10 +135,6 @@ endtask
 
 // Wrong-port completions
 
-function automatic bit wrong_port(thread_t thread);
-  return !thread[THREAD_W-1];
-endfunction
-
 function automatic err_log_t wrong_port_entry(thread_t thread);
   int unsigned domains[$];
   err_log_t entry;
@@ -233,8 +229,8 @@ task automatic calibrate_events();
   measure("wrong_port_event_latency", $sformatf("%0d %0d", event_latency[0], event_latency[1]));
 endtask
 
-// Reads and writes of every register kind, back to back, with idle cycles, held setup
-// phases, partial strobes, unmapped and unaligned addresses
+// Reads and writes of every register kind, back to back and with idle cycles, partial
+// strobes, unmapped and unaligned addresses
 task automatic test_apb_regs();
   adc_apb_txn txns[$];
   int unsigned mapped_words[$];
@@ -305,7 +301,7 @@ task automatic test_apb_regs();
   end
   foreach (mapped_words[i]) txns.push_back(make_txn(0, mapped_words[i], '0));
   run_txns(txns, "restore");
-  for (int i = 0; i < 40; i++) quick_plan(env.source.push(random_class_of(i), $urandom_range(NUM_DOMAINS - 1, 0)), $urandom_range(20, 1));
+  for (int i = 0; i < 40; i++) quick_plan(env.source.push(class_e'(i % 3), $urandom_range(NUM_DOMAINS - 1, 0)), $urandom_range(20, 1));
   drain();
 
   // QUAR_RELEASE acts whatever its strobes, and not from an unaligned address
@@ -339,10 +335,6 @@ task automatic test_apb_regs();
   finish_traffic();
 endtask
 
-function automatic class_e random_class_of(int unsigned index);
-  return class_e'(index % 3);
-endfunction
-
 // irq_o against IRQ_ENABLE and IRQ_STATUS, a clear meeting a new event of its bit, and
 // counters written or read in the cycle they move
 task automatic test_reg_races();
@@ -351,7 +343,7 @@ task automatic test_reg_races();
   calibrate_events();
   bit_mask = 32'h1 << ERR_WRONG_PORT;
 
-  // irq_o follows the enable and the status, also after a held setup phase
+  // irq_o follows the enable and the status
   plan_event(0, cycle + 12);
   reg_step(16);
   check_handshakes("status for the enable");
@@ -420,7 +412,6 @@ task automatic test_reg_races();
   for (int offset = -2; offset <= 2; offset++)
     for (int op = 0; op < 3; op++) begin
       int unsigned id;
-      adc_packet packet;
       id = env.source.push(CLASS_CTRL, $urandom_range(NUM_DOMAINS - 1, 0));
       quick_plan(id, 1);
       counter_trial(0, offset, op);
@@ -459,13 +450,7 @@ task automatic counter_trial(bit stream, int offset, int op);
   if (op == 0) txns.push_back(make_txn(1, addr, $urandom()));
   else txns.push_back(make_txn(0, addr, 0));
   if (op == 2) for (int i = 0; i < 3; i++) txns.push_back(make_txn(0, addr, 0));
-  while (cycle < access - 3) begin
-    if (cycle == handshake - 1) begin
-      if (stream) env.qm.ready = 1;
-      else env.cluster.dsp_ready = 1;
-    end
-    reg_step();
-  end
+  while (cycle < access - 3) reg_step();
   foreach (txns[i]) env.apb.queue.push_back(txns[i]);
   begin
     int unsigned next;
