@@ -68,11 +68,12 @@ so that they run in every CI run without failing it.
        interface still says so. With the log full and a new event
        logged in the cycle of the access phase, the model drops the
        event and sets ``OVERFLOW`` (``ERRLOG_STATUS`` 0x11F), while the
-       block keeps it (0x020). With an empty log the block drops the
-       new entry that the model keeps. The first error is the exact
-       one. The later ones follow from it. The test is to pass once the
-       pop moves, and ``errlog_pops`` checks the cycles around it, which
-       agree under both rules.
+       block keeps it (0x020). With an empty log the model's pop takes
+       the new entry in the next cycle, while the block's pop finds the
+       log empty and the entry stays. Later errors in the run follow
+       from the first. The test is to pass once the pop moves.
+       ``errlog_pops`` checks the cycles around it, where both rules
+       agree.
    * - ``apb_setup_hold`` (ingress, egress)
      - A transfer whose setup phase is held for more than one cycle is
        answered with one wait state, and the register block's own
