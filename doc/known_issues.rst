@@ -226,9 +226,13 @@ Verification not yet done
    * - The register tests accept a read that returns the state of its
        setup phase.
      - The interface gives the cycle from which a value is visible but
-       not which cycle of a read samples it. The register block returns
-       the state of the setup phase for counters read as they move
-       (11 reads in ``reg_races``, seed 303). The model gives both
+       not which cycle of a read samples it. For counters read as they
+       move, the register block returns the value that the model gives
+       for the setup phase (11 reads in ``reg_races``, seed 303), while
+       a counter write meets the increment in the cycle the interface
+       gives. If reads keep sampling this way, a read of the log right
+       behind a pop will miss the pop once the pop acts a cycle later,
+       which ``errlog_pops`` would show. The model gives both
        values and the tests accept either, except for a read of the
        error log right behind a pop, which must see the pop. The bit
        16 of ``IRQ_STATUS`` is taken as set two cycles after the
