@@ -611,6 +611,10 @@ The register interface is an APB4 slave synchronous to ``clk_i``.
 
 Every access completes with zero wait states, except one that finds
 ``apb_pready_o`` low in reset (see the specification, section Reset).
+The setup phase lasts exactly one cycle, as APB4 requires. The block
+decodes the address in that cycle and asserts that the access phase
+follows it, so a master that holds the setup phase longer is outside
+the protocol and gets a wait state.
 An access to an unmapped address, or to an address whose bits [1:0] are
 not zero, completes with ``apb_pslverr_o`` high, read data 0, and no
 effect. A write to a read-only register or field is ignored without an
@@ -838,9 +842,10 @@ Register fields
    empty. Reading does not remove it.
 
 ``ERRLOG_POP``
-   Any write removes the oldest entry. A write to an empty log has no
-   effect. Reads return 0. The pop is registered and acts in the cycle
-   after the access phase. The log already leaves the popped entry out
+   Any write removes the oldest entry. Reads return 0. The pop is
+   registered and acts in the cycle after the access phase, and has no
+   effect if the log is empty in that cycle, so it removes an entry
+   logged in the access phase of the write to an empty log. The log already leaves the popped entry out
    of ``ERRLOG_DATA`` and ``COUNT`` in that cycle, and the next transfer
    cannot take its read data earlier, so a read right after a pop always
    returns the next entry (or 0 when the pop emptied the log).

@@ -336,7 +336,7 @@ module adc_regs
   // The pop is registered to keep the enable of the access phase off the log's write path.
   // The log leaves the popped entry out of its head and count in the cycle of the pop, and
   // the next transfer takes its read data no earlier than that cycle.
-  assign log_pop_d = write && sel_q[SEL_LOG_POP] && log_valid_i;
+  assign log_pop_d = write && sel_q[SEL_LOG_POP];
   assign log_overflow_clear_o = write && sel_q[SEL_LOG_STATUS] && apb_pstrb_i[LOG_OVERFLOW_BIT/8]
       && apb_pwdata_i[LOG_OVERFLOW_BIT];
 

@@ -329,7 +329,7 @@ module tb_regs;
       end
       // A pop reaches the log one cycle after its access
       check(T_WO, log_pop == model_log_pop, "log pop pulse");
-      model_log_pop = write && (index == IDX_LOG_POP) && log_valid;
+      model_log_pop = write && (index == IDX_LOG_POP);
       check(T_W1C,
             log_overflow_clear == (write && (index == IDX_LOG_STATUS) && pstrb[1]
                                           && pwdata[ERRLOG_OVERFLOW]),
