@@ -61,26 +61,13 @@ so that they run in every CI run without failing it.
        the ingress and egress runs of ``tb_trk all`` reached one to
        three. The order checks of the test pass. See also Verification
        not yet done.
-   * - ``errlog_pop_race`` (ingress, egress, reduced egress)
-     - A write to ``ERRLOG_POP`` is to act in the cycle after its access
-       phase and free its place for the entries logged in that cycle.
-       The register block still pops in the access phase, and the
-       interface still says so. With the log full and a new event
-       logged in the cycle of the access phase, the model drops the
-       event and sets ``OVERFLOW`` (``ERRLOG_STATUS`` 0x11F), while the
-       block keeps it (0x020). With an empty log the model's pop takes
-       the new entry in the next cycle, while the block's pop finds the
-       log empty and the entry stays. Later errors in the run follow
-       from the first. The test is to pass once the pop moves.
-       ``errlog_pops`` checks the cycles around it, where both rules
-       agree.
    * - ``apb_setup_hold`` (ingress, egress)
-     - A transfer whose setup phase is held for more than one cycle is
-       answered with one wait state, and the register block's own
-       assertions on the access phase fire. The APB protocol allows a
-       setup phase of one cycle only, and the interface does not say
-       whether the block must accept a longer one. Either the interface
-       forbids it or the block takes it.
+     - The test holds the setup phase of a transfer for more than one
+       cycle and expects the access to complete without a wait state.
+       APB4 allows a setup phase of one cycle only, and the interface
+       now says so. The register block answers such a transfer with one
+       wait state, and its protocol assertion on the access phase fires.
+       The test stays in the list as written.
 
 Verification not yet done
 -------------------------
