@@ -81,11 +81,11 @@ module adc_sem_grant
   logic         [   NUM_SEMS-1:0] sem_cand;
   logic                           sem_valid;
   sem_t                           sem_pick;
+  thread_t                        sem_head;
   thread_mask_t                   owed_cand_d;
   thread_mask_t                   owed_cand_q;
   logic                           sem_taken_q;
   logic                           owed_taken_q;
-  thread_mask_t                   owed_req;
   logic                           owed_valid;
   thread_t                        owed_pick;
   logic         [    SOURCES-1:0] source_req;
@@ -114,24 +114,19 @@ module adc_sem_grant
   logic                           owed_live;
 
   // Select. The choice in flight is kept out, and the output buffer has room for it whatever the
-  // ready input does, because only the perform stage pushes.
+  // ready input does, because only the perform stage pushes. The pickers keep their own pick in
+  // flight out of this cycle's pick, from a mask registered with it, because the select decides
+  // too late to mask every registered candidate and a decode of the registered index took too
+  // long. Each picker's taken flag has a flop of its own, which drives its positions directly.
   always_comb begin
     for (int s = 0; s < NUM_SEMS; s++) begin
       sem_cand[s] = !owned_i[s] && waiting_i[s] && !parity_fail_i[s] && !revoke_pend_i[s];
-    end
-    if (grant_valid_q && grant_source_q[SRC_SEM]) begin
-      sem_cand[grant_sem_q] = 1'b0;
     end
     owed_cand_d = owed_i & ~ending_i;
     if (owed_taken_q) begin
       owed_cand_d[grant_thread_q] = 1'b0;
     end
   end
-
-  // The owed grant in flight is kept out of this cycle's pick here rather than at the
-  // registered candidates, because the select decides too late to mask every thread. Each
-  // picker's taken flag has a flop of its own, which drives its positions directly.
-  assign owed_req = owed_cand_q & ~(owed_taken_q ? (NUM_THREADS'(1) << grant_thread_q) : '0);
 
   assign source_req[SRC_SEM] = sem_valid;
   // A reject of a second request for the semaphore of a pending request carries the same
@@ -155,20 +150,21 @@ module adc_sem_grant
       .grant_o (source_pick)
   );
 
+  // The head of each queue is carried up the semaphore picker's tree, so it leaves with the pick
+  // rather than through a read of the table behind it.
   adc_sem_pick #(
-      .N(NUM_SEMS)
+      .N     (NUM_SEMS),
+      .DATA_W(THREAD_W)
   ) u_sem_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (sem_cand),
-      .data_i       ('{default: '0}),
+      .data_i       (head_i),
       .taken_i      (sem_taken_q),
       .taken_index_i(grant_sem_q),
       .valid_o      (sem_valid),
       .index_o      (sem_pick),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .data_o       ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .data_o       (sem_head)
   );
 
   adc_sem_pick #(
@@ -176,7 +172,7 @@ module adc_sem_grant
   ) u_owed_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (owed_req),
+      .req_i        (owed_cand_q),
       .data_i       ('{default: '0}),
       .taken_i      (owed_taken_q),
       .taken_index_i(grant_thread_q),
@@ -207,7 +203,7 @@ module adc_sem_grant
       grant_sem_q    <= sem_pick;
       grant_sem_hot_q <= NUM_SEMS'(1) << sem_pick;
       grant_thread_q <= owed_pick;
-      grant_head_q   <= head_i[sem_pick];
+      grant_head_q   <= sem_head;
     end
   end
 

@@ -1,11 +1,12 @@
 // Round-robin picker that gives the index of its pick
 //
-// It picks like adc_rr_arb, the first request at or after the position behind the last accepted
-// pick, but finds the lowest request with a binary tree that carries the index up with it. The
-// index thus comes out after log2(N) levels, with no one-hot vector and no encoder behind it. A
-// word given with each request is carried up the same tree and leaves with the pick. With
-// SPLIT_TAKEN set, the picks for a taken and a kept previous pick are built side by side and the
-// taken flag only chooses between them at the output.
+// It picks like adc_rr_arb, the first request at or after the position behind the last taken
+// pick, but finds the lowest request with a binary tree that carries the index, and a word given
+// with each request, up with it. Beside the tree a prefix OR gives the pick as a mask of the
+// positions at and above it, which is registered, so that in the next cycle a taken pick is kept
+// out and the position moves with no compare or decode of the index. With SPLIT_TAKEN set, the
+// picks for a taken and a kept previous pick are built side by side and the taken flag only
+// chooses between them at the output.
 module adc_sem_pick #(
     parameter  int unsigned N           = 4,
     parameter  int unsigned DATA_W      = 1,
@@ -19,10 +20,12 @@ module adc_sem_pick #(
     /* verilator lint_on SYNCASYNCNET */
     input  logic [      N-1:0] req_i,
     input  logic [ DATA_W-1:0] data_i       [N],
-    // The pick of the previous cycle if it was taken. The caller keeps it out of the requests
-    // of this cycle, except under SPLIT_TAKEN, where the picker does.
+    // The pick of the previous cycle was taken. The picker keeps it out of this cycle's requests
+    // itself. The caller's register of its index is only checked against the mask.
     input  logic               taken_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [INDEX_W-1:0] taken_index_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic               valid_o,
     output logic [INDEX_W-1:0] index_o,
     output logic [ DATA_W-1:0] data_o
@@ -76,23 +79,39 @@ module adc_sem_pick #(
     return word[0];
   endfunction
 
-  // The pointer moves in the cycle after the pick, from the caller's registers of the pick it
-  // took, so that the late accept decision reaches one flop rather than every position.
+  // Positions at and above the lowest set bit, by a prefix OR in log2 levels. In level L every
+  // position with bit L set takes in the last position of the block below it.
+  function automatic logic [N-1:0] from_lowest(logic [N-1:0] vec);
+    logic [WIDTH-1:0] acc;
+    acc = WIDTH'(vec);
+    for (int level = 0; level < int'(LEVELS); level++) begin
+      for (int i = 0; i < int'(WIDTH); i++) begin
+        if (((i >> level) & 1) != 0) begin
+          acc[i] = acc[i] || acc[((i>>level)<<level)-1];
+        end
+      end
+    end
+    return acc[N-1:0];
+  endfunction
+
+  // Mask of the previous pick, and the position, which moves in the cycle after a taken pick so
+  // that the late accept decision reaches one flop rather than every position
+  logic [N-1:0] from_q;
+  logic [N-1:0] from_d;
+  logic [N-1:0] taken_above;
+  logic [N-1:0] taken_hot;
   logic [N-1:0] above_q;
   logic [N-1:0] above;
-  logic [N-1:0] taken_above;
 
-  always_comb begin
-    for (int i = 0; i < int'(N); i++) begin
-      taken_above[i] = INDEX_W'(i) > taken_index_i;
-    end
-  end
-
-  assign above = taken_i ? taken_above : above_q;
+  assign taken_above = from_q << 1;
+  assign taken_hot   = from_q & ~taken_above;
+  assign above       = taken_i ? taken_above : above_q;
 
   if (SPLIT_TAKEN) begin : g_split
     // Picks for a kept and for a taken previous pick
-    logic [      N-1:0] taken_hot;
+    logic [      N-1:0] kept_masked_req;
+    logic [      N-1:0] taken_masked_req;
+    logic [      N-1:0] taken_plain_req;
     logic [  INDEX_W:0] kept_masked;
     logic [  INDEX_W:0] kept_plain;
     logic [ DATA_W-1:0] kept_masked_data;
@@ -101,57 +120,92 @@ module adc_sem_pick #(
     logic [  INDEX_W:0] taken_plain;
     logic [ DATA_W-1:0] taken_masked_data;
     logic [ DATA_W-1:0] taken_plain_data;
+    logic [      N-1:0] kept_masked_from;
+    logic [      N-1:0] kept_plain_from;
+    logic [      N-1:0] taken_masked_from;
+    logic [      N-1:0] taken_plain_from;
     logic [INDEX_W-1:0] kept_index;
     logic [ DATA_W-1:0] kept_data;
+    logic [      N-1:0] kept_from;
     logic [INDEX_W-1:0] taken_index;
     logic [ DATA_W-1:0] taken_data;
+    logic [      N-1:0] taken_from;
 
-    assign taken_hot = N'(1) << taken_index_i;
-    assign kept_masked = lowest(req_i & above_q);
+    assign kept_masked_req = req_i & above_q;
+    assign taken_masked_req = req_i & taken_above;
+    assign taken_plain_req = req_i & ~taken_hot;
+
+    assign kept_masked = lowest(kept_masked_req);
     assign kept_plain = lowest(req_i);
-    assign kept_masked_data = lowest_data(req_i & above_q, data_i);
+    assign kept_masked_data = lowest_data(kept_masked_req, data_i);
     assign kept_plain_data = lowest_data(req_i, data_i);
-    assign taken_masked = lowest(req_i & taken_above);
-    assign taken_plain = lowest(req_i & ~taken_hot);
-    assign taken_masked_data = lowest_data(req_i & taken_above, data_i);
-    assign taken_plain_data = lowest_data(req_i & ~taken_hot, data_i);
+    assign taken_masked = lowest(taken_masked_req);
+    assign taken_plain = lowest(taken_plain_req);
+    assign taken_masked_data = lowest_data(taken_masked_req, data_i);
+    assign taken_plain_data = lowest_data(taken_plain_req, data_i);
+    assign kept_masked_from = from_lowest(kept_masked_req);
+    assign kept_plain_from = from_lowest(req_i);
+    assign taken_masked_from = from_lowest(taken_masked_req);
+    assign taken_plain_from = from_lowest(taken_plain_req);
 
     assign kept_index = kept_masked[INDEX_W] ? kept_masked[INDEX_W-1:0] : kept_plain[INDEX_W-1:0];
     assign kept_data = kept_masked[INDEX_W] ? kept_masked_data : kept_plain_data;
+    assign kept_from = kept_masked[INDEX_W] ? kept_masked_from : kept_plain_from;
     assign taken_index = taken_masked[INDEX_W] ? taken_masked[INDEX_W-1:0] : taken_plain[INDEX_W-1:0];
     assign taken_data = taken_masked[INDEX_W] ? taken_masked_data : taken_plain_data;
+    assign taken_from = taken_masked[INDEX_W] ? taken_masked_from : taken_plain_from;
 
     assign valid_o = taken_i ? taken_plain[INDEX_W] : kept_plain[INDEX_W];
     assign index_o = taken_i ? taken_index : kept_index;
     assign data_o = taken_i ? taken_data : kept_data;
-
-    `ADC_NEVER(PickTaken, valid_o && taken_i && (index_o == taken_index_i))
-    `ADC_ASSERT(PickWhenRequest, (|(req_i & ~(taken_i ? taken_hot : '0))) == valid_o)
+    assign from_d = taken_i ? taken_from : kept_from;
   end else begin : g_joined
+    logic [     N-1:0] plain_req;
+    logic [     N-1:0] masked_req;
     logic [ INDEX_W:0] masked_pick;
     logic [ INDEX_W:0] plain_pick;
     logic [DATA_W-1:0] masked_data;
     logic [DATA_W-1:0] plain_data;
 
-    assign masked_pick = lowest(req_i & above);
-    assign plain_pick  = lowest(req_i);
-    assign masked_data = lowest_data(req_i & above, data_i);
-    assign plain_data  = lowest_data(req_i, data_i);
+    assign plain_req   = req_i & ~(taken_i ? taken_hot : '0);
+    assign masked_req  = plain_req & above;
+    assign masked_pick = lowest(masked_req);
+    assign plain_pick  = lowest(plain_req);
+    assign masked_data = lowest_data(masked_req, data_i);
+    assign plain_data  = lowest_data(plain_req, data_i);
     assign valid_o     = plain_pick[INDEX_W];
     assign index_o     = masked_pick[INDEX_W] ? masked_pick[INDEX_W-1:0] : plain_pick[INDEX_W-1:0];
     assign data_o      = masked_pick[INDEX_W] ? masked_data : plain_data;
-
-    `ADC_ASSERT(PickWhenRequest, (|req_i) == valid_o)
+    assign from_d      = masked_pick[INDEX_W] ? from_lowest(masked_req) : from_lowest(plain_req);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       above_q <= '1;
+      from_q  <= '0;
     end else begin
       above_q <= above;
+      from_q  <= from_d;
     end
   end
 
+`ifndef SYNTHESIS
+  // The mask of a taken pick against the caller's register of its index
+  logic [N-1:0] taken_index_from;
+
+  always_comb begin
+    for (int i = 0; i < int'(N); i++) begin
+      taken_index_from[i] = INDEX_W'(i) >= taken_index_i;
+    end
+  end
+
+  `ADC_ASSERT(TakenMask, taken_i |-> (from_q == taken_index_from))
+  `ADC_ASSERT(PickMask, valid_o |-> (from_d == (~((N'(1) << index_o) - N'(1)))))
+  `ADC_ASSERT(NoPickNoMask, !valid_o |-> (from_d == '0))
+`endif
+
+  `ADC_NEVER(PickTaken, valid_o && taken_i && (index_o == taken_index_i))
+  `ADC_ASSERT(PickWhenRequest, (|(req_i & ~(taken_i ? taken_hot : '0))) == valid_o)
   `ADC_NEVER(PickWithoutRequest, valid_o && !req_i[index_o])
   `ADC_NEVER(PickData, valid_o && (data_o != data_i[index_o]))
   `ADC_ASSERT(TakenKnown, !$isunknown(taken_i))
