@@ -385,7 +385,8 @@ module adc_sem
   // taken at the pick, because a ready request keeps it until it joins or is cancelled, and a
   // cancelled thread cannot be ready again one cycle later. The picker builds the picks for a
   // taken and a kept slot side by side, because the taken flag could not reach all 256 positions
-  // in time and now only chooses between the two at the output.
+  // in time and now only chooses between the two at the output. The picker also keeps a mask of
+  // its last pick, so the index in join_new_q feeds none of the picker's logic.
   adc_sem_pick #(
       .N          (NUM_THREADS),
       .DATA_W     (SEM_W),
@@ -448,6 +449,10 @@ module adc_sem
       .linked_i           (linked),
       .link_sem_i         (link_sem),
       .queued_i           (queued),
+      .pop_valid_i        (pop_valid),
+      .pop_head_i         (pop_head),
+      .clear_valid_i      (clear_valid),
+      .clear_sem_i        (clear_sem),
       .append_valid_i     (append_valid_q),
       .append_sem_i       (append_sem_q),
       .unlink_valid_o     (unlink_go),

@@ -34,7 +34,7 @@ module adc_sem_table
     input thread_t pop_head_i,
     input logic    pop_own_i,
 
-    // Unlink of a cancelled node
+    // Unlink of a cancelled node, given only while the node is linked to that semaphore
     input logic    unlink_valid_i,
     input thread_t unlink_thread_i,
     input thread_mask_t unlink_thread_hot_i,
@@ -90,10 +90,23 @@ module adc_sem_table
     end
   end
 
+  // Parity of every node's pointers. The pop and the unlink read it beside the pointer, which
+  // keeps a parity tree off the end of the read.
+  thread_mask_t next_parity;
+  thread_mask_t prev_parity;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      next_parity[t] = ^next_q[t];
+      prev_parity[t] = ^prev_q[t];
+    end
+  end
+
   // Pop
   thread_t pop_head;
   logic    pop_last;
   thread_t pop_next;
+  logic    pop_next_parity;
 
   assign pop_head = pop_head_i;
 
@@ -107,38 +120,36 @@ module adc_sem_table
   end
 
   assign pop_next = next_q[pop_head];
+  assign pop_next_parity = next_parity[pop_head];
 
-  // Unlink, dropped when the node left its queue since it was picked
+  // Unlink
   logic    unlink_go;
   logic    unlink_is_head;
   logic    unlink_is_tail;
   thread_t unlink_next;
   thread_t unlink_prev;
-
-  logic    unlink_linked;
-  sem_t    unlink_link_sem;
-  logic    unlink_node_ok;
+  logic    unlink_next_parity;
+  logic    unlink_prev_parity;
 
   // The node is read through the one-hot copy of the thread, to keep a thread decode off the
   // entry writes.
   always_comb begin
-    unlink_linked   = 1'b0;
-    unlink_link_sem = '0;
-    unlink_next     = '0;
-    unlink_prev     = '0;
+    unlink_next        = '0;
+    unlink_prev        = '0;
+    unlink_next_parity = 1'b0;
+    unlink_prev_parity = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (unlink_thread_hot_i[t]) begin
-        unlink_linked |= linked_q[t];
-        unlink_link_sem |= link_sem_q[t];
         unlink_next |= next_q[t];
         unlink_prev |= prev_q[t];
+        unlink_next_parity |= next_parity[t];
+        unlink_prev_parity |= prev_parity[t];
       end
     end
   end
 
   // An unlink on the queue that pops in the same cycle waits, and its node is picked again.
-  assign unlink_node_ok = unlink_valid_i && unlink_linked && (unlink_link_sem == unlink_sem_i);
-  assign unlink_go = unlink_node_ok && !parity_fail[unlink_sem_i]
+  assign unlink_go = unlink_valid_i && !parity_fail[unlink_sem_i]
       && !(pop_valid_i && ((pop_sem_hot_i & unlink_sem_hot_i) != '0));
   assign unlink_is_head = entry_q[unlink_sem_i].head == unlink_thread_i;
   assign unlink_is_tail = entry_q[unlink_sem_i].tail == unlink_thread_i;
@@ -194,7 +205,7 @@ module adc_sem_table
           tail_parity   = 1'b0;
         end else begin
           entry.head  = pop_next;
-          head_parity = ^pop_next;
+          head_parity = pop_next_parity;
         end
         if (pop_own_i) begin
           entry.owned  = 1'b1;
@@ -205,7 +216,7 @@ module adc_sem_table
 
       // Same condition as unlink_go, with the semaphore terms taken from this entry so that no
       // semaphore select lies ahead of the entry writes.
-      unlink_here = unlink_sem_hot_i[s] && unlink_node_ok && !parity_fail[s]
+      unlink_here = unlink_sem_hot_i[s] && unlink_valid_i && !parity_fail[s]
           && !(pop_valid_i && pop_sem_hot_i[s]);
       if (unlink_here) begin
         touched = 1'b1;
@@ -217,10 +228,10 @@ module adc_sem_table
           tail_parity   = 1'b0;
         end else if (entry_q[s].head == unlink_thread_i) begin
           entry.head  = unlink_next;
-          head_parity = ^unlink_next;
+          head_parity = unlink_next_parity;
         end else if (entry_q[s].tail == unlink_thread_i) begin
           entry.tail  = unlink_prev;
-          tail_parity = ^unlink_prev;
+          tail_parity = unlink_prev_parity;
         end
       end
 
@@ -326,6 +337,8 @@ module adc_sem_table
   `ADC_NEVER(PopBadEntry, pop_valid_i && (!entry_q[pop_sem_i].waiting || parity_fail[pop_sem_i]))
   `ADC_NEVER(PopNotHead, pop_valid_i && (entry_q[pop_sem_i].head != pop_head_i))
   `ADC_NEVER(PopWithoutTry, pop_valid_i && !pop_try_i)
+  `ADC_ASSERT(UnlinkNodeLinked, unlink_valid_i |-> linked_q[unlink_thread_i])
+  `ADC_ASSERT(UnlinkNodeSem, unlink_valid_i |-> (link_sem_q[unlink_thread_i] == unlink_sem_i))
   `ADC_NEVER(PopOwned, pop_valid_i && pop_own_i && entry_q[pop_sem_i].owned)
   `ADC_NEVER(AppendBadEntry, append_valid_i && parity_fail[append_sem_i])
   `ADC_NEVER(AppendLinked, append_valid_i && linked_q[append_thread_i])
