@@ -330,7 +330,11 @@ module adc_sem
   end
 
   // Join of waiting requests whose turn has come
-  join_slot_t                join_new_q;
+  logic                      join_new_valid_q;
+  thread_t                   join_new_thread_q;
+  thread_mask_t              join_new_hot;
+  sem_t                      join_new_sem;
+  join_slot_t                join_new;
   join_slot_t                join_old_q;
   logic                      join_load_q;
   join_slot_t                join_slot;
@@ -343,17 +347,36 @@ module adc_sem
   thread_mask_t              join_cand_d;
   thread_mask_t              join_cand_q;
   logic                      join_taken_q;
-  join_slot_t                join_pick;
+  logic                      join_pick_valid;
+  thread_t                   join_pick_thread;
   logic                      join_load;
   thread_mask_t              join_here;
   logic                      join_alive;
   logic                      join_append;
 
+  // The semaphore of a new pick is read in the cycle after the pick, through the picker's one-hot
+  // copy of it. A ready request keeps its semaphore until it joins or is cancelled, and a
+  // cancelled thread cannot be ready again one cycle later, so the read finds the semaphore the
+  // thread had at the pick. Carried up the picker's tree, the semaphore made the longest path
+  // of the pick.
+  always_comb begin
+    join_new_sem = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (join_new_hot[t]) begin
+        join_new_sem |= pend_sem_q[t];
+      end
+    end
+  end
+
+  assign join_new.valid  = join_new_valid_q;
+  assign join_new.thread = join_new_thread_q;
+  assign join_new.sem    = join_new_sem;
+
   // A join that loses its append slot keeps it for the next cycle. Both the new pick and the
   // slot as it was are registered, and a registered flag chooses, because the decision to keep
   // the slot comes too late to steer every bit of it. The thread is decoded behind the choice,
   // which is shorter than a decode behind the picker.
-  assign join_slot   = join_load_q ? join_new_q : join_old_q;
+  assign join_slot   = join_load_q ? join_new : join_old_q;
   assign join_valid  = join_slot.valid;
   assign join_thread = join_slot.thread;
   assign join_hot    = join_valid ? (NUM_THREADS'(1) << join_thread) : '0;
@@ -381,41 +404,43 @@ module adc_sem
   assign join_append = join_alive && !join_fail && !req_append;
   assign join_load   = !join_lost;
 
-  // The picker carries each candidate's semaphore up its tree beside the index. The semaphore is
-  // taken at the pick, because a ready request keeps it until it joins or is cancelled, and a
-  // cancelled thread cannot be ready again one cycle later. The picker builds the picks for a
-  // taken and a kept slot side by side, because the taken flag could not reach all 256 positions
-  // in time and now only chooses between the two at the output. The picker also keeps a mask of
-  // its last pick, so the index in join_new_q feeds none of the picker's logic.
+  // The picker builds the picks for a taken and a kept slot side by side, because the taken flag
+  // could not reach all 256 positions in time and now only chooses between the two at the
+  // output. It also keeps a mask of its last pick, so the index in join_new_thread_q feeds none of
+  // the picker's logic.
   adc_sem_pick #(
       .N          (NUM_THREADS),
-      .DATA_W     (SEM_W),
       .SPLIT_TAKEN(1'b1)
   ) u_join_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (join_cand_q),
-      .data_i       (pend_sem_q),
+      .data_i       ('{default: '0}),
       .taken_i      (join_taken_q),
-      .taken_index_i(join_new_q.thread),
-      .valid_o      (join_pick.valid),
-      .index_o      (join_pick.thread),
-      .data_o       (join_pick.sem)
+      .taken_index_i(join_new_thread_q),
+      .valid_o      (join_pick_valid),
+      .index_o      (join_pick_thread),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .data_o       (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .last_hot_o   (join_new_hot)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      join_cand_q  <= '0;
-      join_load_q  <= 1'b1;
+      join_cand_q <= '0;
+      join_load_q <= 1'b1;
       join_taken_q <= 1'b0;
-      join_new_q   <= '0;
-      join_old_q   <= '0;
+      join_new_valid_q <= 1'b0;
+      join_new_thread_q <= '0;
+      join_old_q <= '0;
     end else begin
-      join_cand_q  <= join_cand_d;
-      join_load_q  <= join_load;
-      join_taken_q <= join_load && join_pick.valid;
-      join_new_q   <= join_pick;
-      join_old_q   <= join_slot;
+      join_cand_q <= join_cand_d;
+      join_load_q <= join_load;
+      join_taken_q <= join_load && join_pick_valid;
+      join_new_valid_q <= join_pick_valid;
+      join_new_thread_q <= join_pick_thread;
+      join_old_q <= join_slot;
     end
   end
 
@@ -709,6 +734,8 @@ module adc_sem
               req_valid_q |-> (req_group_q == (GROUPS'(1) << (req_thread >> GROUP_SHIFT))))
   `ADC_ASSERT(ReleaseHot, rel_valid_q |-> (rel_hot_q == (NUM_THREADS'(1) << rel_thread)))
   `ADC_NEVER(JoinSemMoved, join_alive && (join_sem != pend_sem_q[join_thread]))
+  `ADC_ASSERT(JoinNewHot,
+              join_new_hot == (join_new_valid_q ? (NUM_THREADS'(1) << join_new_thread_q) : '0))
   `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped_q[rel_thread]))
 
   `ADC_COVER(SkipCancels, skip_cancel)

@@ -164,7 +164,10 @@ module adc_sem_grant
       .taken_index_i(grant_sem_q),
       .valid_o      (sem_valid),
       .index_o      (sem_pick),
-      .data_o       (sem_head)
+      .data_o       (sem_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .last_hot_o   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   adc_sem_pick #(
@@ -179,7 +182,8 @@ module adc_sem_grant
       .valid_o      (owed_valid),
       .index_o      (owed_pick),
       /* verilator lint_off PINCONNECTEMPTY */
-      .data_o       ()
+      .data_o       (),
+      .last_hot_o   ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 

@@ -28,7 +28,9 @@ module adc_sem_pick #(
     /* verilator lint_on UNUSEDSIGNAL */
     output logic               valid_o,
     output logic [INDEX_W-1:0] index_o,
-    output logic [ DATA_W-1:0] data_o
+    output logic [ DATA_W-1:0] data_o,
+    // One-hot copy of the previous cycle's pick, zero if there was none
+    output logic [      N-1:0] last_hot_o
 );
 
   `include "adc_assert.svh"
@@ -106,6 +108,7 @@ module adc_sem_pick #(
   assign taken_above = from_q << 1;
   assign taken_hot   = from_q & ~taken_above;
   assign above       = taken_i ? taken_above : above_q;
+  assign last_hot_o  = taken_hot;
 
   if (SPLIT_TAKEN) begin : g_split
     // Picks for a kept and for a taken previous pick

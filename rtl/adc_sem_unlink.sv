@@ -76,7 +76,8 @@ module adc_sem_unlink
       .valid_o      (unlink_pick_valid),
       .index_o      (unlink_pick),
       /* verilator lint_off PINCONNECTEMPTY */
-      .data_o       ()
+      .data_o       (),
+      .last_hot_o   ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
@@ -113,9 +114,11 @@ module adc_sem_unlink
   end
 
   // A node popped and queued again between the pick and the unlink is live, and is left alone.
+  // Its pending state is read through the one-hot copy of the thread.
   // The unlink also waits for an append to the same queue, so that the append never depends on
   // it. A node that keeps waiting is dropped at the head at the latest.
-  assign unlink_valid_o = unlink_valid_q && unlink_linked_q && !queued_i[unlink_thread_q]
+  assign unlink_valid_o = unlink_valid_q && unlink_linked_q
+      && ((queued_i & unlink_thread_hot_q) == '0)
       && !(append_valid_i && (append_sem_i == unlink_sem_q));
   assign unlink_thread_o = unlink_thread_q;
   assign unlink_thread_hot_o = unlink_thread_hot_q;
