@@ -42,6 +42,16 @@ Missed targets
        single path groups by up to 400 ps after small RTL changes
        elsewhere, so unit-alone runs only rank changes roughly. No path
        was fixed by relaxing the clock.
+   * - The semaphore grant head register misses the clock in the full
+       synthesis of the egress build.
+     - After the third round on the semaphore unit (its design chapter,
+       section Synthesis), the path from the table through the parity
+       trees and the 64-way pick into ``grant_head_q`` fails by 71.6 ps
+       (egress) and 0.6 ps (ingress), and the semaphore picker's mask
+       register by 3.0 ps (egress). The unit alone has 105.3 ps on the
+       same path. The join, owed-grant and unlink paths of the earlier
+       synthesis are no longer among the 500 worst endpoints of either
+       build.
 
 Failing tests
 -------------

@@ -57,27 +57,42 @@ The pickers choose exactly as the shared round-robin arbiter does, the
 first candidate at or after the position behind the last pick. Rather
 than a one-hot grant that is then encoded, they find the lowest
 candidate with a binary tree that carries the index up from the leaves,
-so a 256-way pick takes eight levels of two-way choices. The join picker
-carries the semaphore of each candidate up the same tree, so the
-semaphore of its pick comes out with the index instead of through a
-256-way read behind it.
+so a 256-way pick takes eight levels of two-way choices. A picker can
+carry a word of each candidate up the same tree, so that the word of its
+pick comes out with the index instead of through a read behind it. The
+grant select carries the head of each queue up the semaphore picker in
+this way, so the head of the chosen queue needs no 64-way read of the
+table.
 
 Whether a pick is taken is decided late in its cycle (by the grant
 select, or by a join keeping its append slot), too late to steer 256
 position flops and 256 candidate flops. A picker therefore moves its
-position in the cycle after the pick, from a flag flop of its own and the
-register where its user keeps the index of the pick it took, and in that
-cycle the user masks the taken pick out of the candidates at the
-picker's input. The picks are the same as if the position had moved at
-once.
+position in the cycle after the pick, from a flag flop of its own, and
+in that cycle it keeps the taken pick out of its own requests. Both need
+the pick as a mask rather than as an index. Beside the tree, a prefix OR
+over the same requests marks every position at or above the pick, and
+this mask is registered with the pick. In the next cycle the positions
+above the pick are the mask shifted up by one, and the pick itself is
+the mask without them, so neither waits for a compare or a decode of
+the index. The user still registers the index, which is only checked
+against the mask. The picks are the same as if the position had moved at
+once. For example, a pick of thread 5 registers a mask with bits 5 to
+255 set, and if it is taken the next cycle searches from thread 6 and
+leaves thread 5 out.
 
 The join picker goes further. Its flag still had to reach all 256
 positions and candidates through a buffer tree, which made it the worst
-path of the unit in the full design. Its user therefore gives it the
-candidates with the taken pick still in them, and the picker builds two
+path of the unit in the full design. The picker therefore builds two
 picks side by side from registered inputs, one for a taken and one for a
 kept previous pick. The flag only chooses between the two results at the
-output, at the cost of a second pair of trees.
+output, at the cost of a second pair of trees. The join needs the
+semaphore of its pick as well. Carried up the tree, it made the longest
+path of the pick, so it is read in the next cycle instead, from the
+per-thread ``pend_sem`` through the one-hot copy of the pick that the
+picker forms from its registered mask. A ready request keeps its
+semaphore until it joins or is cancelled, and a cancelled thread cannot
+be ready again one cycle later, so this read finds the semaphore that the
+thread had at the pick.
 
 State
 -----
@@ -446,7 +461,13 @@ threads. The node is picked in one cycle, its semaphore is read in the
 next, and it is unlinked in the third, all from registered values. At
 the unlink the node must still be linked to that semaphore and must not
 be queued, because it may have been dropped at the head and queued again
-by a new request in the meantime. The unlink waits, and its node is
+by a new request in the meantime. The first condition is found in the
+read cycle and registered. A node linked in that cycle keeps its
+semaphore, because only an unlinked node is appended, and stays linked unless
+that cycle pops it or resets its entry after a parity failure. The unlink
+of the same cycle is never for it, because a node in flight is not picked
+again. A node not linked in the read cycle can be appended in it, but its
+thread is then queued at the unlink. The unlink waits, and its node is
 picked again later, if a grant pops or an append extends the same queue
 in that cycle, so that neither depends on it. A node that keeps waiting is dropped when it reaches the
 head of a free semaphore at the latest. Unlinking node
@@ -962,5 +983,107 @@ unit alone are below (worst slack of each group at the slow corner).
 The paths named in the full synthesis were already positive in the
 unit alone, and the untouched path from the thread ends moved by 70 ps
 between these runs, so the unit alone cannot confirm the gain. Only the
-table entries left the 500 worst endpoints. The full synthesis has not
-been rerun after this round.
+table entries left the 500 worst endpoints. The full synthesis was
+not rerun after this round.
+
+A third round started from the full synthesis of both builds on that
+RTL. Its worst semaphore paths were the join picker's loop through its
+own register (-136.1 ps egress, -95.5 ps ingress), the owed-grant
+picker's loop through the grant thread register (-78.4 ps egress), the
+table into the grant head register (-75.1 ps egress), and the unlink's
+one-hot thread into the table entries (-5.0 ps ingress). Four changes
+were made, all described above:
+
+* Every picker registers the mask of its pick and keeps a taken pick
+  out by itself, so no picker compares or decodes a registered index.
+  This breaks both loops.
+* The grant select carries the queue heads up the semaphore picker
+  instead of reading the table behind the pick.
+* The join reads the semaphore of a new pick in the next cycle through
+  the picker's one-hot copy, instead of carrying it up the join
+  picker's tree.
+* The unlink's check that its node is still linked to its semaphore is
+  made and registered in the read cycle, the unlink reads the pending
+  state through its one-hot thread, and the table reads the parity of
+  each list pointer beside the pointer.
+
+The changes keep the behaviour at the ports of the unit, cycle for
+cycle. Beside the unit and top-level tests and the two formal tasks of
+the unit, this was checked by recording the grant channel,
+both ready outputs, ``pass_valid_o``, the error slots and the count
+pulses in every cycle of the unit testbench, on the RTL before and after
+the round, and comparing the records (seed 1 at full size and seeds 3
+and 4 at the reduced size, about 89,000 cycles each, identical). The
+table gives the worst slack of each endpoint group in the unit alone at
+the slow corner, where "over" means that the group left the 500 worst
+endpoints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Path group
+     - Before
+     - After
+   * - Join registers
+     - 84.4 ps
+     - over 304.3 ps
+   * - Owed-grant thread register
+     - 71.5 ps
+     - over 304.3 ps
+   * - Grant head register
+     - 113.7 ps
+     - 105.3 ps
+   * - Table entries
+     - over 236.1 ps
+     - 202.7 ps
+   * - Pending states
+     - 176.7 ps
+     - 168.6 ps
+   * - Released count (untouched)
+     - 52.6 ps
+     - 202.4 ps
+   * - Release check register from the input port (untouched)
+     - over 236.1 ps
+     - 35.4 ps
+   * - Worst slack of the unit
+     - 52.6 ps
+     - 35.4 ps
+   * - Cells
+     - 97,739
+     - 102,964
+   * - Flops
+     - 14,559
+     - 15,386
+   * - Area
+     - 14,648 um2
+     - 15,486 um2
+
+The worst path of the unit alone after the round starts at the release
+input port, which the unit alone sees with the full input budget of
+624 ps, and its logic was not changed. It had more than 200 ps in the
+two earlier runs of this round, which shows how far synthesis moves
+single paths between runs.
+
+In the full synthesis of the egress build after the round, the join and
+owed-grant registers and the table entries are no longer among the 500
+worst endpoints (the last of which has 48.5 ps), but the grant head
+register still fails by 71.6 ps and the semaphore picker's mask
+register by 3.0 ps, both behind the parity trees of the table. In a full
+synthesis of the same build one step earlier, with the join semaphore
+still carried up the tree, the grant head register was not among the
+500 worst endpoints (more than 132.4 ps) while the join registers failed
+by 45.3 ps. In the full synthesis of the ingress build after
+the round, the only semaphore endpoints below 50 ps are the grant head
+register (-0.6 ps) and pending states fed from the thread ends (33.1 ps),
+and the join, owed-grant and table groups are not among the 500 worst
+endpoints (more than 123.5 ps).
+
+The grant head path runs from the table through the parity trees, the
+candidate flags and the 64-way pick into the head register. The parity
+check cannot leave the candidates without moving grants, because an
+entry that fails parity would then take a grant slot that now goes to
+another semaphore, and that was not done. Shorter parity trees (a parity
+bit per half entry) and a registered choice between the masked and the
+plain pick would each shorten it without changing the grants, but were
+not tried in this round.
