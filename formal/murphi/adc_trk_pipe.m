@@ -412,13 +412,19 @@ end;
 -- port, one watchdog expiry or skip, and whether the enqueue arbiter is ready.
 -- The arbiter is held not ready only in a cycle without other inputs and
 -- never twice in a row, to keep the state count down.
+-- The guard tests the parameters alone first. These tests follow from the
+-- conditions after them and reject all but 66 of the 720 combinations before
+-- any state is read. Guards took over a third of the run before.
 ruleset dispatch_on: boolean; dispatch_domain: domain_t;
         port0: 0..4; port1: 0..1; event_kind: event_t; event_thread: thread_t;
         ready: boolean do
 rule "clock"
-  (!drain | (!dispatch_on & port0 = 0 & port1 = 0 & event_kind = EV_NONE & ready))
-  & completion_ok(port0, 0) & completion_ok(port1, 1) & event_ok(event_kind, event_thread)
+  (ready | (!dispatch_on & port0 = 0 & port1 = 0 & event_kind = EV_NONE))
+  & (event_kind != EV_NONE | event_thread = 0)
+  & !(dispatch_on & event_kind != EV_NONE)
   & inputs_ok(dispatch_on, port0, port1, event_kind, event_thread)
+  & (!drain | (!dispatch_on & port0 = 0 & port1 = 0 & event_kind = EV_NONE & ready))
+  & completion_ok(port0, 0) & completion_ok(port1, 1) & event_ok(event_kind, event_thread)
   & (ready | (!dispatch_on & port0 = 0 & port1 = 0 & event_kind = EV_NONE & !skid.valid
               & (commit_q.valid | chain_q.valid | direct[0].valid | direct[1].valid)))
 ==>
