@@ -2,8 +2,12 @@
 
 BUILD ?= ../../build/model
 RUMUR ?= rumur
-CC ?= cc
-CFLAGS ?= -std=gnu11 -O2 -mcx16
+RUMURFLAGS ?= --pack-state off
+# The verifier reads every state field through generic bit-field helpers,
+# which clang inlines and folds far better than gcc (about four times fewer
+# seconds per state here), so clang is taken where it is installed.
+MODEL_CC ?= $(firstword $(foreach c,clang clang-14,$(shell command -v $(c) 2>/dev/null)) $(CC))
+CFLAGS ?= -std=gnu11 -O3 -mcx16
 LDLIBS ?= -lpthread
 MODEL_TIMEOUT ?= 1200
 
@@ -18,10 +22,10 @@ $(BUILD):
 	mkdir -p $@
 
 $(BUILD)/%.c: %.m | $(BUILD)
-	$(RUMUR) --deadlock-detection stuck --output $@ $<
+	$(RUMUR) --deadlock-detection stuck $(RUMURFLAGS) --output $@ $<
 
 $(BUILD)/%: $(BUILD)/%.c
-	$(CC) $(CFLAGS) -o $@ $< $(LDLIBS)
+	$(MODEL_CC) $(CFLAGS) -o $@ $< $(LDLIBS)
 
 # A run passes only if the verifier exits cleanly within the time limit and
 # its summary says no error was found.
