@@ -4,8 +4,8 @@ BUILD ?= ../../build/model
 RUMUR ?= rumur
 RUMURFLAGS ?= --pack-state off
 # The verifier reads every state field through generic bit-field helpers,
-# which clang inlines and folds far better than gcc (about four times fewer
-# seconds per state here), so clang is taken where it is installed.
+# which clang inlines and folds far better than gcc (a half to a quarter of
+# the CPU time per state), so clang is taken where it is installed.
 MODEL_CC ?= $(firstword $(foreach c,clang clang-14,$(shell command -v $(c) 2>/dev/null)) $(CC))
 CFLAGS ?= -std=gnu11 -O3 -mcx16
 LDLIBS ?= -lpthread
