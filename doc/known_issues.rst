@@ -129,17 +129,14 @@ Verification not yet done
        in 5.4 minutes while a coverage run shared the machine, with the
        slowest task at 228 s (``progress_domains``) against the limit of
        900 s.
-   * - The Murphi pipeline model with the retry of a lost mask
-       candidate has not passed ``make model`` within its time limit.
-     - The model was generated and compiled as ``make model`` does and
-       run by hand with four verifier threads on the shared machine (load
-       average about 35). It finished with no error after 3,757,722
-       states in 2,293 s, past the 1,200 s of ``MODEL_TIMEOUT``. In the
-       last ``make model`` run the message model passed (3,882,889
-       states, 158 s), and the pipeline model was stopped by hand while
-       the machine ran a CI run and a synthesis. A run on an idle
-       machine is still to be made. The model's progress check is a
-       drain check and keeps no wait count for each finished head, so
+   * - The Murphi pipeline model checks progress only as a drain.
+     - ``make model`` passes (pipeline model 3,757,722 states in 397 s,
+       message model 3,882,889 states in 173 s, on the shared machine).
+       Its verifiers are compiled with clang where it is installed. With
+       gcc alone they were 2.5 to 4 times slower per state, which a
+       machine of two cores may not fit in the 1,200 s limit, and
+       ``make model`` is not part of CI. The model's progress check is
+       a drain check and keeps no wait count for each finished head, so
        the bound of the tracker chapter rests on simulation and on the
        bounded formal tasks.
    * - An insertion into the domain of a waiting retry is reached only
