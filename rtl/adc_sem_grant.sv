@@ -85,6 +85,7 @@ module adc_sem_grant
   thread_mask_t                   owed_cand_d;
   thread_mask_t                   owed_cand_q;
   logic                           sem_taken_q;
+  logic         [   NUM_SEMS-1:0] parity_seen_q;
   logic                           owed_taken_q;
   logic                           owed_valid;
   thread_t                        owed_pick;
@@ -118,9 +119,15 @@ module adc_sem_grant
   // flight out of this cycle's pick, from a mask registered with it, because the select decides
   // too late to mask every registered candidate and a decode of the registered index took too
   // long. Each picker's taken flag has a flop of its own, which drives its positions directly.
+  //
+  // The semaphore candidates take the parity check of the previous cycle, to keep the parity
+  // trees off the pick. An entry is only written while it passes, with good parity, and a failing
+  // entry keeps failing until its reset leaves it idle, so the flag differs from this cycle's
+  // check only in the first cycle of an upset. There the entry can still be picked, and the
+  // perform stage gives up the slot.
   always_comb begin
     for (int s = 0; s < NUM_SEMS; s++) begin
-      sem_cand[s] = !owned_i[s] && waiting_i[s] && !parity_fail_i[s] && !revoke_pend_i[s];
+      sem_cand[s] = !owned_i[s] && waiting_i[s] && !parity_seen_q[s] && !revoke_pend_i[s];
     end
     owed_cand_d = owed_i & ~ending_i;
     if (owed_taken_q) begin
@@ -198,6 +205,7 @@ module adc_sem_grant
       grant_sem_hot_q <= NUM_SEMS'(1);
       grant_thread_q <= '0;
       grant_head_q   <= '0;
+      parity_seen_q  <= '0;
     end else begin
       owed_cand_q    <= owed_cand_d;
       grant_valid_q  <= select_go;
@@ -208,6 +216,7 @@ module adc_sem_grant
       grant_sem_hot_q <= NUM_SEMS'(1) << sem_pick;
       grant_thread_q <= owed_pick;
       grant_head_q   <= sem_head;
+      parity_seen_q  <= parity_fail_i;
     end
   end
 
@@ -427,6 +436,12 @@ module adc_sem_grant
   `ADC_NEVER(SeqWrittenAtGrant,
              seq_write_i && (grant_live || owed_live) && (seq_read_thread == seq_thread_i))
 
+  // A semaphore selected in the cycle its entry first fails parity is never popped, and an entry
+  // that failed in the previous cycle is not selected
+  `ADC_NEVER(PopAfterFailedSelect, grant_pop && ((parity_seen_q & grant_sem_hot_q) != '0))
+  `ADC_NEVER(FailedEntryPicked, sem_valid && parity_seen_q[sem_pick])
+
+  `ADC_COVER(FailingEntryPicked, select_go && source_pick[SRC_SEM] && parity_fail_i[sem_pick])
   `ADC_COVER(CancelledHeadDropped, grant_pop && !grant_live)
   `ADC_COVER(SlotGivenUp, grant_valid_q && grant_source_q[SRC_SEM] && !grant_pop)
   `ADC_COVER(SeqFromBuffer, out_pop && out_head.late_seq && !seq_empty)
