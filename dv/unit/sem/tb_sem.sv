@@ -1861,6 +1861,25 @@ module tb_sem;
       send_rel(th(61), thread_seq[th(61)], sm(40), SEM_RELEASE);
     end
     step(6);
+
+    // a free semaphore with a waiter, failing in the first cycle it can be selected
+    dispatch(th(65), 0);
+    dispatch(th(66), 1);
+    step(3);
+    send_req(th(65), thread_seq[th(65)], sm(44), SEM_UNORDERED);
+    wait_grant(th(65), status);
+    expect_true(status == GNT_OK, "owner of the freed semaphore");
+    send_req(th(66), thread_seq[th(66)], sm(44), SEM_UNORDERED);
+    step(10);
+    send_rel(th(65), thread_seq[th(65)], sm(44), SEM_RELEASE);
+    for (int n = 0; n < 20 && dut.u_table.entry_q[sm(44)].owned; n++) begin
+      step();
+    end
+    expect_true(!dut.u_table.entry_q[sm(44)].owned, "release of the freed semaphore");
+    flip_parity(sm(44), 0);
+    step(20);
+    expect_true(count_status(th(66), GNT_ERR_PARITY) == 1 && count_status(th(66), GNT_OK) == 0,
+                "waiter of a semaphore failing as it is freed");
     finish_test();
   endtask
 
