@@ -276,9 +276,13 @@ Grants
 ~~~~~~
 
 A semaphore is a grant candidate when it is not owned, its queue is not
-empty, its entry passes parity, no revoke of it waits to be logged, and
-it was not selected in the previous cycle. A grant is selected in one
-cycle and performed in the next. In each cycle one grant is selected
+empty, its entry passed parity in the previous cycle, no revoke of it
+waits to be logged, and it was not selected in the previous cycle. The
+parity result of the previous cycle keeps the parity trees of the table
+off the semaphore pick. Without a parity error it equals the check of
+the current cycle, because an entry is only written while it passes or
+when it is reset, and always with good parity (see Parity). A grant is selected in
+one cycle and performed in the next. In each cycle one grant is selected
 from three sources, in round-robin order among those that have one:
 
 * The semaphore candidates, round-robin over the 64 semaphores.
@@ -600,6 +604,31 @@ is performed. The former owner is not told. Its later release is logged as
 ``ERR_SEM_REQUEST``, which is the only trace software sees of the lost
 ownership apart from the parity entry.
 
+The grant select sees a failure one cycle late, because a semaphore's
+candidate flag takes the parity result of the previous cycle. In the
+first cycle of a failure the entry can therefore still be selected. The
+perform stage then finds it failing or already reset and gives up the
+slot, so no grant is performed in that cycle and no grant of the
+semaphore follows the failure. The waiters get their ``GNT_ERR_PARITY``
+grants as above. From the second cycle of a failure the entry is no
+longer a candidate.
+
+Such a lost slot is the only difference from a check in the select
+cycle. The grant that would have been selected instead comes at least
+one cycle later, so the grants after it can move by a cycle and can come
+in another order among the semaphores and the three sources. In every
+cycle in which no entry fails parity, or no failing entry is chosen, the
+grants are the same. A second upset that restores the parity of an
+entry before its reset would keep the entry out of the pick for one
+more cycle.
+
+For example, thread 3 holds semaphore 12 and thread 8 waits behind it.
+Thread 3 releases, so semaphore 12 is a candidate from the next cycle.
+If a bit of entry 12 flips in exactly that cycle, the select can still
+choose semaphore 12, the entry is reset at the end of the cycle, and
+the perform stage gives up the slot. Thread 8 gets ``GNT_ERR_PARITY``
+as an owed grant, exactly as it would without the late flag.
+
 One entry is reset per cycle, the lowest failing one first. Any other
 failing entry stays frozen under the rules above until its own cycle.
 The lowest failing entry is found by a tree of two-way choices and is
@@ -825,7 +854,8 @@ parity bit of a word of the sequence RAM.
        thread dispatched again and queued at once.
    * - ``parity``
      - Parity failure on an owned semaphore with three waiters, on an
-       idle entry, and in the cycle a request joins.
+       idle entry, in the cycle a request joins, and on a freed
+       semaphore with a waiter in the first cycle it can be selected.
    * - ``seq_parity``
      - Parity failure of a stored sequence number, on a queued waiter's
        grant (the semaphore goes to the next waiter) and on an owed
@@ -1079,11 +1109,66 @@ register (-0.6 ps) and pending states fed from the thread ends (33.1 ps),
 and the join, owed-grant and table groups are not among the 500 worst
 endpoints (more than 123.5 ps).
 
-The grant head path runs from the table through the parity trees, the
-candidate flags and the 64-way pick into the head register. The parity
-check cannot leave the candidates without moving grants, because an
-entry that fails parity would then take a grant slot that now goes to
-another semaphore, and that was not done. Shorter parity trees (a parity
-bit per half entry) and a registered choice between the masked and the
-plain pick would each shorten it without changing the grants, but were
-not tried in this round.
+The grant head path ran from the table through the parity trees, the
+candidate flags and the 64-way pick into the head register. A fourth
+round takes the parity check off it. The semaphore candidates use the
+parity result of the previous cycle, registered in the grant stage, as
+described under Grants and Parity. This moves grants only in the first
+cycle of a parity failure, and only if the failing entry is selected.
+The table below gives the worst slack of each endpoint group in the
+unit alone at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Path group
+     - Before
+     - After
+   * - Grant head register
+     - 105.3 ps
+     - 132.0 ps
+   * - Semaphore picker's mask register
+     - 253.8 ps
+     - 254.1 ps
+   * - Grant semaphore registers
+     - 254.0 ps
+     - 260.7 ps
+   * - Table entries
+     - 202.7 ps
+     - 287.9 ps
+   * - Pending states (untouched)
+     - 168.6 ps
+     - 143.8 ps
+   * - Released count (untouched)
+     - 202.4 ps
+     - 147.2 ps
+   * - Release check register from the input port (untouched)
+     - 35.4 ps
+     - 185.6 ps
+   * - Worst slack of the unit
+     - 35.4 ps
+     - 132.0 ps
+   * - Cells
+     - 102,964
+     - 102,874
+   * - Flops
+     - 15,386
+     - 15,450
+   * - Area
+     - 15,486 um2
+     - 15,522 um2
+
+The grant head path no longer starts at the table. Its worst path now
+runs from the semaphore picker's taken flag, which reaches all 64
+positions ahead of the tree, through the pick into the head register.
+The gain of 27 ps is well short of the 200 ps that the swing between
+runs calls for, and the untouched groups moved by up to 150 ps in the
+same run. Two variants were synthesized and not kept. Building the
+taken and kept picks side by side (as the join picker does) left
+37.7 ps on the head register, because it doubles the load on every
+candidate and head. Eight copies of the taken flag, each for eight
+positions, were merged back into one flop by synthesis, and the
+rewritten masking gave 294.5 ps on the head register while a log
+register fed from the table fell to 74.8 ps. The full synthesis was
+not rerun after this round.
