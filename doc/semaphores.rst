@@ -895,7 +895,9 @@ and 2 at full size, ``SkipCancels`` is hit by ``request_errors`` and
 ``seq_parity``, ``DeferredJoin`` by ``unlink_burst`` and
 ``random_ends``, ``SeqParityGrant`` and ``SeqParityFree`` by
 ``seq_parity`` and ``seq_parity_end``, and ``FourEnds`` by
-``unlink_burst``.
+``unlink_burst``. ``FailingEntryPicked`` is hit by the last case of
+``parity``, which was checked on seed 1 at full size and seed 3 at the
+reduced size.
 
 All seventeen tests pass in the simulator on seeds 1 and 2 at full size
 and on seed 1 at the reduced size, and under Verilator with
@@ -1115,6 +1117,13 @@ round takes the parity check off it. The semaphore candidates use the
 parity result of the previous cycle, registered in the grant stage, as
 described under Grants and Parity. This moves grants only in the first
 cycle of a parity failure, and only if the failing entry is selected.
+Beside the unit tests, the top-level tests of the semaphores and of
+table parity in both builds and the two formal tasks of the unit, the
+grant channel was recorded in every cycle of the unit testbench on the RTL before and after the round (every grant
+performed and every grant handshake, on seed 1 at full size and seed 3
+at the reduced size). The records are identical, including the case of
+``parity`` in which the failing entry is selected, because no other
+source had a grant to offer in that cycle.
 The table below gives the worst slack of each endpoint group in the
 unit alone at the slow corner.
 
