@@ -118,6 +118,21 @@ module adc_sem_log
   assign late_mask = late_end ? (NUM_SEMS'(1) << late_sem_i) : '0;
   assign held_go   = held_q && !seq_fail_q && !parity_fail_i[held_sem_q];
 
+  // Whether an end of this cycle frees a semaphore held by the thread as a completion, the
+  // highest matching slot deciding as in end_complete
+  function automatic logic completes(thread_t owner, thread_end_t ends[END_SLOTS]);
+    logic [END_SLOTS-1:0] match;
+    logic                 hit;
+    for (int i = 0; i < END_SLOTS; i++) begin
+      match[i] = ends[i].valid && (ends[i].thread == owner);
+    end
+    hit = 1'b0;
+    for (int i = 0; i < END_SLOTS; i++) begin
+      hit |= match[i] && (ends[i].kind == END_COMPLETE) && ((match >> (i + 1)) == '0);
+    end
+    return hit;
+  endfunction
+
   // Held semaphores of ending threads
   always_comb begin
     end_free     = '0;
@@ -137,12 +152,44 @@ module adc_sem_log
   // lies behind the count. The pulses are the same as with the sum taken at once.
   assign auto_owed = auto_pend_q + auto_add_q;
 
+  // Completions counted. Each event is taken from the end slots directly, with the highest
+  // matching slot deciding as in end_complete. The semaphore of last cycle's grant is left out
+  // by its registered index alone, because its owner is then the granted thread, so an end
+  // that would count it also holds it back for the read.
+  localparam int unsigned EVENTS = NUM_SEMS + 1;
+  localparam int unsigned LEVELS = $clog2(EVENTS);
+
+  logic [NUM_SEMS-1:0] late_hot;
+  logic [  EVENTS-1:0] count_event;
+
+  assign late_hot = late_own_i ? (NUM_SEMS'(1) << late_sem_i) : '0;
+
   always_comb begin
-    auto_add = AUTO_W'(held_go && held_complete_q);
     for (int s = 0; s < NUM_SEMS; s++) begin
-      auto_add += AUTO_W'(end_free[s] && end_complete[s]);
+      count_event[s] = owned_i[s] && !parity_fail_i[s] && !seq_free[s] && !late_hot[s] &&
+          completes(owner_i[s], end_i);
+    end
+    count_event[NUM_SEMS] = held_go && held_complete_q;
+  end
+
+  // Balanced sum, pairs added level by level
+  logic [AUTO_W-1:0] count_sum[LEVELS+1][1<<LEVELS];
+
+  always_comb begin
+    for (int i = 0; i < (1 << LEVELS); i++) begin
+      count_sum[0][i] = i < int'(EVENTS) ? AUTO_W'(count_event[i]) : '0;
+    end
+    for (int level = 1; level <= int'(LEVELS); level++) begin
+      for (int i = 0; i < (1 << LEVELS); i++) begin
+        count_sum[level][i] = '0;
+      end
+      for (int i = 0; i < (1 << (int'(LEVELS) - level)); i++) begin
+        count_sum[level][i] = count_sum[level-1][2*i] + count_sum[level-1][2*i+1];
+      end
     end
   end
+
+  assign auto_add = count_sum[LEVELS][0];
 
   assign free_o = (end_free | seq_free | (held_q ? (NUM_SEMS'(1) << held_sem_q) : '0)
       | (rel_free_i ? (NUM_SEMS'(1) << rel_sem_i) : '0)) & ~parity_fail_i;
@@ -271,6 +318,13 @@ module adc_sem_log
   assign err_o = err_q;
   assign revoke_pend_o = revoke_pend_q;
 
+  // The count takes the owner of last cycle's grant to be the granted thread
+  logic late_owner_other;
+
+  assign late_owner_other = late_own_i && owned_i[late_sem_i] && !parity_fail_i[late_sem_i]
+      && (owner_i[late_sem_i] != late_thread_i);
+
+  `ADC_NEVER(LateOwnerDiffers, late_owner_other)
   `ADC_NEVER(AutoCountOverflow,
              32'(auto_pend_q) + 32'(auto_add_q) + 32'(auto_add) >= (32'(1) << AUTO_W))
 
