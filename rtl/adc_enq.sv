@@ -243,12 +243,14 @@ module adc_enq
     write_ptr_d = write_ptr_next[push_count];
 
     // Every accepted release is written, even one that leaves in this cycle's beat,
-    // because the pointers then stay a plain queue. The data of each entry is chosen by
-    // the write pointer alone, so the late valid reaches only the write enables.
+    // because the pointers then stay a plain queue. The two entries at the write pointer
+    // are free whenever we are ready, so they take the offered releases in every such
+    // cycle, valid or not. The late valid then reaches the counters and the beat but no
+    // write enable.
     for (int i = 0; i < DEPTH; i++) begin
       store_wdata[i] = (ptr_t'(i) == ptr_t'(write_ptr_q + 1'b1)) ? rel_i[1] : rel_i[0];
-      store_we[i]    = (accept[0] && (ptr_t'(i) == write_ptr_q))
-                    || (accept[1] && (ptr_t'(i) == ptr_t'(write_ptr_q + 1'b1)));
+      store_we[i]    = rel_ready_q && ((ptr_t'(i) == write_ptr_q)
+                    || (ptr_t'(i) == ptr_t'(write_ptr_q + 1'b1)));
     end
   end
 
@@ -321,6 +323,8 @@ module adc_enq
   `ADC_NEVER(a_store_underflow,
              (COUNT_W + 1)'(count_q) + (COUNT_W + 1)'(push_count) < (COUNT_W + 1)'(pop_count))
   `ADC_NEVER(a_cursor_idle, (count_q == '0) && (cursor_q != '0))
+  // Ready means two free entries at the write pointer, which the store writes unchecked
+  `ADC_NEVER(a_ready_room, rel_ready_q && (count_q > READY_LIMIT))
 
   logic [1:0] release_bad;
   always_comb begin
