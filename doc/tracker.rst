@@ -656,6 +656,15 @@ Output skid
 unchanged until it is taken, and no slot is committed while the skid is
 full. With ``rel_ready_i`` high the release leaves in its commit cycle.
 
+Only the two valid bits of the skid wait for the commit decision. The
+release and thread registers behind them take the contents of the slot
+in every cycle in which the skid is empty, whether the slot commits or
+not, and hold while it is full. They are read only while a valid bit is
+set, so what they take in the other cycles is never seen. We do this
+because the commit decision waits for the record parity check, and as a
+load enable it had to reach well over a hundred flops. Assertions check
+that the skid holds the slot that filled it until it is taken.
+
 Latency
 ~~~~~~~
 

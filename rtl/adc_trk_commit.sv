@@ -433,7 +433,11 @@ module adc_trk_commit
       if (skid_busy) begin
         if (rel_ready_i) skid_valid_q <= '0;
       end else if (rel_fire[0] && !rel_ready_i) begin
-        skid_valid_q     <= {rel_fire[1], rel_fire[0]};
+        skid_valid_q <= {rel_fire[1], rel_fire[0]};
+      end
+      // The data follow every slot while the skid is free, so only the two valid bits wait
+      // for the parity check. They are read only while a valid bit is set.
+      if (!skid_busy) begin
         skid_rel_q       <= rel_data;
         skid_thread_q[0] <= win.thread;
         skid_thread_q[1] <= slow_i.pair_thread;
@@ -457,6 +461,25 @@ module adc_trk_commit
   assign rel_bundle = {rel_valid_o, rel_o[0], rel_o[1]};
 
   `ADC_HANDSHAKE(ReleaseHold, rel_valid_o[0], rel_ready_i, rel_bundle)
+
+  // Skid data, loaded in every free cycle, hold the slot that filled the skid until it leaves.
+  // The second release is compared only when it is valid, as the pair's record may be unknown.
+  logic [$bits(release_t)+THREAD_W-1:0] skid_first;
+  logic [$bits(release_t)+THREAD_W-1:0] skid_second;
+  logic [$bits(release_t)+THREAD_W-1:0] slot_first;
+  logic [$bits(release_t)+THREAD_W-1:0] slot_second;
+  logic                                 skid_fill;
+
+  assign skid_first  = {skid_rel_q[0], skid_thread_q[0]};
+  assign skid_second = {skid_rel_q[1], skid_thread_q[1]};
+  assign slot_first  = {rel_data[0], win.thread};
+  assign slot_second = {rel_data[1], slow_i.pair_thread};
+  assign skid_fill   = !skid_busy && rel_fire[0] && !rel_ready_i;
+
+  `ADC_ASSERT(SkidTakesSlot, skid_fill |=> (skid_busy && (skid_first == $past(slot_first))))
+  `ADC_ASSERT(SkidTakesPair, (skid_fill && rel_fire[1]) |=> (skid_second == $past(slot_second)))
+  `ADC_ASSERT(SkidDataHeld, (skid_busy && !rel_ready_i) |=> $stable({skid_first, skid_second}))
+  `ADC_NEVER(SkidSecondAlone, skid_valid_q == 2'b10)
   `ADC_NEVER(SecondWithoutFirst, rel_valid_o[1] && !rel_valid_o[0])
   `ADC_ASSERT(
       CommitFinishedHead,
