@@ -513,8 +513,11 @@ the first release, with both) from its registers and from each offered
 release on its own, and the valid only picks among them at the end. For
 the same reason the output records are loaded whenever the output
 register is free, also when there is nothing to send, and the upper
-record of a one-record beat is cleared at the output. The data lines
-carry no meaning while ``m_enq_tvalid_o`` is low.
+record of a one-record beat is cleared at the output. The two queue
+entries at the write pointer are written in every cycle in which the
+arbiter is ready, because they are always free then, and the valid
+only moves the write pointer. The data lines carry no meaning while
+``m_enq_tvalid_o`` is low.
 
 Backpressure stops only the output. Completions keep being accepted on
 both ports, and dispatch continues while threads are free. The release
