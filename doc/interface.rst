@@ -612,9 +612,10 @@ The register interface is an APB4 slave synchronous to ``clk_i``.
 Every access completes with zero wait states, except one that finds
 ``apb_pready_o`` low in reset (see the specification, section Reset).
 The setup phase lasts exactly one cycle, as APB4 requires. The block
-decodes the address in that cycle and asserts that the access phase
-follows it, so a master that holds the setup phase longer is outside
-the protocol and gets a wait state.
+decodes the address and the direction in that cycle and takes the next
+cycle as the access phase, which its protocol assertions check. A
+master that holds the setup phase longer is outside the protocol, and
+a write can then take effect twice.
 An access to an unmapped address, or to an address whose bits [1:0] are
 not zero, completes with ``apb_pslverr_o`` high, read data 0, and no
 effect. A write to a read-only register or field is ignored without an

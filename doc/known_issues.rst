@@ -75,9 +75,10 @@ so that they run in every CI run without failing it.
      - The test holds the setup phase of a transfer for more than one
        cycle and expects the access to complete without a wait state.
        APB4 allows a setup phase of one cycle only, and the interface
-       now says so. The register block answers such a transfer with one
-       wait state, and its protocol assertion on the access phase fires.
-       The test stays in the list as written.
+       now says so. The register block takes the cycle after the setup
+       phase as the access phase, so it performs a write early and again
+       after a wait state, and its protocol assertions fire. The test
+       stays in the list as written.
 
 Verification not yet done
 -------------------------

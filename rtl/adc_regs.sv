@@ -181,6 +181,7 @@ module adc_regs
   logic                       slverr_d;
   logic                       capture;
   logic                       write;
+  logic                       write_q;
 
   // Decode, taken in the setup phase and held for the access phase
   logic                       hit;
@@ -227,9 +228,13 @@ module adc_regs
   word_t                      count_d         [   CNT_SLOTS];
 
   // Access timing
+  //
+  // A write is taken from the state captured in the setup phase, so neither PSEL nor
+  // PENABLE reaches the write enables. APB4 makes the cycle after the setup phase the
+  // access phase, and the protocol assertions below check it.
   always_comb begin
     capture  = apb_psel_i && !ready_q;
-    write    = apb_psel_i && apb_penable_i && ready_q && apb_pwrite_i;
+    write    = ready_q && write_q;
     ready_d  = capture;
     rdata_d  = (capture && !apb_pwrite_i && hit) ? read_value : '0;
     slverr_d = capture && !hit;
@@ -375,6 +380,7 @@ module adc_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q         <= 1'b0;
+      write_q         <= 1'b0;
       rdata_q         <= '0;
       slverr_q        <= 1'b0;
       dispatch_en_q   <= RESET_DISPATCH_EN;
@@ -393,6 +399,7 @@ module adc_regs
       log_pop_q       <= 1'b0;
     end else begin
       ready_q         <= ready_d;
+      write_q         <= capture && apb_pwrite_i;
       rdata_q         <= rdata_d;
       slverr_q        <= slverr_d;
       dispatch_en_q   <= dispatch_en_d;
@@ -481,6 +488,7 @@ module adc_regs
   `ADC_ASSERT(a_apb_addr_stable, (apb_psel_i && apb_penable_i) |-> $stable({apb_paddr_i,
                                                                             apb_pwrite_i}))
   `ADC_NEVER(a_ready_outside_access, apb_pready_o && !(apb_psel_i && apb_penable_i))
+  `ADC_NEVER(a_write_outside_access, write && !(apb_psel_i && apb_penable_i && apb_pwrite_i))
   `ADC_ASSERT(a_decode_held, ready_q |-> sel_q == sel_d)
   `ADC_ASSERT(a_slot_held,
               ready_q |-> thread_sel_q == thread_sel_d && counter_sel_q == counter_sel_d)
