@@ -1,7 +1,8 @@
 // Candidate registers of the release engine, each with a one-hot copy of its thread and a copy
 // of its thread's successor. The direct registers are loaded here from the completion ports,
 // and the other registers take the next state that adc_trk_rel computes. Assertions check the
-// copies against the thread table.
+// copies against the thread table. The pointer of the round-robin pick and the busy vector of
+// the shared-path commit register are kept here too.
 module adc_trk_cand
   import adc_pkg::*;
   import adc_trk_pkg::*;
@@ -27,9 +28,11 @@ module adc_trk_cand
     input  cand_t        pick_i,
     input  thread_mask_t pick_onehot_i,
     input  logic         pick_retry_i,
+    input  thread_mask_t pick_above_i,
     output cand_t        pick_o,
     output thread_mask_t pick_onehot_o,
     output logic         pick_retry_o,
+    output thread_mask_t pick_above_o,
     input  slow_t        slow_i,
     input  thread_mask_t slow_onehot_i,
     input  thread_mask_t pair_onehot_i,
@@ -38,6 +41,7 @@ module adc_trk_cand
     output thread_mask_t slow_onehot_o,
     output thread_mask_t pair_onehot_o,
     output thread_ref_t  slow_next_o,
+    output thread_mask_t slow_busy_o,
 
     // Retry of a lost mask candidate
     input  logic         retry_valid_i,
@@ -66,10 +70,13 @@ module adc_trk_cand
   cand_t        pick_q;
   thread_mask_t pick_onehot_q;
   logic         pick_retry_q;
+  thread_mask_t pick_above_q;
   slow_t        slow_q;
   thread_mask_t slow_onehot_q;
   thread_mask_t pair_onehot_q;
   thread_ref_t  slow_next_q;
+  thread_mask_t slow_busy_q;
+  thread_mask_t slow_busy_d;
   logic         retry_valid_q;
   thread_mask_t retry_onehot_q;
   chain_t       chain_q;
@@ -120,6 +127,14 @@ module adc_trk_cand
     end
   end
 
+  // Threads of the shared-path commit register and its pair, decoded from the next state. The
+  // pick reads this vector, so that it does not wait for the fan-out of the register's valid.
+  always_comb begin
+    slow_busy_d = '0;
+    if (slow_i.cand.valid) slow_busy_d = slow_onehot_i;
+    if (slow_i.cand.valid && slow_i.pair) slow_busy_d = slow_busy_d | pair_onehot_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int port = 0; port < 2; port++) begin
@@ -130,10 +145,12 @@ module adc_trk_cand
       pick_q         <= '0;
       pick_onehot_q  <= '0;
       pick_retry_q   <= 1'b0;
+      pick_above_q   <= '1;
       slow_q         <= '0;
       slow_onehot_q  <= '0;
       pair_onehot_q  <= '0;
       slow_next_q    <= '0;
+      slow_busy_q    <= '0;
       retry_valid_q  <= 1'b0;
       retry_onehot_q <= '0;
       chain_q        <= '0;
@@ -146,10 +163,12 @@ module adc_trk_cand
       pick_q          <= pick_i;
       pick_onehot_q   <= pick_onehot_i;
       pick_retry_q    <= pick_retry_i;
+      pick_above_q    <= pick_above_i;
       slow_q          <= slow_i;
       slow_onehot_q   <= slow_onehot_i;
       pair_onehot_q   <= pair_onehot_i;
       slow_next_q     <= slow_next_i;
+      slow_busy_q     <= slow_busy_d;
       retry_valid_q   <= retry_valid_i;
       retry_onehot_q  <= retry_onehot_i;
       chain_q         <= chain_i;
@@ -164,10 +183,12 @@ module adc_trk_cand
   assign pick_o          = pick_q;
   assign pick_onehot_o   = pick_onehot_q;
   assign pick_retry_o    = pick_retry_q;
+  assign pick_above_o    = pick_above_q;
   assign slow_o          = slow_q;
   assign slow_onehot_o   = slow_onehot_q;
   assign pair_onehot_o   = pair_onehot_q;
   assign slow_next_o     = slow_next_q;
+  assign slow_busy_o     = slow_busy_q;
   assign retry_valid_o   = retry_valid_q;
   assign retry_onehot_o  = retry_onehot_q;
   assign chain_o         = chain_q;
@@ -187,9 +208,16 @@ module adc_trk_cand
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  thread_t slow_last;
+  thread_t      slow_last;
+  thread_mask_t slow_busy_check;
 
   assign slow_last = slow_q.pair ? slow_q.pair_thread : slow_q.cand.thread;
+
+  always_comb begin
+    slow_busy_check = '0;
+    if (slow_q.cand.valid) slow_busy_check = slow_onehot_q;
+    if (slow_q.cand.valid && slow_q.pair) slow_busy_check = slow_busy_check | pair_onehot_q;
+  end
 
   `ADC_ASSERT(DirectNext0Current, direct_q[0].cand.valid |-> next_current(
                                   direct_next_q[0], table_i[direct_q[0].cand.thread],
@@ -214,5 +242,6 @@ module adc_trk_cand
   `ADC_ASSERT(OneHotPair, (slow_q.cand.valid && slow_q.pair) |-> (pair_onehot_q == thread_onehot(
                           slow_q.pair_thread)))
   `ADC_ASSERT(RetryOneHot, retry_valid_q |-> $onehot(retry_onehot_q))
+  `ADC_ASSERT(SlowBusyCopy, slow_busy_q == slow_busy_check)
 
 endmodule

@@ -107,6 +107,9 @@ module adc_trk_rel
   thread_mask_t pair_onehot_d;
   thread_ref_t  slow_next_q;
   thread_ref_t  slow_next_d;
+  thread_mask_t slow_busy_q;
+  thread_mask_t pick_above_q;
+  thread_mask_t pick_above_d;
   logic         retry_valid_q;
   logic         retry_valid_d;
   thread_mask_t retry_onehot_q;
@@ -284,7 +287,6 @@ module adc_trk_rel
   thread_mask_t busy_mask;
   thread_mask_t pick_request;
   thread_mask_t retry_request;
-  thread_mask_t rr_grant;
   thread_mask_t pick_grant;
   logic         pick_any;
   logic         pick_take;
@@ -304,35 +306,86 @@ module adc_trk_rel
     end
     if (chain_q.cand.valid) busy_mask = busy_mask | chain_onehot_q;
     if (a_q.valid) busy_mask = busy_mask | a_onehot_q;
-    if (c_q.cand.valid) busy_mask = busy_mask | slow_onehot_q;
-    if (c_q.cand.valid && c_q.pair) busy_mask = busy_mask | pair_onehot_q;
+    busy_mask = busy_mask | slow_busy_q;
   end
 
   assign pick_request = releasable & ~busy_mask;
 
-  adc_rr_arb #(
-      .N(NUM_THREADS)
-  ) u_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (pick_request),
-      .accept_i(pick_take && !retry_valid_q),
-      .grant_o (rr_grant)
-  );
+  // Round-robin pick in groups of PICK_GROUP threads. Every group picks its own lowest request
+  // and selects that candidate's fields, while the choice among the groups is still being
+  // made. A group takes its requests above the pointer if it has any, and all of them
+  // otherwise. The first group with a request above the pointer then holds the lowest such
+  // request of the whole mask, and without one every group holds its plain lowest request, so
+  // the choice is the same as that of adc_rr_arb. While a retry waits, the only request is
+  // its thread, and the pointer stays.
+  localparam int unsigned PICK_GROUP = (NUM_THREADS < 16) ? NUM_THREADS : 16;
+  localparam int unsigned PICK_GROUPS = NUM_THREADS / PICK_GROUP;
 
-  // While a retry waits, the pick takes only its thread and leaves the pointer alone. The
-  // retry is selected after the arbiter, so that the wide fan-out of retry_valid_q does not
-  // sit in front of it.
-  assign retry_request = pick_request & retry_onehot_q;
-  assign pick_grant = retry_valid_q ? retry_request : rr_grant;
-  assign pick_any = retry_valid_q ? (retry_request != '0) : (pick_request != '0);
+  typedef logic [PICK_GROUP-1:0] group_mask_t;
+  typedef logic [PICK_GROUPS-1:0] group_set_t;
 
+  function automatic group_mask_t lowest_in_group(group_mask_t vec);
+    group_mask_t below;
+    below = vec;
+    for (int shift = 1; shift < int'(PICK_GROUP); shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return vec & ~(below << 1);
+  endfunction
+
+  function automatic group_set_t lowest_group(group_set_t vec);
+    group_set_t below;
+    below = vec;
+    for (int shift = 1; shift < int'(PICK_GROUPS); shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return vec & ~(below << 1);
+  endfunction
+
+  function automatic thread_mask_t prefix_or(thread_mask_t vec);
+    thread_mask_t acc;
+    acc = vec;
+    for (int shift = 1; shift < int'(NUM_THREADS); shift = shift * 2) begin
+      acc = acc | (acc << shift);
+    end
+    return acc;
+  endfunction
+
+  thread_mask_t masked_request;
+  thread_mask_t local_grant;
+  group_set_t   group_plain;
+  group_set_t   group_masked;
+  group_set_t   group_retry;
+  group_set_t   group_request;
+  group_set_t   group_grant;
+  group_set_t   group_written;
+  logic         any_masked;
+  cand_t        group_cand     [PICK_GROUPS];
+
+  assign masked_request = pick_request & pick_above_q;
+  assign retry_request  = pick_request & retry_onehot_q;
+
+  // Lowest request of each group
   always_comb begin
-    pick_cand = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (pick_grant[t]) begin
-        pick_cand = pick_cand | cand_of(table_i[t], thread_t'(t));
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      group_mask_t plain;
+      group_mask_t masked;
+      group_mask_t retry;
+      group_mask_t local_request;
+      plain           = pick_request[g*PICK_GROUP+:PICK_GROUP];
+      masked          = masked_request[g*PICK_GROUP+:PICK_GROUP];
+      retry           = retry_request[g*PICK_GROUP+:PICK_GROUP];
+      group_plain[g]  = plain != '0;
+      group_masked[g] = masked != '0;
+      group_retry[g]  = retry != '0;
+      if (retry_valid_q) begin
+        local_request = retry;
+      end else if (group_masked[g]) begin
+        local_request = masked;
+      end else begin
+        local_request = plain;
       end
+      local_grant[g*PICK_GROUP+:PICK_GROUP] = lowest_in_group(local_request);
     end
   end
 
@@ -346,8 +399,65 @@ module adc_trk_rel
     for (int t = 0; t < NUM_THREADS; t++) begin
       written_mask[t] = table_i[t].domain == insert_written_i.domain;
     end
-    pick_written = insert_written_i.valid && ((pick_grant & written_mask) != '0);
   end
+
+  // Candidate of each group
+  always_comb begin
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      group_cand[g]    = '0;
+      group_written[g] = 1'b0;
+      for (int k = 0; k < PICK_GROUP; k++) begin
+        thread_t t;
+        t = thread_t'(g * PICK_GROUP + k);
+        if (local_grant[t]) begin
+          group_cand[g]    = group_cand[g] | cand_of(table_i[t], t);
+          group_written[g] = group_written[g] | written_mask[t];
+        end
+      end
+    end
+  end
+
+  // Choice among the groups
+  assign any_masked = group_masked != '0;
+  assign group_request = retry_valid_q ? group_retry : (any_masked ? group_masked : group_plain);
+  assign group_grant = lowest_group(group_request);
+  assign pick_any = group_request != '0;
+
+  always_comb begin
+    pick_cand = '0;
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      if (group_grant[g]) pick_cand = pick_cand | group_cand[g];
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      pick_grant[t] = group_grant[t/PICK_GROUP] && local_grant[t];
+    end
+    pick_written = insert_written_i.valid && ((group_grant & group_written) != '0);
+  end
+
+  // Pointer, moved past a normal pick
+  always_comb begin
+    pick_above_d = pick_above_q;
+    if (pick_take && !retry_valid_q && (pick_request != '0)) begin
+      pick_above_d = (any_masked ? prefix_or(masked_request) : prefix_or(pick_request)) << 1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // The plain arbiter is kept in simulation as the reference of the grouped pick.
+  thread_mask_t rr_grant;
+
+  adc_rr_arb #(
+      .N(NUM_THREADS)
+  ) u_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (pick_request),
+      .accept_i(pick_take && !retry_valid_q),
+      .grant_o (rr_grant)
+  );
+
+  `ADC_ASSERT(PickMatchesArbiter, pick_grant == (retry_valid_q ? retry_request : rr_grant))
+`endif
 
   function automatic logic written_into(hold_t written, domain_t domain);
     return written.valid && (written.domain == domain);
@@ -704,9 +814,11 @@ module adc_trk_rel
       .pick_i           (a_d),
       .pick_onehot_i    (a_onehot_d),
       .pick_retry_i     (a_retry_d),
+      .pick_above_i     (pick_above_d),
       .pick_o           (a_q),
       .pick_onehot_o    (a_onehot_q),
       .pick_retry_o     (a_retry_q),
+      .pick_above_o     (pick_above_q),
       .slow_i           (c_d),
       .slow_onehot_i    (slow_onehot_d),
       .pair_onehot_i    (pair_onehot_d),
@@ -715,6 +827,7 @@ module adc_trk_rel
       .slow_onehot_o    (slow_onehot_q),
       .pair_onehot_o    (pair_onehot_q),
       .slow_next_o      (slow_next_q),
+      .slow_busy_o      (slow_busy_q),
       .retry_valid_i    (retry_valid_d),
       .retry_onehot_i   (retry_onehot_d),
       .retry_valid_o    (retry_valid_q),
