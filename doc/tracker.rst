@@ -42,8 +42,8 @@ Sub-modules
        shared path.
    * - ``adc_trk_cand``
      - Candidate registers of the release engine with the one-hot and
-       successor copies of their threads, and the loading of the direct
-       registers.
+       successor copies of their threads, the pointer of the round-robin
+       pick, and the loading of the direct registers.
    * - ``adc_trk_rel``
      - Release engine: shared path with its round-robin pick and retry,
        chaining, expiry pairing, RAM reads.
@@ -560,6 +560,23 @@ for every valid candidate that its vector equals the decode of its
 thread. The candidate registers and both kinds of copies sit in their
 own module (``adc_trk_cand``), which also loads the direct registers.
 The retry register keeps its thread one-hot as well.
+
+The round-robin pick of the mask is built for depth. The thread table
+is split into groups of 16 threads (``PICK_GROUP``), and each group
+picks its own lowest request and selects that entry's candidate fields
+while the choice among the groups is still settling. A group looks only
+at its requests above the pointer if it has any, and at all of them
+otherwise. The first group with a request above the pointer therefore
+holds the lowest such request of the whole mask, and when there is
+none every group holds its plain lowest request, so the pick is the
+same as that of a single round-robin arbiter over all threads. That
+arbiter (``adc_rr_arb``) is kept in simulation only, and an assertion
+checks that both grants agree in every cycle. The pointer register sits
+with the candidate registers. The busy mask reads a registered vector
+that holds the thread of the shared-path commit register and of its
+pair while the register is valid, because the valid bit alone would
+otherwise fan out to every thread in front of the pick. An assertion
+checks the vector against the register.
 
 The source of the slot is known late in the cycle, because it waits
 for the parity check of the RAM data. Two decisions of the engine
