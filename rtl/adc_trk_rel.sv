@@ -342,13 +342,22 @@ module adc_trk_rel
     return vec & ~(below << 1);
   endfunction
 
-  function automatic thread_mask_t prefix_or(thread_mask_t vec);
-    thread_mask_t acc;
+  function automatic group_mask_t above_in_group(group_mask_t vec);
+    group_mask_t acc;
     acc = vec;
-    for (int shift = 1; shift < int'(NUM_THREADS); shift = shift * 2) begin
+    for (int shift = 1; shift < int'(PICK_GROUP); shift = shift * 2) begin
       acc = acc | (acc << shift);
     end
-    return acc;
+    return acc << 1;
+  endfunction
+
+  function automatic group_set_t above_group(group_set_t vec);
+    group_set_t acc;
+    acc = vec;
+    for (int shift = 1; shift < int'(PICK_GROUPS); shift = shift * 2) begin
+      acc = acc | (acc << shift);
+    end
+    return acc << 1;
   endfunction
 
   thread_mask_t masked_request;
@@ -434,13 +443,26 @@ module adc_trk_rel
     pick_written = insert_written_i.valid && ((group_grant & group_written) != '0);
   end
 
-  // Pointer, moved past a normal pick
+  // Pointer, moved past a normal pick. It is built from the group and local grants, so that it
+  // needs no prefix over all threads.
+  thread_mask_t pick_later;
+
   always_comb begin
-    pick_above_d = pick_above_q;
-    if (pick_take && !retry_valid_q && (pick_request != '0)) begin
-      pick_above_d = (any_masked ? prefix_or(masked_request) : prefix_or(pick_request)) << 1;
+    group_set_t later_group;
+    later_group = above_group(group_grant);
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      if (later_group[g]) begin
+        pick_later[g*PICK_GROUP+:PICK_GROUP] = '1;
+      end else if (group_grant[g]) begin
+        pick_later[g*PICK_GROUP+:PICK_GROUP] =
+            above_in_group(local_grant[g*PICK_GROUP+:PICK_GROUP]);
+      end else begin
+        pick_later[g*PICK_GROUP+:PICK_GROUP] = '0;
+      end
     end
   end
+
+  assign pick_above_d = (pick_take && !retry_valid_q) ? pick_later : pick_above_q;
 
 `ifndef SYNTHESIS
   // The plain arbiter is kept in simulation as the reference of the grouped pick.
@@ -457,6 +479,7 @@ module adc_trk_rel
   );
 
   `ADC_ASSERT(PickMatchesArbiter, pick_grant == (retry_valid_q ? retry_request : rr_grant))
+  `ADC_ASSERT(PickPointerMatchesArbiter, pick_above_q == u_pick.above_q)
 `endif
 
   function automatic logic written_into(hold_t written, domain_t domain);
