@@ -362,6 +362,7 @@ module adc_trk_rel
 
   thread_mask_t masked_request;
   thread_mask_t local_grant;
+  thread_mask_t local_request_all;
   group_set_t   group_plain;
   group_set_t   group_masked;
   group_set_t   group_retry;
@@ -369,7 +370,7 @@ module adc_trk_rel
   group_set_t   group_grant;
   group_set_t   group_written;
   logic         any_masked;
-  cand_t        group_cand     [PICK_GROUPS];
+  cand_t        group_cand        [PICK_GROUPS];
 
   assign masked_request = pick_request & pick_above_q;
   assign retry_request  = pick_request & retry_onehot_q;
@@ -394,6 +395,7 @@ module adc_trk_rel
       end else begin
         local_request = plain;
       end
+      local_request_all[g*PICK_GROUP+:PICK_GROUP] = local_request;
       local_grant[g*PICK_GROUP+:PICK_GROUP] = lowest_in_group(local_request);
     end
   end
@@ -449,13 +451,13 @@ module adc_trk_rel
 
   always_comb begin
     group_set_t later_group;
-    later_group = above_group(group_grant);
+    later_group = above_group(group_request);
     for (int g = 0; g < PICK_GROUPS; g++) begin
       if (later_group[g]) begin
         pick_later[g*PICK_GROUP+:PICK_GROUP] = '1;
       end else if (group_grant[g]) begin
         pick_later[g*PICK_GROUP+:PICK_GROUP] =
-            above_in_group(local_grant[g*PICK_GROUP+:PICK_GROUP]);
+            above_in_group(local_request_all[g*PICK_GROUP+:PICK_GROUP]);
       end else begin
         pick_later[g*PICK_GROUP+:PICK_GROUP] = '0;
       end
