@@ -573,8 +573,9 @@ same as that of a single round-robin arbiter over all threads. That
 arbiter (``adc_rr_arb``) is kept in simulation only, and an assertion
 checks that both grants and both pointers agree in every cycle. The
 pointer register sits with the candidate registers, and its next value
-is built from the group grant and the grant within that group, so that
-it needs no prefix over all threads. The busy mask reads a registered vector
+is built from the group requests and the requests within the picked
+group, so that it needs no prefix over all threads and does not load
+the grants. The busy mask reads a registered vector
 that holds the thread of the shared-path commit register and of its
 pair while the register is valid, because the valid bit alone would
 otherwise fan out to every thread in front of the pick. An assertion
