@@ -225,9 +225,9 @@ Verification not yet done
        move, the register block returns the value that the model gives
        for the setup phase (11 reads in ``reg_races``, seed 303), while
        a counter write meets the increment in the cycle the interface
-       gives. If reads keep sampling this way, a read of the log right
-       behind a pop will miss the pop once the pop acts a cycle later,
-       which ``errlog_pops`` would show. The model gives both
+       gives. A read of the log right behind a pop still sees the pop,
+       because the log leaves the popped entry out of its outputs in
+       the cycle the pop acts (``errlog_pops``). The model gives both
        values and the tests accept either, except for a read of the
        error log right behind a pop, which must see the pop. The bit
        16 of ``IRQ_STATUS`` is taken as set two cycles after the
