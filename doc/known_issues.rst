@@ -14,44 +14,33 @@ Missed targets
 
    * - Issue
      - Reason
-   * - The clock of 2.08 ns is not met at the slow corner.
-     - ``make synth`` times the full design of both builds. Setup and
-       hold at the fast corner pass. On the current RTL, setup at the
-       slow corner fails by 188.7 ps (ingress) and 136.1 ps (egress),
-       against 151.3 ps and 193.8 ps in the previous synthesis. The
-       paths that failed there were changed and are gone from the
-       failing endpoints: the completion intake into the thread table
-       and the shared-path register (one-hot hit vector, stamp compared
-       one stage earlier), and the semaphore unit's request register
-       into its pending flags (registered one-hot request thread). The
-       failing paths now are, in ingress, the APB address and enable
-       inputs into the register block's counters (-188.7, 40 endpoints)
-       and the error log's entries (-106.5, 258 endpoints), the record
-       RAM's read through the commit into the release skid (-151.8) and
-       into the enqueue arbiter's store (-65.5), and the semaphore
-       join picker (-95.5); in egress, the semaphore join picker
-       (-136.1), the owed-grant thread (-78.4), the grant head from the
-       table (-75.1) and the re-tag inserter's domain hold into the
-       enqueue arbiter (-46.4). The APB input paths have had no change
-       yet. The join picker and the grant stage had two rounds (their
-       worst paths moved from -247.1 to -95.5 and -136.1), The
-       record RAM path into the enqueue arbiter, which had more than
-       77 ps of slack before the release engine's retry and -232.5 ps in
-       the first synthesis after it, had one round (the arbiter's late
-       select). Syntheses moved
-       single path groups by up to 400 ps after small RTL changes
-       elsewhere, so unit-alone runs only rank changes roughly. No path
-       was fixed by relaxing the clock.
-   * - The semaphore grant head register misses the clock in the full
-       synthesis of the egress build.
-     - After the third round on the semaphore unit (its design chapter,
-       section Synthesis), the path from the table through the parity
-       trees and the 64-way pick into ``grant_head_q`` fails by 71.6 ps
-       (egress) and 0.6 ps (ingress), and the semaphore picker's mask
-       register by 3.0 ps (egress). The unit alone has 105.3 ps on the
-       same path. The join, owed-grant and unlink paths of the earlier
-       synthesis are no longer among the 500 worst endpoints of either
-       build.
+   * - The ingress build misses 2.08 ns at the slow corner by 8.8 ps.
+     - ``make synth`` on the current RTL meets setup at the slow corner
+       in the egress build (+22.8 ps) and setup and hold at the fast
+       corner in both builds. In ingress, two path groups fail. The
+       record RAM's read runs through its parity check and the release
+       commit's decision into the thread table (``u_tab.table_q``, 121
+       endpoints, -8.8 ps). This is the commit path that failed into the
+       release skid and the enqueue arbiter's store before, which had
+       two rounds (the arbiter's late select, then skid and store
+       registers loaded whenever they are free, so that only their valid
+       bits wait for the check). The semaphore unlink's registered
+       semaphore into the table's previous pointers (``prev_q``, 32
+       endpoints, -0.7 ps) is the second, on the unlink stage, which
+       had two rounds (the unlink pick, then the node check moved to the
+       read cycle). Both are listed here, as the timing work asks for
+       a path that still fails after two rounds. The other paths of the
+       previous synthesis pass: the APB inputs into the counters and the
+       error log (address decoded and the direction captured in the
+       setup phase, the log's pop registered), the semaphore join and
+       owed-grant pickers (registered masks of the last pick), the grant
+       head (the previous cycle's parity result in the pick), the
+       semaphore log's completion count (balanced sum) and the release
+       engine's mask pick (grouped pick). Syntheses move single path
+       groups by up to 270 ps after small RTL changes elsewhere (the
+       egress build's counters fell to -272.2 ps in one run before the
+       direction was captured), so a margin of a few picoseconds is not
+       stable. No path was fixed by relaxing the clock.
 
 Failing tests
 -------------
@@ -125,11 +114,16 @@ Verification not yet done
        step 12 or 13). With the mask path disabled in a copy of the
        RTL, the bound of 16 is first broken in step 29, which is why
        the four-domain task runs to depth 30.
-   * - The formal tasks have not been timed on an idle machine.
-     - The last run of all twelve tasks (``make formal JOBS=4``) passed
-       in 5.4 minutes while a coverage run shared the machine, with the
-       slowest task at 228 s (``progress_domains``) against the limit of
-       900 s.
+   * - The formal tasks run close to their time limit on a loaded
+       machine.
+     - In the last CI run (``make formal JOBS=8`` beside a synthesis and
+       the million-packet run) all twelve tasks passed, the slowest
+       (``progress_domains``) in 158 s against the limit of 900 s. In an
+       earlier CI run on the same RTL family, with the machine at a load
+       average of 50 to 90 from other jobs, the four deep tracker tasks
+       (``retag``, ``progress``, ``progress_domains``, ``expiry``) hit
+       the limit and failed, so the stage needs a machine that is not
+       heavily shared. No run on an idle machine was made.
    * - The Murphi pipeline model checks progress only as a drain.
      - ``make model`` passes (pipeline model 3,757,722 states in 397 s,
        message model 3,882,889 states in 173 s, on the shared machine).

@@ -79,8 +79,10 @@ in every configuration (`sw/adc_regs.h`, interface document, section Registers).
 Each figure below was measured by the make target named beside it, on the team simulator with
 the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`, on the RTL after the timing work
 (delayed link write, dispatcher pick one cycle ahead, release engine and semaphore changes).
-The first four rows were measured again on the current RTL (release engine with the retry of a
-lost candidate, the progress bound of the specification), the million-packet run was not.
+The first four rows were measured again on the current RTL, which changed only the logic within
+each cycle of the register block, the release commit, the enqueue arbiter, the release engine's
+mask pick and the semaphore unit, and the `rel_` tests show the same output on every port in
+every cycle before and after the release-path changes.
 
 | Target | Required | Measured | Make target (test) |
 |---|---|---|---|
@@ -97,15 +99,15 @@ FF, 2.08 ns), on the current RTL:
 
 | Build | Setup, slow corner | Setup, fast corner | Hold, fast corner | Cells | Flops | Macros | Area |
 |---|---|---|---|---|---|---|---|
-| ingress | -188.7 ps | +689.6 ps | +7.1 ps | 422,530 | 59,171 | 14 | 65,380 um2 |
-| egress | -136.1 ps | +772.4 ps | +7.1 ps | 429,389 | 60,040 | 16 | 66,626 um2 |
+| ingress | -8.8 ps | +790.8 ps | +7.1 ps | 427,721 | 60,369 | 14 | 66,234 um2 |
+| egress | +22.8 ps | +794.7 ps | +7.1 ps | 436,197 | 61,224 | 16 | 67,738 um2 |
 
-The slow corner still misses the clock. The paths that failed in the previous synthesis (the
-completion intake into the tracker's thread table, the semaphore unit's request register into
-its pending flags) now pass. The worst paths now run from the APB inputs into the register
-block's counters and the error log (ingress), through the semaphore unit's join picker (both
-builds), and from the tracker's record RAM through the release commit (ingress). They and the
-work left are listed in `doc/known_issues.rst`.
+The egress build meets the clock at both corners. The ingress build misses it at the slow corner
+by 8.8 ps on the record RAM's read through the release commit into the thread table, and by
+0.7 ps on the semaphore unlink into the table's pointers. Both paths had two rounds of changes
+and are listed in `doc/known_issues.rst`. The paths that failed in the previous synthesis (the
+APB inputs into the counters and the error log, the release skid and the enqueue arbiter's
+store, the semaphore join, owed-grant and grant-head selects) pass.
 
 ## Verification results
 
@@ -113,9 +115,9 @@ work left are listed in `doc/known_issues.rst`.
 |---|---|---|
 | Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` | `make test` |
 | Line and branch coverage, Verilator | ingress 98.9% of lines, 96.9% of branches; egress 99.4% of lines, 98.2% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason; 102 runs pass, one listed known failure; 21 minutes at `JOBS=4` while the formal proofs ran beside it | `make coverage` |
-| Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 12 of 12 tasks pass: tracker order and loss to 11 steps, turn to 10, re-tag hold to 14, head progress to 21 in one domain and to 30 in four domains at the stated bound, expiry bound to 29, three reachability covers to 14 and 15; semaphore ownership to 11, cover to 12 (5.4 minutes at `JOBS=4` with the coverage run beside it) | `make formal` |
+| Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 12 of 12 tasks pass: tracker order and loss to 11 steps, turn to 10, re-tag hold to 14, head progress to 21 in one domain and to 30 in four domains at the stated bound, expiry bound to 29, three reachability covers to 14 and 15; semaphore ownership to 11, cover to 12 (slowest task 158 s, in a CI run with `JOBS=8`) | `make formal` |
 | Planted faults | 30 rows: 27 killed, 2 proved equivalent with eqy (m10, m34), 1 waived (m02) | `make mutants` |
-| Ordering protocol models | message model: 3,882,889 states, no error, 158 s; pipeline model with the retry: 3,757,722 states, no error, in 2,293 s of a run by hand with four verifier threads on a loaded machine, past the 1,200 s limit of the target, so `make model` has not passed on it yet (see `formal/murphi/README.rst`) | `make model` |
+| Ordering protocol models | message model: 3,882,889 states, no error, 173 s; pipeline model with the retry: 3,757,722 states, no error, 397 s (limit 1,200 s), on a shared machine (see `formal/murphi/README.rst`) | `make model` |
 
 ## Layout
 
@@ -168,8 +170,6 @@ header check, `make formal` and `make coverage`, and closes with the test tally.
 ## Not yet there
 
 This is not release 1.0. See `doc/known_issues.rst` for the list with reasons. In short: the
-full design misses 2.08 ns at the slow corner by 188.7 ps (ingress) and 136.1 ps (egress), the
-routed netlists are not yet proved equal to the RTL, the layout covers the reduced configuration
-only and predates the current RTL, the formal proofs are bounded and their deep tasks run with
-narrowed inputs, and the pipeline model with the release engine's retry has passed only in a
-run by hand past the time limit of `make model`.
+ingress build misses 2.08 ns at the slow corner by 8.8 ps, the routed netlists are not yet
+proved equal to the RTL, the layout covers the reduced configuration only and predates the
+current RTL, and the formal proofs are bounded and their deep tasks run with narrowed inputs.
