@@ -20,16 +20,16 @@ Missed targets
        corner in both builds. In ingress, two path groups fail. The
        record RAM's read runs through its parity check and the release
        commit's decision into the thread table (``u_tab.table_q``, 121
-       endpoints, -8.8 ps). This is the commit path that failed into the
-       release skid and the enqueue arbiter's store before, which had
-       two rounds (the arbiter's late select, then skid and store
-       registers loaded whenever they are free, so that only their valid
-       bits wait for the check). The semaphore unlink's registered
-       semaphore into the table's previous pointers (``prev_q``, 32
-       endpoints, -0.7 ps) is the second, on the unlink stage, which
-       had two rounds (the unlink pick, then the node check moved to the
-       read cycle). Both are listed here, as the timing work asks for
-       a path that still fails after two rounds. The other paths of the
+       endpoints, -8.8 ps), into the head and owed-turn fields that the
+       commit's unlink and new head set. The two rounds on the
+       commit so far (the arbiter's late select, then skid and store
+       registers loaded whenever they are free) took its other endpoints
+       off the list, but the decision logic itself and the thread
+       table's update have had no round of their own. The semaphore
+       unlink's registered semaphore into the table's previous pointers
+       (``prev_q``, 32 endpoints, -0.7 ps) is the second, on the unlink
+       stage, which had two rounds (the unlink pick, then the node check
+       moved to the read cycle). The other paths of the
        previous synthesis pass: the APB inputs into the counters and the
        error log (address decoded and the direction captured in the
        setup phase, the log's pop registered), the semaphore join and

@@ -104,8 +104,8 @@ FF, 2.08 ns), on the current RTL:
 
 The egress build meets the clock at both corners. The ingress build misses it at the slow corner
 by 8.8 ps on the record RAM's read through the release commit into the thread table, and by
-0.7 ps on the semaphore unlink into the table's pointers. Both paths had two rounds of changes
-and are listed in `doc/known_issues.rst`. The paths that failed in the previous synthesis (the
+0.7 ps on the semaphore unlink into the table's pointers. Both are listed with the rounds they
+had in `doc/known_issues.rst`. The paths that failed in the previous synthesis (the
 APB inputs into the counters and the error log, the release skid and the enqueue arbiter's
 store, the semaphore join, owed-grant and grant-head selects) pass.
 
