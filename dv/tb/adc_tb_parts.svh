@@ -46,6 +46,10 @@ task automatic run_part();
     "stamp_guard": test_stamp_guard();
     "sem_four_ends": test_sem_four_ends();
     "errlog_full": test_errlog_full();
+    default: found = 0;
+  endcase
+`elsif ADC_TB_PART_regs
+  case (test_name)
     "apb_regs": test_apb_regs();
     "reg_races": test_reg_races();
     "errlog_pops": test_errlog_pops();
