@@ -82,7 +82,8 @@ the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`, on the RTL aft
 The first four rows were measured again on the current RTL, which changed only the logic within
 each cycle of the register block, the release commit, the enqueue arbiter, the release engine's
 mask pick and the semaphore unit, and the `rel_` tests show the same output on every port in
-every cycle before and after the release-path changes.
+every cycle before and after the release-path changes. The million-packet run was made on the
+current RTL too.
 
 | Target | Required | Measured | Make target (test) |
 |---|---|---|---|
@@ -90,7 +91,7 @@ every cycle before and after the release-path changes.
 | Same with 10% re-tags and 10% drops (egress build) | reported | 0.9934 | `make test` (throughput_retag) |
 | Enqueue latency after the last predecessor's completion | at most 4 cycles | 3 (maximum; also 3 in the reduced configuration) | `make test` (latency) |
 | Successors released after a watchdog expiry | within 16 cycles | 13 (maximum) | `make test` (expiry_latency) |
-| Order violations, losses and duplicates | zero over one million packets | zero over 1,000,000 packets in each build (1,666,088 records egress, 1,000,000 ingress) | `make test-long` (long) |
+| Order violations, losses and duplicates | zero over one million packets | zero over 1,000,000 packets in each build (1,668,855 records egress, 1,000,000 ingress) | `make test-long` (long) |
 
 `make test` runs the same long test with 20,000 packets. `make test-long` is not part of CI.
 
@@ -114,7 +115,7 @@ store, the semaphore join, owed-grant and grant-head selects) pass.
 | Check | Result | Make target |
 |---|---|---|
 | Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` | `make test` |
-| Line and branch coverage, Verilator | ingress 98.9% of lines, 96.9% of branches; egress 99.4% of lines, 98.2% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason; 102 runs pass, one listed known failure; 21 minutes at `JOBS=4` while the formal proofs ran beside it | `make coverage` |
+| Line and branch coverage, Verilator | ingress 99.1% of lines, 97.3% of branches; egress 99.4% of lines, 98.3% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason; 105 runs pass, one listed known failure; 22.5 minutes at `JOBS=4`, most of it the compile of the register tests' image | `make coverage` |
 | Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 12 of 12 tasks pass: tracker order and loss to 11 steps, turn to 10, re-tag hold to 14, head progress to 21 in one domain and to 30 in four domains at the stated bound, expiry bound to 29, three reachability covers to 14 and 15; semaphore ownership to 11, cover to 12 (slowest task 158 s, in a CI run with `JOBS=8`) | `make formal` |
 | Planted faults | 30 rows: 27 killed, 2 proved equivalent with eqy (m10, m34), 1 waived (m02) | `make mutants` |
 | Ordering protocol models | message model: 3,882,889 states, no error, 173 s; pipeline model with the retry: 3,757,722 states, no error, 397 s (limit 1,200 s), on a shared machine (see `formal/murphi/README.rst`) | `make model` |
