@@ -290,6 +290,25 @@ Verification not yet done
        waits for the flush. ``rel_parity_pair`` takes either, as long as
        the drop carries the head's descriptor. Every round so far gave
        a timeout drop.
+   * - Two modules are past the guideline of about 600 lines of logic.
+     - ``adc_trk_rel.sv`` has 736 lines that are neither blank nor
+       comments and ``adc_sem.sv`` 615, after the timing rounds added a
+       grouped pick and registered copies to the release engine and the
+       semaphore unit. Neither was split again.
+   * - The semaphore log's completion count assumes the owner written by
+       the grant.
+     - To keep the count off the table's late path, the semaphore granted
+       in the previous cycle is left out of the count by its registered
+       index alone, which equals the old rule only while a granted
+       entry's owner is the granted thread. The assertion
+       ``LateOwnerDiffers`` checks this in every simulation, and every
+       run made held it.
+   * - The register tests' coverage image takes about 19 minutes to
+       compile.
+     - The register tests inline a cycle model of the register block
+       into one coroutine, so their Verilator image is built in a part of
+       its own (``tb_top:regs``), and its compile is most of the 22.5
+       minutes of ``make coverage``.
    * - Planted fault m02 is waived.
      - It changes the reset value of the watchdog's enable flag, which
        only gates threads that are armed, and arming is reset with it.
