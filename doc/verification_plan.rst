@@ -133,6 +133,59 @@ returns the state of its setup or its access phase. The model gives
 both and the tests accept either, except for a read of the error log
 right behind a pop, which must see the pop.
 
+Port digest
+~~~~~~~~~~~
+
+Every top-level test also prints ``MEASURE port_digest`` at its end, a
+64-bit digest of every output port of ``adc_top`` in every cycle in which the reset input is high. The
+environment folds the ports in as it samples them, four time units
+after the clock edge, once the testbench has driven the inputs of the
+cycle. The digest checks nothing by itself. Two versions of the RTL that agree at every output port in
+every cycle of a test give the same digest for its seed on one
+simulator, so it shows whether a change that is meant to keep the ports
+cycle for cycle (a retimed commit, a restructured module) really does.
+
+A payload is taken only in the cycles in which it carries data, because
+its value in the other cycles is free and a design may register it
+differently without any effect at the ports. Every ready, valid,
+``apb_pready_o`` and ``irq_o`` are taken in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Output
+     - Taken
+   * - ``m_enq_tdata_o``, ``m_enq_tkeep_o``
+     - While ``m_enq_tvalid_o`` is high
+   * - ``dsp_data_o``
+     - While ``dsp_valid_o`` is high
+   * - ``sem_gnt_data_o``
+     - While ``sem_gnt_valid_o`` is high
+   * - ``apb_prdata_o``, ``apb_pslverr_o``
+     - In the access phase while ``apb_pready_o`` is high (``PSEL``,
+       ``PENABLE`` and ``PREADY`` high), for reads and writes
+   * - Every other output
+     - Every cycle
+
+The ports of a cycle are folded in 64 bits at a time, each word by an
+exclusive or, a multiply and a right shift by 33. The shift matters,
+because with a multiply alone a changed bit only reaches the digest's
+bits above it, and two changes of the top bit of a word cancel. An
+unknown bit in a taken value changes the digest, so X and 0 are told
+apart. Cycles in reset are left out, also those of a reset in the middle
+of a test. The digest is printed whether the test passes or fails, and a
+test that stops without its result line prints none.
+
+``dv/tb/compare_digests.py`` takes two run folders of ``make test-one``
+(the ``OUT`` given to it), two files of its printed output, or two
+single test logs. It prints ``equal``, ``different`` or ``missing`` for
+every top-level test and exits with 1 if any test is different or is
+missing its digest in either run. For example, with the list run once
+on each version into ``$OUT_A`` and ``$OUT_B``::
+
+   python3 dv/tb/compare_digests.py $OUT_A $OUT_B
+
 Unit testbenches
 ----------------
 
@@ -497,13 +550,7 @@ The ``rel_`` tests drive ``m_enq_tready_i`` from windows set by the test
 on top of the queue manager's random ready. They read the tracker's
 ``rel_valid_o`` and ``rel_ready_i`` to see the skid full, and the error
 unit's tracker events to find the cycle of a record parity error, the
-same ports that the coverage sampler reads. Each of them also reports a
-digest of every output port in every cycle after reset, with data lines
-taken only while their valid is high. The digest checks nothing by
-itself, but two versions of the RTL that agree at every port in every
-cycle of a test give the same digest for its seed on one simulator, so
-it shows whether a timing change inside the release path left the ports
-alone.
+same ports that the coverage sampler reads.
 
 Model cases
 -----------

@@ -19,6 +19,9 @@ class adc_tb_env;
   bit     stalled;
   bit     gnt_noted;
 
+  // Digest of the output ports, folded in every cycle the reset input is high
+  longint unsigned port_digest = 64'hCBF2_9CE4_8422_2325;
+
   // Domain table initialization, in cycles after the reset input rises
   int unsigned init_cycles = DOMAIN_BANK_DEPTH;
 
@@ -123,6 +126,35 @@ class adc_tb_env;
     endcase
   endfunction
 
+  // Every output port of the engine, with each payload taken only while its valid is high
+  // and the APB read data and error only in the last cycle of an access. Payloads outside
+  // those cycles are left out because they mean nothing, and a design that registers them
+  // differently must still give the same digest. An unknown bit in what is taken sets the
+  // lowest bit, so that X and 0 do not fold alike. A multiply alone carries a change only
+  // towards the upper bits, and two changes of a word's top bit would cancel, so each word
+  // is followed by a shift that brings the upper half back down.
+  localparam int unsigned PORT_BITS = 1 + AXIS_W + AXIS_KEEP_W + 1 + $bits(dispatch_t) + 1 + $bits(sem_gnt_t) +
+                                      10 + APB_DATA_W + 1;
+  localparam int unsigned PORT_WORDS = (PORT_BITS + 64) / 64;
+
+  function void digest_ports();
+    logic [PORT_BITS-1:0] ports;
+    bit [64*PORT_WORDS-1:0] words;
+    bit apb_done;
+    apb_done = vif.apb_psel && vif.apb_penable && vif.apb_pready;
+    ports = {vif.m_enq_tvalid, vif.m_enq_tvalid ? {vif.m_enq_tdata, vif.m_enq_tkeep} : '0,
+             vif.dsp_valid, vif.dsp_valid ? vif.dsp_data : '0,
+             vif.sem_gnt_valid, vif.sem_gnt_valid ? vif.sem_gnt_data : '0,
+             vif.s_data_tready, vif.s_ctrl_tready, vif.s_tmr_tready, vif.cmp0_ready, vif.cmp1_ready,
+             vif.sem_req_ready, vif.sem_rel_ready, vif.apb_pready, vif.irq, apb_done,
+             apb_done ? {vif.apb_prdata, vif.apb_pslverr} : '0};
+    words = {ports, $isunknown(ports)};
+    for (int i = 0; i < PORT_WORDS; i++) begin
+      port_digest = (port_digest ^ words[64 * i +: 64]) * 64'hFF51_AFD7_ED55_8CCD;
+      port_digest ^= port_digest >> 33;
+    end
+  endfunction
+
   function void sample(cycle_t cycle);
     adc_apb_txn txn;
     int unsigned records;
@@ -130,6 +162,7 @@ class adc_tb_env;
     adc_tb_report::now = cycle;
     model.now = cycle;
     check_quiet_in_reset();
+    if (vif.rst_ni) digest_ports();
 
     source.sample(cycle);
     if (vif.dsp_valid) model.note_presented(vif.dsp_data);

@@ -17,22 +17,6 @@ bit          rel_parity_held;
 bit          rel_parity_stream_held;
 int unsigned rel_parity_events;
 
-// Digest of every output port in every cycle after reset, data lines only while their valid
-// is high. It checks nothing by itself: two versions of the RTL whose ports agree in every
-// cycle of a test give the same digest.
-longint unsigned rel_port_digest = 64'hCBF2_9CE4_8422_2325;
-
-function automatic void digest_ports();
-  bit [1023:0] ports;
-  ports = {vif.m_enq_tvalid, vif.m_enq_tvalid ? {vif.m_enq_tdata, vif.m_enq_tkeep} : '0,
-           vif.dsp_valid, vif.dsp_valid ? vif.dsp_data : '0,
-           vif.sem_gnt_valid, vif.sem_gnt_valid ? vif.sem_gnt_data : '0,
-           vif.s_data_tready, vif.s_ctrl_tready, vif.s_tmr_tready, vif.cmp0_ready, vif.cmp1_ready,
-           vif.sem_req_ready, vif.sem_rel_ready, vif.apb_pready, vif.irq,
-           (vif.apb_psel && vif.apb_penable && vif.apb_pready) ? {vif.apb_prdata, vif.apb_pslverr} : '0};
-  for (int i = 0; i < 16; i++) rel_port_digest = (rel_port_digest ^ ports[64 * i +: 64]) * 64'h0000_0100_0000_01B3;
-endfunction
-
 // Domains of these tests, taken modulo the domain count so that the reduced builds keep
 // every range apart
 function automatic int unsigned rel_domain(int unsigned number);
@@ -119,8 +103,6 @@ task automatic release_watch();
       note_stream_record(vif.m_enq_tdata[RECORD_W-1:0], vif.m_enq_tready);
       if (vif.m_enq_tkeep == 16'hFFFF) note_stream_record(vif.m_enq_tdata[AXIS_W-1:RECORD_W], vif.m_enq_tready);
     end
-
-    if (vif.rst_ni) digest_ports();
 
     if (vif.rst_ni && tracker_held()) begin
       rel_held_cycles++;
@@ -319,7 +301,6 @@ task automatic test_rel_parity_held(bit copies);
   measure("skid_full_cycles", $sformatf("%0d", rel_held_cycles));
   measure("skid_full_run_max", $sformatf("%0d", rel_held_run_max));
   finish_traffic();
-  measure("port_digest", $sformatf("%016h", rel_port_digest));
 endtask
 
 // An expired head paired with a finished successor whose record is broken. The successor
@@ -443,7 +424,6 @@ task automatic test_rel_parity_pair();
   measure("pair_head_timeout_drops", $sformatf("%0d of 12", timeout_drops));
   if (met_held == 0) adc_tb_report::error("no record parity error on a pair met a full skid and a held stream");
   finish_traffic();
-  measure("port_digest", $sformatf("%016h", rel_port_digest));
 endtask
 
 // Chains, the chain limit, re-tags held by the query and copies under ready patterns
@@ -588,7 +568,6 @@ task automatic test_rel_patterns();
   measure("skid_full_run_max", $sformatf("%0d", rel_held_run_max));
   if (rel_held_cycles == 0) adc_tb_report::error("the patterns never filled the skid");
   finish_traffic();
-  measure("port_digest", $sformatf("%016h", rel_port_digest));
 endtask
 
 // Load with ready low on a random share of cycles
@@ -702,7 +681,6 @@ task automatic test_rel_load(int unsigned low_pct);
   if (low_pct <= 10 && NUM_THREADS >= 256 && rate < 0.95)
     adc_tb_report::error($sformatf("%.4f records per cycle with ready low on %0d%% of cycles, below 0.95", rate, low_pct));
   finish_traffic();
-  measure("port_digest", $sformatf("%016h", rel_port_digest));
 endtask
 
 task automatic run_release_test(output bit found);

@@ -5,6 +5,7 @@ function automatic void finish_test(string reason);
   if (test_done) return;
   test_done = 1;
   if (reason != "") adc_tb_report::error(reason);
+  measure("port_digest", $sformatf("%016h", env.port_digest));
   if (adc_tb_report::errors == 0) begin
     $display("TEST %s PASS", test_name);
     $finish;
