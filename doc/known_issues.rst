@@ -309,6 +309,14 @@ Verification not yet done
        into one coroutine, so their Verilator image is built in a part of
        its own (``tb_top:regs``), and its compile is most of the 22.5
        minutes of ``make coverage``.
+   * - The port digest tells that two versions of the RTL differ at the
+       ports, not in which cycle or port.
+     - Equal digests also hold only for the stimulus of the tests and
+       their seeds on one simulator. The first differing cycle has to be
+       found by dumping the ports of both runs. ``apb_prdata_o`` is taken
+       in the access phase of writes too, where the interface leaves it
+       free except after an error, so a change there shows as a
+       difference although no master reads it.
    * - Planted fault m02 is waived.
      - It changes the reset value of the watchdog's enable flag, which
        only gates threads that are armed, and arming is reset with it.
