@@ -148,11 +148,24 @@ module adc_sem_table
     end
   end
 
+  // The entry is read through the one-hot copy of the semaphore, with the head and tail compared
+  // on every entry ahead of the select. A binary select of the entry put the semaphore's decode
+  // and its fan-out ahead of the pointer writes.
+  logic [NUM_SEMS-1:0] unlink_at_head;
+  logic [NUM_SEMS-1:0] unlink_at_tail;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      unlink_at_head[s] = entry_q[s].head == unlink_thread_i;
+      unlink_at_tail[s] = entry_q[s].tail == unlink_thread_i;
+    end
+  end
+
   // An unlink on the queue that pops in the same cycle waits, and its node is picked again.
-  assign unlink_go = unlink_valid_i && !parity_fail[unlink_sem_i]
+  assign unlink_go = unlink_valid_i && ((parity_fail & unlink_sem_hot_i) == '0)
       && !(pop_valid_i && ((pop_sem_hot_i & unlink_sem_hot_i) != '0));
-  assign unlink_is_head = entry_q[unlink_sem_i].head == unlink_thread_i;
-  assign unlink_is_tail = entry_q[unlink_sem_i].tail == unlink_thread_i;
+  assign unlink_is_head = (unlink_at_head & unlink_sem_hot_i) != '0;
+  assign unlink_is_tail = (unlink_at_tail & unlink_sem_hot_i) != '0;
 
   // Append, on the queue as it is after this cycle's pop. The pop is taken from the grant stage's
   // attempt and the head compare alone, because an append is only done on a waiting entry that
@@ -220,16 +233,16 @@ module adc_sem_table
           && !(pop_valid_i && pop_sem_hot_i[s]);
       if (unlink_here) begin
         touched = 1'b1;
-        if ((entry_q[s].head == unlink_thread_i) && (entry_q[s].tail == unlink_thread_i)) begin
+        if (unlink_at_head[s] && unlink_at_tail[s]) begin
           entry.waiting = 1'b0;
           entry.head    = '0;
           entry.tail    = '0;
           head_parity   = 1'b0;
           tail_parity   = 1'b0;
-        end else if (entry_q[s].head == unlink_thread_i) begin
+        end else if (unlink_at_head[s]) begin
           entry.head  = unlink_next;
           head_parity = unlink_next_parity;
-        end else if (entry_q[s].tail == unlink_thread_i) begin
+        end else if (unlink_at_tail[s]) begin
           entry.tail  = unlink_prev;
           tail_parity = unlink_prev_parity;
         end

@@ -142,5 +142,6 @@ module adc_sem_unlink
       (unlink_valid_q && !queued_i[unlink_thread_q]) |-> (unlink_linked_q == unlink_node_now))
   `ADC_ASSERT(UnlinkThreadHot,
               unlink_valid_q |-> (unlink_thread_hot_q == (NUM_THREADS'(1) << unlink_thread_q)))
+  `ADC_ASSERT(UnlinkSemHot, unlink_sem_hot_q == (NUM_SEMS'(1) << unlink_sem_q))
 
 endmodule
