@@ -24,8 +24,8 @@ Structure
 ---------
 
 The unit is split at its stages. ``adc_sem`` keeps the per-thread state
-that every stage reads and owns the request and release checks and the
-join step. The other modules each take one job.
+that every stage reads and owns the request and release checks. The
+other modules each take one job.
 
 .. list-table::
    :header-rows: 1
@@ -34,8 +34,10 @@ join step. The other modules each take one job.
    * - Module
      - Job
    * - ``adc_sem``
-     - Input registers, request and release checks, per-thread state,
-       join of waiting requests.
+     - Input registers, request and release checks, per-thread state.
+   * - ``adc_sem_join``
+     - Join of waiting requests and the append register shared with
+       the request path.
    * - ``adc_sem_table``
      - Semaphore table and the waiter lists, with one pop, one unlink
        and one append per cycle.

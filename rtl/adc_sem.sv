@@ -3,8 +3,8 @@
 // Requests and releases are registered and checked one cycle after their handshake against the
 // thread state from the tracker. An accepted request joins its semaphore's waiter queue at once,
 // or, if it is ordered and its thread lacks the turn, waits in the thread's slot and joins when
-// the turn arrives. The grant stages, the unlink of cancelled nodes and the logs are modules of
-// their own, and this one keeps the per-thread state that they all read.
+// the turn arrives. The join and append, the grant stages, the unlink of cancelled nodes and the
+// logs are modules of their own, and this one keeps the per-thread state that they all read.
 module adc_sem
   import adc_pkg::*;
   import adc_sem_pkg::*;
@@ -51,14 +51,6 @@ module adc_sem
 );
 
   `include "adc_assert.svh"
-
-  // Threads are split into at most eight groups for the late checks, below. A group holds a
-  // power of two of threads and the top bits of a thread number give its group, so a small build
-  // has groups of one thread.
-  localparam int unsigned MAX_GROUP_W = 3;
-  localparam int unsigned GROUP_SHIFT = (THREAD_W > MAX_GROUP_W) ? THREAD_W - MAX_GROUP_W : 0;
-  localparam int unsigned GROUP_THREADS = 1 << GROUP_SHIFT;
-  localparam int unsigned GROUPS = (NUM_THREADS + GROUP_THREADS - 1) / GROUP_THREADS;
 
   // Input registers
   logic                   req_hold_q;
@@ -177,11 +169,10 @@ module adc_sem
   thread_mask_t                unlink_thread_hot;
   sem_t                        unlink_sem;
   logic         [NUM_SEMS-1:0] unlink_sem_hot;
-  logic                        append_valid_q;
-  thread_t                     append_thread_q;
-  sem_t                        append_sem_q;
-  logic         [NUM_SEMS-1:0] append_sem_hot_q;
-  logic                        append_fail;
+  logic                        append_valid;
+  thread_t                     append_thread;
+  sem_t                        append_sem;
+  logic         [NUM_SEMS-1:0] append_sem_hot;
   logic                        append_go;
   logic                        append_to_parity;
   logic         [NUM_SEMS-1:0] free_mask;
@@ -212,9 +203,9 @@ module adc_sem
       .unlink_sem_i       (unlink_sem),
       .unlink_sem_hot_i   (unlink_sem_hot),
       .append_valid_i     (append_go),
-      .append_thread_i    (append_thread_q),
-      .append_sem_i       (append_sem_q),
-      .append_sem_hot_i   (append_sem_hot_q),
+      .append_thread_i    (append_thread),
+      .append_sem_i       (append_sem),
+      .append_sem_hot_i   (append_sem_hot),
       .free_i             (free_mask),
       .clear_valid_i      (clear_valid),
       .clear_sem_i        (clear_sem),
@@ -222,6 +213,7 @@ module adc_sem
       .cleared_o          (cleared)
   );
 
+  thread_mask_t ready;
   thread_mask_t queued;
   thread_mask_t owed;
   thread_mask_t pending;
@@ -229,10 +221,11 @@ module adc_sem
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      ready[t]     = pend_q[t] == PEND_READY;
       queued[t]    = pend_q[t] == PEND_QUEUED;
       owed[t]      = pend_q[t] == PEND_OWED;
       pending[t]   = pend_q[t] != PEND_NONE;
-      appending[t] = append_valid_q && (append_thread_q == thread_t'(t));
+      appending[t] = append_valid && (append_thread == thread_t'(t));
     end
   end
 
@@ -329,143 +322,35 @@ module adc_sem
     reject_entry.grant.thread = req_thread;
   end
 
-  // Join of waiting requests whose turn has come
-  logic                      join_new_valid_q;
-  thread_t                   join_new_thread_q;
-  thread_mask_t              join_new_hot;
-  sem_t                      join_new_sem;
-  join_slot_t                join_new;
-  join_slot_t                join_old_q;
-  logic                      join_load_q;
-  join_slot_t                join_slot;
-  logic                      join_valid;
-  thread_t                   join_thread;
-  thread_mask_t              join_hot;
-  sem_t                      join_sem;
+  // Join of waiting requests whose turn has come, and the append to the table
+  thread_mask_t              join_here;
   logic                      join_fail;
   logic         [GROUPS-1:0] join_group;
-  thread_mask_t              join_cand_d;
-  thread_mask_t              join_cand_q;
-  logic                      join_taken_q;
-  logic                      join_pick_valid;
-  thread_t                   join_pick_thread;
-  logic                      join_load;
-  thread_mask_t              join_here;
-  logic                      join_alive;
-  logic                      join_append;
 
-  // The semaphore of a new pick is read in the cycle after the pick, through the picker's one-hot
-  // copy of it. A ready request keeps its semaphore until it joins or is cancelled, and a
-  // cancelled thread cannot be ready again one cycle later, so the read finds the semaphore the
-  // thread had at the pick. Carried up the picker's tree, the semaphore made the longest path
-  // of the pick.
-  always_comb begin
-    join_new_sem = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (join_new_hot[t]) begin
-        join_new_sem |= pend_sem_q[t];
-      end
-    end
-  end
-
-  assign join_new.valid  = join_new_valid_q;
-  assign join_new.thread = join_new_thread_q;
-  assign join_new.sem    = join_new_sem;
-
-  // A join that loses its append slot keeps it for the next cycle. Both the new pick and the
-  // slot as it was are registered, and a registered flag chooses, because the decision to keep
-  // the slot comes too late to steer every bit of it. The thread is decoded behind the choice,
-  // which is shorter than a decode behind the picker.
-  assign join_slot   = join_load_q ? join_new : join_old_q;
-  assign join_valid  = join_slot.valid;
-  assign join_thread = join_slot.thread;
-  assign join_hot    = join_valid ? (NUM_THREADS'(1) << join_thread) : '0;
-  assign join_sem    = join_slot.sem;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      join_here[t] = join_hot[t] && (pend_q[t] == PEND_READY) && !ending[t] && !cancel_here[t];
-    end
-  end
-
-  // The pick in the slot is kept out of the next cycle's candidates. The picker itself keeps the
-  // pick taken in the previous cycle out of this one.
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      join_cand_d[t] = (pend_q[t] == PEND_READY) && !linked[t];
-    end
-    join_cand_d &= ~join_hot;
-  end
-
-  assign join_alive  = join_here != '0;
-  assign join_fail   = parity_fail[join_sem];
-  assign join_group  = join_valid ? (GROUPS'(1) << (join_thread >> GROUP_SHIFT)) : '0;
-  assign join_lost   = join_alive && !join_fail && req_append;
-  assign join_append = join_alive && !join_fail && !req_append;
-  assign join_load   = !join_lost;
-
-  // The picker builds the picks for a taken and a kept slot side by side, because the taken flag
-  // could not reach all 256 positions in time and now only chooses between the two at the
-  // output. It also keeps a mask of its last pick, so the index in join_new_thread_q feeds none of
-  // the picker's logic.
-  adc_sem_pick #(
-      .N          (NUM_THREADS),
-      .SPLIT_TAKEN(1'b1)
-  ) u_join_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (join_cand_q),
-      .data_i       ('{default: '0}),
-      .taken_i      (join_taken_q),
-      .taken_index_i(join_new_thread_q),
-      .valid_o      (join_pick_valid),
-      .index_o      (join_pick_thread),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .data_o       (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .last_hot_o   (join_new_hot)
+  adc_sem_join u_join (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ready_i           (ready),
+      .linked_i          (linked),
+      .pend_sem_i        (pend_sem_q),
+      .ending_i          (ending),
+      .cancel_i          (cancel_here),
+      .parity_fail_i     (parity_fail),
+      .end_i             (end_q),
+      .req_append_i      (req_append),
+      .req_thread_i      (req_thread),
+      .req_sem_i         (req_sem),
+      .join_here_o       (join_here),
+      .join_fail_o       (join_fail),
+      .join_group_o      (join_group),
+      .join_lost_o       (join_lost),
+      .append_valid_o    (append_valid),
+      .append_thread_o   (append_thread),
+      .append_sem_o      (append_sem),
+      .append_sem_hot_o  (append_sem_hot),
+      .append_go_o       (append_go),
+      .append_to_parity_o(append_to_parity)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      join_cand_q <= '0;
-      join_load_q <= 1'b1;
-      join_taken_q <= 1'b0;
-      join_new_valid_q <= 1'b0;
-      join_new_thread_q <= '0;
-      join_old_q <= '0;
-    end else begin
-      join_cand_q <= join_cand_d;
-      join_load_q <= join_load;
-      join_taken_q <= join_load && join_pick_valid;
-      join_new_valid_q <= join_pick_valid;
-      join_new_thread_q <= join_pick_thread;
-      join_old_q <= join_slot;
-    end
-  end
-
-  // One append per cycle, the request path first. The append is registered and done in the next
-  // cycle, where its thread is already QUEUED. An end or a parity failure of the queue in that
-  // cycle stops it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      append_valid_q  <= 1'b0;
-      append_thread_q <= '0;
-      append_sem_q    <= '0;
-      append_sem_hot_q <= NUM_SEMS'(1);
-    end else begin
-      append_valid_q  <= req_append || join_append;
-      append_thread_q <= req_append ? req_thread : join_thread;
-      append_sem_q    <= req_append ? req_sem : join_sem;
-      append_sem_hot_q <= NUM_SEMS'(1) << (req_append ? req_sem : join_sem);
-    end
-  end
-
-  // The semaphore of the append is also kept one-hot, because it selects the tail in the table
-  // and the full build has no time for a binary decode ahead of the pointer writes.
-  assign append_fail = (parity_fail & append_sem_hot_q) != '0;
-  assign append_go = append_valid_q && !ends_now(append_thread_q, end_q) && !append_fail;
-  assign append_to_parity = append_valid_q && !ends_now(append_thread_q, end_q) && append_fail;
 
   // Unlink of cancelled nodes
   adc_sem_unlink u_unlink (
@@ -478,8 +363,8 @@ module adc_sem
       .pop_head_i         (pop_head),
       .clear_valid_i      (clear_valid),
       .clear_sem_i        (clear_sem),
-      .append_valid_i     (append_valid_q),
-      .append_sem_i       (append_sem_q),
+      .append_valid_i     (append_valid),
+      .append_sem_i       (append_sem),
       .unlink_valid_o     (unlink_go),
       .unlink_thread_o    (unlink_thread),
       .unlink_thread_hot_o(unlink_thread_hot),
@@ -571,7 +456,7 @@ module adc_sem
     for (int t = 0; t < NUM_THREADS; t++) begin
       grant_here[t] = grant_live && (grant_head == thread_t'(t));
       owed_here[t] = owed_live && (owed_thread == thread_t'(t));
-      append_fail_here[t] = append_to_parity && (append_thread_q == thread_t'(t));
+      append_fail_here[t] = append_to_parity && (append_thread == thread_t'(t));
     end
   end
 
@@ -727,19 +612,14 @@ module adc_sem
   `ADC_ASSERT(OneRequestOutcome, req_ok |-> $onehot
                                  ({req_to_parity, req_append, req_defer, req_wait}))
   `ADC_NEVER(QueuedNotLinked, (queued & ~linked & ~appending) != '0)
-  `ADC_NEVER(TwoAppends, req_append && join_append)
   `ADC_ASSERT(RequestHot, req_valid_q |-> (req_hot_q == (NUM_THREADS'(1) << req_thread)))
   `ADC_ASSERT(RequestSemHot, req_valid_q |-> (req_sem_hot_q == (NUM_SEMS'(1) << req_sem)))
   `ADC_ASSERT(RequestGroup,
               req_valid_q |-> (req_group_q == (GROUPS'(1) << (req_thread >> GROUP_SHIFT))))
   `ADC_ASSERT(ReleaseHot, rel_valid_q |-> (rel_hot_q == (NUM_THREADS'(1) << rel_thread)))
-  `ADC_NEVER(JoinSemMoved, join_alive && (join_sem != pend_sem_q[join_thread]))
-  `ADC_ASSERT(JoinNewHot,
-              join_new_hot == (join_new_valid_q ? (NUM_THREADS'(1) << join_new_thread_q) : '0))
   `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped_q[rel_thread]))
 
   `ADC_COVER(SkipCancels, skip_cancel)
-  `ADC_COVER(JoinWaits, join_lost)
   `ADC_COVER(FourEnds, end_q[0].valid && end_q[1].valid && end_q[2].valid && end_q[3].valid)
   `ADC_COVER(DeferredJoin, req_defer)
 

@@ -26,7 +26,8 @@ UNITS = {
                  "rtl/adc_trk_commit.sv", "rtl/adc_trk_cand.sv", "rtl/adc_trk_rtg.sv",
                  "rtl/adc_trk_turn.sv", "rtl/adc_trk_flush.sv"], "tb_trk all egress 2 0", None),
     "adc_sem": (["rtl/adc_sem.sv", "rtl/adc_sem_table.sv", "rtl/adc_sem_pick.sv",
-                 "rtl/adc_sem_unlink.sv", "rtl/adc_sem_grant.sv", "rtl/adc_sem_log.sv"],
+                 "rtl/adc_sem_unlink.sv", "rtl/adc_sem_grant.sv", "rtl/adc_sem_log.sv",
+                 "rtl/adc_sem_join.sv"],
                 "tb_sem unit ingress 1 0", None),
 }
 
