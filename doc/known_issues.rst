@@ -86,6 +86,16 @@ Verification not yet done
        semaphore is counted from the semaphore checker's pending
        requests and can be one longer than the design's queue for a
        few cycles after a request joins or before its grant is shown.
+   * - The cycles in which a grant still leaves after its thread's end
+       are not checked exactly.
+     - The semaphore chapter gives the rule (a grant performed by the
+       cycle the end is seen is delivered, one selected from then on is
+       dropped). The unit testbench takes a grant that the unit may
+       already have decided at the end as optional and accepts it once
+       or not at all, and the top-level checker accepts a ``GNT_OK``
+       up to four cycles after the end, or at any time after a stall of
+       the grant channel. Neither checks the cycle at which grants stop,
+       nor that a grant performed before the end is never dropped.
    * - The formal proofs are bounded, and the deep ones run in a
        narrowed environment.
      - Every task is a bounded check from reset, at 16 threads and 4

@@ -459,6 +459,31 @@ itself, and the tracker holds ``thr_running_i`` low from cycle *k* + 1 at
 the latest, so a message taken from then on finds the thread not
 running. The unit needs no other ordering with the tracker.
 
+Grants around an end
+~~~~~~~~~~~~~~~~~~~~
+
+For an end seen in cycle *k*, the cycle of the perform stage decides
+what becomes of a grant. A ``GNT_OK`` or owed error grant performed in
+*k* or earlier is already in the output buffer and leaves after the end,
+from *k* + 1 at the earliest. The buffer holds at most four grants, so
+with ``sem_gnt_ready_i`` high every such grant has left by *k* + 4, and
+a stalled channel holds them for as long as it stalls. A grant of the
+ended packet selected in *k* or later is dropped at the perform stage. A
+request taken in *k* - 1 or earlier that is still pending in *k* + 1 is
+cancelled without a grant, even if its append or join falls in that
+cycle, while a request of the ended packet taken in *k* or later is
+rejected with ``GNT_ERR_THREAD``. Error grants of rejected requests are
+never dropped, so these and any others still in the error grant buffer
+can leave well after the end. The thread no longer holds the semaphore
+of a ``GNT_OK`` grant that leaves after the end, because the unit frees
+it in *k* + 1 (*k* + 2 for a grant performed in *k*) and counts or logs
+it as above. The receiver must still take such a grant off the channel,
+and should drop every grant whose ``seq`` is not that of the packet that
+the thread runs at that moment, since the thread may already have been
+dispatched again. It must not use or release the semaphore of a dropped
+grant. A release from the ended packet is logged as ``ERR_SEM_STALE``
+and has no other effect.
+
 Unlink
 ~~~~~~
 
