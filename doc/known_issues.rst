@@ -27,9 +27,11 @@ Missed targets
        off the list, but the decision logic itself and the thread
        table's update have had no round of their own. The semaphore
        unlink's registered semaphore into the table's previous pointers
-       (``prev_q``, 32 endpoints, -0.7 ps) is the second, on the unlink
-       stage, which had two rounds (the unlink pick, then the node check
-       moved to the read cycle). The other paths of the
+       (``prev_q``, -0.7 ps) was the second. A third round on the unlink
+       stage (the entry checked through the one-hot semaphore) gave that
+       path 825.7 ps in a full synthesis of the ingress build, where the
+       thread table was the only failing group, at -29.5 ps, with no
+       change to the tracker. The other paths of the
        previous synthesis pass: the APB inputs into the counters and the
        error log (address decoded and the direction captured in the
        setup phase, the log's pop registered), the semaphore join and

@@ -507,6 +507,13 @@ head of a free semaphore at the latest. Unlinking node
 *u* is the tail). An unlink whose node was dropped at the head in the
 meantime is discarded.
 
+The unlink stage registers the node's thread and semaphore both in
+binary and one-hot. The table reads the node's pointers through the
+one-hot thread, and checks the entry's parity, head and tail through the
+one-hot semaphore, with the head and tail compared on every entry ahead
+of the select. No decode lies between these registers and the pointer
+writes.
+
 A thread that ended can be dispatched again and make a new request
 before its old node is unlinked. The new request then goes to
 ``READY`` and joins once the node is free, so the new request never meets
@@ -1208,3 +1215,73 @@ positions, were merged back into one flop by synthesis, and the
 rewritten masking gave 294.5 ps on the head register while a log
 register fed from the table fell to 74.8 ps. The full synthesis was
 not rerun after this round.
+
+A fifth round took on the unlink. In the full synthesis of the ingress
+build on the RTL above, the table's previous pointers (``prev_q``)
+missed by 0.7 ps from the unlink's semaphore register, whose decode
+(fan-out 29, then 23) selected the entry for the unlink's parity check
+and its head and tail compares. The table now takes these through the
+one-hot copy of the semaphore, which the unlink stage already registered
+from the same value, as described under Unlink. The assertion
+``UnlinkSemHot`` checks in every cycle that the copy equals the decode
+of the binary register. No register was added, and since the copy
+always equals the decode, the unit behaves the same in every cycle. The
+table gives the slow corner, in the unit alone and in the full
+synthesis of the ingress build. The path figures were reported from the
+same runs as the summaries, for paths that start at the unlink's
+semaphore register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Figure
+     - Before
+     - After
+     - Join moved out
+   * - Unlink semaphore register into ``prev_q``, unit alone
+     - 397.1 ps
+     - 1,050.7 ps
+     - 1,085.8 ps
+   * - Unlink semaphore register into ``prev_q``, full synthesis
+     - -0.7 ps
+     - 825.7 ps
+     - not run
+   * - Release check register from the input port (untouched), unit
+       alone
+     - over 316.6 ps
+     - -3.7 ps
+     - 303.2 ps
+   * - Release check register from the input port (untouched), full
+       synthesis
+     - 45.3 ps
+     - 97.0 ps
+     - not run
+   * - Worst slack of the unit alone
+     - 137.6 ps
+     - -3.7 ps
+     - 167.0 ps
+   * - Cells of the unit alone
+     - 103,202
+     - 103,984
+     - 104,502
+   * - Flops of the unit alone
+     - 15,450
+     - 15,450
+     - 15,450
+   * - Area of the unit alone
+     - 15,538 um2
+     - 15,579 um2
+     - 15,599 um2
+
+In the unit alone the worst path after the round is the untouched
+release check, which starts at the input port with the full input
+budget of 624 ps and reads the thread state of the message's thread. In
+the full synthesis the same path has 97.0 ps, and it is the only
+semaphore endpoint among the 500 worst (the last of which has
+132.4 ps). The worst path of that full synthesis lies in the tracker's
+thread table, at -29.5 ps against -8.8 ps before, with no change to the
+tracker. The last column is the unit alone after the join moved into a
+module of its own, with the same registers. There the worst path runs
+from the join picker into the pending states, and the release check
+has 303.2 ps, a swing of 307 ps on logic that neither change touched.
