@@ -27,9 +27,11 @@ Missed targets
        off the list, but the decision logic itself and the thread
        table's update have had no round of their own. The semaphore
        unlink's registered semaphore into the table's previous pointers
-       (``prev_q``, 32 endpoints, -0.7 ps) is the second, on the unlink
-       stage, which had two rounds (the unlink pick, then the node check
-       moved to the read cycle). The other paths of the
+       (``prev_q``, -0.7 ps) was the second. A third round on the unlink
+       stage (the entry checked through the one-hot semaphore) gave that
+       path 825.7 ps in a full synthesis of the ingress build, where the
+       thread table was the only failing group, at -29.5 ps, with no
+       change to the tracker. The other paths of the
        previous synthesis pass: the APB inputs into the counters and the
        error log (address decoded and the direction captured in the
        setup phase, the log's pop registered), the semaphore join and
@@ -86,6 +88,16 @@ Verification not yet done
        semaphore is counted from the semaphore checker's pending
        requests and can be one longer than the design's queue for a
        few cycles after a request joins or before its grant is shown.
+   * - The cycles in which a grant still leaves after its thread's end
+       are not checked exactly.
+     - The semaphore chapter gives the rule (a grant performed by the
+       cycle the end is seen is delivered, one selected from then on is
+       dropped). The unit testbench takes a grant that the unit may
+       already have decided at the end as optional and accepts it once
+       or not at all, and the top-level checker accepts a ``GNT_OK``
+       up to four cycles after the end, or at any time after a stall of
+       the grant channel. Neither checks the cycle at which grants stop,
+       nor that a grant performed before the end is never dropped.
    * - The formal proofs are bounded, and the deep ones run in a
        narrowed environment.
      - Every task is a bounded check from reset, at 16 threads and 4
@@ -290,11 +302,10 @@ Verification not yet done
        waits for the flush. ``rel_parity_pair`` takes either, as long as
        the drop carries the head's descriptor. Every round so far gave
        a timeout drop.
-   * - Two modules are past the guideline of about 600 lines of logic.
+   * - One module is past the guideline of about 600 lines of logic.
      - ``adc_trk_rel.sv`` has 736 lines that are neither blank nor
-       comments and ``adc_sem.sv`` 615, after the timing rounds added a
-       grouped pick and registered copies to the release engine and the
-       semaphore unit. Neither was split again.
+       comments, after the timing rounds added a grouped pick and
+       registered copies to the release engine. It was not split again.
    * - The semaphore log's completion count assumes the owner written by
        the grant.
      - To keep the count off the table's late path, the semaphore granted
