@@ -2484,66 +2484,186 @@ module tb_trk;
     check_quiet(1'b1);
   endtask
 
-  // Insertions behind heads that wait for or carry their retry. Younger packets of other
-  // domains re-tag into the domains of the filler heads, which are older, so every one of them
-  // goes to the inserter while the heads compete for the slot. A run of expiries keeps a
-  // waiting retry in its register for several cycles.
+  // Insertions into the domain of a waiting retry, counted at the retry's pick, query and
+  // commit stage, and insertions that land ahead of the retried head
   int unsigned seen_insert_at_pick;
   int unsigned seen_insert_at_query;
   int unsigned seen_insert_at_commit;
+  int unsigned seen_insert_ahead;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_rel.insert_written_i.valid) begin
-      if (u_dut.u_rel.retry_valid_q &&
-          ((u_dut.u_rel.written_mask & u_dut.u_rel.retry_onehot_q) != '0)) begin
-        seen_insert_at_pick++;
-      end
-      if (u_dut.u_rel.a_q.valid && u_dut.u_rel.a_retry_q &&
-          (u_dut.u_rel.a_q.domain == u_dut.u_rel.insert_written_i.domain)) begin
-        seen_insert_at_query++;
-      end
-      if (u_dut.u_rel.c_q.cand.valid && u_dut.u_rel.c_q.retry &&
-          (u_dut.u_rel.c_q.cand.domain == u_dut.u_rel.insert_written_i.domain)) begin
-        seen_insert_at_commit++;
+      bit      at_pick;
+      bit      at_query;
+      bit      at_commit;
+      thread_t old_head;
+      at_pick = u_dut.u_rel.retry_valid_q &&
+          ((u_dut.u_rel.written_mask & u_dut.u_rel.retry_onehot_q) != '0);
+      at_query = u_dut.u_rel.a_q.valid && u_dut.u_rel.a_retry_q &&
+          (u_dut.u_rel.a_q.domain == u_dut.u_rel.insert_written_i.domain);
+      at_commit = u_dut.u_rel.c_q.cand.valid && u_dut.u_rel.c_q.retry &&
+          (u_dut.u_rel.c_q.cand.domain == u_dut.u_rel.insert_written_i.domain);
+      if (at_pick) seen_insert_at_pick++;
+      if (at_query) seen_insert_at_query++;
+      if (at_commit) seen_insert_at_commit++;
+      old_head = u_dut.insert_event.old_head;
+      if (u_dut.insert_event.valid && !u_dut.insert_event.has_pred &&
+          u_dut.insert_event.has_old_head &&
+          ((at_pick && u_dut.u_rel.retry_onehot_q[old_head]) ||
+           (at_query && (u_dut.u_rel.a_q.thread == old_head)) ||
+           (at_commit && (u_dut.u_rel.c_q.cand.thread == old_head)))) begin
+        seen_insert_ahead++;
       end
     end
   end
 
-  task automatic test_retry_insert();
+  // Random mix. Younger packets of other domains re-tag into the domains of the filler heads,
+  // which are older, so every one of them goes to the inserter while the heads compete for the
+  // slot. A run of expiries keeps a waiting retry in its register for several cycles.
+  task automatic retry_insert_mix(int round);
     int unsigned movers[FILL_HEADS / 2];
     int unsigned expiring[6];
+    int start;
+    for (int i = 0; i < FILL_HEADS; i++) dispatch(DOMAIN_W'(1810 + i), fill[i]);
+    for (int i = 0; i < FILL_HEADS / 2; i++) dispatch(DOMAIN_W'(1900 + i), movers[i]);
+    for (int i = 0; i < 6; i++) dispatch(DOMAIN_W'(1950 + i), expiring[i]);
+    start = cycle + 2;
+    for (int i = 0; i < FILL_HEADS; i++) complete_at(fill[i], start);
+    for (int i = 0; i < FILL_HEADS / 2; i++) begin
+      retag_at(movers[i], DOMAIN_W'(1810 + 2 * i + round % 2), start + round / 2 + i / 2);
+    end
+    for (int i = 0; i < 6; i++) begin
+      push_expiry(packets[expiring[i]].thread, expiring[i], start + 4 + round / 2 + i);
+    end
+    drain(1'b1);
+    for (int i = 0; i < FILL_HEADS / 2; i++) begin
+      check(packets[movers[i]].released &&
+            (packets[fill[2*i+round%2]].rel_cycle < packets[movers[i]].rel_cycle), $sformatf(
+            "round %0d: re-tag %0d released ahead of the older head", round, i));
+    end
+    check_fill_bound(8, $sformatf("round %0d", round));
+  endtask
+
+  // Directed case. Head H of domain B finishes behind a running G, and a packet Y of another
+  // domain, younger than H and behind a running packet, is done with a re-tag to B. Y keeps H
+  // from being chained when G leaves, so H is picked from the mask alone, in the cycle after
+  // G's commit, and would commit two cycles later. A younger X re-tags from its own domain into
+  // B, finds H older in B and commits directly in that cycle, so that H loses. H waits for its
+  // retry while X is inserted behind it two cycles later, at the retry's query (stage 0). A
+  // lone head Z that commits directly a cycle before X moves the insertion to the retry's
+  // commit (stage 1), and expiries of lone heads applied in the cycles after X's commit keep
+  // the retry at its pick (stage 2).
+  localparam int unsigned DIRECTED_ROUNDS = 12;
+  localparam int unsigned DIRECTED_STAGES = 3;
+
+  int unsigned directed_reached[DIRECTED_STAGES];
+
+  function automatic string stage_name(int unsigned stage);
+    case (stage)
+      0: return "query";
+      1: return "commit";
+      default: return "pick";
+    endcase
+  endfunction
+
+  function automatic int unsigned stage_count(int unsigned stage);
+    case (stage)
+      0: return seen_insert_at_query;
+      1: return seen_insert_at_commit;
+      default: return seen_insert_at_pick;
+    endcase
+  endfunction
+
+  task automatic retry_insert_directed(int round);
+    int unsigned g;
+    int unsigned h;
+    int unsigned x;
+    int unsigned y;
+    int unsigned y_head;
+    int unsigned z;
+    int unsigned expiring[3];
+    int unsigned older[$];
+    int unsigned younger[$];
+    int unsigned stage;
+    int unsigned counts[DIRECTED_STAGES];
+    int lose;
+    domain_t base;
+    stage = round % DIRECTED_STAGES;
+    base = DOMAIN_W'(between(0, NUM_DOMAINS - 8));
+    for (int k = 0; k < DIRECTED_STAGES; k++) counts[k] = stage_count(k);
+
+    // B holds G, H and running packets older and younger than X
+    dispatch(base, g);
+    dispatch(base, h);
+    repeat (between(0, 2)) begin
+      int unsigned seq;
+      dispatch(base, seq);
+      older.push_back(seq);
+    end
+    dispatch(base + DOMAIN_W'(1), x);
+    repeat (between(0, 2)) begin
+      int unsigned seq;
+      dispatch(base, seq);
+      younger.push_back(seq);
+    end
+    dispatch(base + DOMAIN_W'(2), y_head);
+    dispatch(base + DOMAIN_W'(2), y);
+    dispatch(base + DOMAIN_W'(3), z);
+    for (int i = 0; i < 3; i++) dispatch(base + DOMAIN_W'(4 + i), expiring[i]);
+
+    complete_at(h, cycle + 2);
+    retag_at(y, base, cycle + 2 + between(0, 3));
+    run_cycles(between(8, 16));
+
+    // G's handshake, its C1 and commit, then H's pick, query and lost commit
+    lose = cycle + 8 + 5;
+    complete_at(g, lose - 5);
+    if (stage == 1) begin
+      complete_at(z, lose - 2);
+      retag_at(x, base, lose - 1);
+    end else begin
+      retag_at(x, base, lose - 2);
+    end
+    if (stage == 2) begin
+      for (int i = 0; i < 3; i++) push_expiry(packets[expiring[i]].thread, expiring[i], lose + i);
+    end
+    run_cycles(40);
+    if (stage_count(stage) != counts[stage]) directed_reached[stage]++;
+    check(stage_count(stage) != counts[stage], $sformatf(
+          "directed round %0d: the insertion did not meet the retry at its %s", round,
+          stage_name(stage)));
+
+    if (stage != 1) complete_at(z, cycle + 2);
+    if (stage != 2) foreach (expiring[i]) complete_at(expiring[i], cycle + 2 + i);
+    foreach (older[i]) complete_at(older[i], cycle + 2 + between(0, 6));
+    foreach (younger[i]) complete_at(younger[i], cycle + 2 + between(0, 6));
+    complete_at(y_head, cycle + 2 + between(0, 6));
+    drain(1'b1);
+    check(packets[x].released && (packets[h].rel_cycle < packets[x].rel_cycle), $sformatf(
+          "directed round %0d: re-tag released ahead of the older head", round));
+    check(packets[h].released && (packets[h].rel_cycle - packets[g].rel_cycle <=
+          int'(HEAD_BOUND) + 8), $sformatf(
+          "directed round %0d: head released %0d cycles after its predecessor", round,
+          packets[h].rel_cycle - packets[g].rel_cycle));
+  endtask
+
+  task automatic test_retry_insert();
     seen_insert_at_pick = 0;
     seen_insert_at_query = 0;
     seen_insert_at_commit = 0;
+    seen_insert_ahead = 0;
+    directed_reached = '{default: 0};
     reset_dut(1'b0);
-    for (int round = 0; round < 16; round++) begin
-      int start;
-      for (int i = 0; i < FILL_HEADS; i++) dispatch(DOMAIN_W'(1810 + i), fill[i]);
-      for (int i = 0; i < FILL_HEADS / 2; i++) dispatch(DOMAIN_W'(1900 + i), movers[i]);
-      for (int i = 0; i < 6; i++) dispatch(DOMAIN_W'(1950 + i), expiring[i]);
-      start = cycle + 2;
-      for (int i = 0; i < FILL_HEADS; i++) complete_at(fill[i], start);
-      for (int i = 0; i < FILL_HEADS / 2; i++) begin
-        retag_at(movers[i], DOMAIN_W'(1810 + 2 * i + round % 2), start + round / 2 + i / 2);
-      end
-      for (int i = 0; i < 6; i++) begin
-        push_expiry(packets[expiring[i]].thread, expiring[i], start + 4 + round / 2 + i);
-      end
-      drain(1'b1);
-      for (int i = 0; i < FILL_HEADS / 2; i++) begin
-        check(packets[movers[i]].released &&
-              (packets[fill[2*i+round%2]].rel_cycle < packets[movers[i]].rel_cycle), $sformatf(
-              "round %0d: re-tag %0d released ahead of the older head", round, i));
-      end
-      check_fill_bound(8, $sformatf("round %0d", round));
-    end
+    for (int round = 0; round < 16; round++) retry_insert_mix(round);
+    for (int round = 0; round < DIRECTED_ROUNDS; round++) retry_insert_directed(round);
     $display("tb_trk: retry_insert: insertions at the retry pick %0d, query %0d, commit %0d",
              seen_insert_at_pick, seen_insert_at_query, seen_insert_at_commit);
-    // At the reduced size this stimulus does not reach the case, so it is judged at full size
-    if (NUM_THREADS >= 128) begin
-      check(seen_insert_at_pick + seen_insert_at_query + seen_insert_at_commit != 0,
-            "no insertion met a retry");
-    end
+    $display("tb_trk: retry_insert: %s %0d, commit %0d, pick %0d, of %0d each",
+             "directed rounds reaching the query", directed_reached[0], directed_reached[1],
+             directed_reached[2], DIRECTED_ROUNDS / DIRECTED_STAGES);
+    $display("tb_trk: retry_insert: insertions ahead of the retried head %0d", seen_insert_ahead);
+    check(seen_insert_at_pick + seen_insert_at_query + seen_insert_at_commit != 0,
+          "no insertion met a retry");
     check_quiet(1'b1);
   endtask
 
