@@ -135,17 +135,21 @@ Verification not yet done
        the bound of the tracker chapter rests on simulation and on the
        bounded formal tasks.
    * - An insertion into the domain of a waiting retry is reached only
-       at full size, and only behind the retried head.
-     - ``tb_trk retry_insert`` re-tags younger packets into the domains
-       of competing heads while a run of expiries keeps retries waiting.
-       In the full-size runs made, one to three insertions a run met a
-       retry, in its pick, query or commit cycle, except the egress run
-       with seed 5, which met none (Failing tests). At the reduced size
-       none met a retry in 16 rounds, so the test checks that it reached
-       the case only at full size.
-       An insertion that lands ahead of the retried head needs an older
-       packet of the domain to leave between the re-tag's query and its
-       insertion, and no test aims at it.
+       behind the retried head.
+     - ``tb_trk retry_insert`` aims one insertion in every directed
+       round at a retry's pick, query or commit, at both sizes, and the
+       runs made with seeds 1 to 10 reached the aimed stage in every
+       round. Each of these insertions lands behind the retried head.
+       One that lands ahead of it would need a re-tag X older than the
+       retried head H whose query finds an older packet of the domain,
+       which sits ahead of H in the list. H becomes the head only after
+       that packet has left, and X is done by then, so H's query finds X
+       pending and holds H back. H therefore cannot pass its query, lose
+       the slot and wait for a retry while X waits for its insertion. We
+       take from this that the case cannot occur under the rules of the
+       tracker chapter, but no formal task checks the argument. The test
+       counts such insertions and reports the count, which was zero in
+       every run made.
    * - ``HeadProgress`` does not count while any flush runs.
      - The bound leaves flushes out, so a hang that keeps a flush from
        ending is seen only by the testbenches' watchdogs and drain

@@ -159,7 +159,13 @@ units and get the most tests.
        example of the specification, a flow moved under load, random
        re-tags with hangs), ``chain_limit``, ``parity_head``,
        ``parity_domain``, ``parity_context``, ``turn`` (turn and passed
-       flags against the model after random skips), ``reset_traffic``.
+       flags against the model after random skips), ``reset_traffic``,
+       ``retry_insert`` (a random mix of re-tags behind heads that
+       compete for the slot, then directed rounds in which a re-tag
+       commits in the cycle an older head of its target would commit,
+       so that the head loses and the insertion is written at the
+       retry's pick, query or commit, each round checked to reach its
+       stage).
    * - ``tb_sem``
      - ``accept`` (closed channels, then a stale request in the first
        cycle), ``unordered_fifo``, ``ordered_turn`` (dispatch order
