@@ -56,12 +56,6 @@ so that they run in every CI run without failing it.
 
    * - Test
      - Reason
-   * - ``tb_trk retry_insert`` (egress, seed 5)
-     - The test checks at full size that an insertion was written into
-       the domain of a waiting retry. With this seed none was, while
-       the ingress and egress runs of ``tb_trk all`` reached one to
-       three. The order checks of the test pass. See also Verification
-       not yet done.
    * - ``apb_setup_hold`` (ingress, egress)
      - The test holds the setup phase of a transfer for more than one
        cycle and expects the access to complete without a wait state.
