@@ -45,8 +45,11 @@ Sub-modules
        successor copies of their threads, the pointer of the round-robin
        pick, and the loading of the direct registers.
    * - ``adc_trk_rel``
-     - Release engine: shared path with its round-robin pick and retry,
-       chaining, expiry pairing, RAM reads.
+     - Release engine: queries of the candidates, shared-path commit
+       register, chaining, expiry pairing, RAM reads.
+   * - ``adc_trk_pick``
+     - Loading of the shared path: expiry, flush step, the grouped
+       round-robin pick of the releasable mask and its retry.
    * - ``adc_trk_commit``
      - Commit of the release engine: choice of the slot, release
        contents, list update, parking, output skid buffer.
@@ -542,7 +545,7 @@ formed. The copy is one cycle old, and the only successor it can miss
 is one linked behind a tail candidate in the previous cycle. Such a
 successor is still running and could not chain anyway. An insertion is
 the other event that changes a successor, and it drops every candidate
-of its domain. Assertions in ``adc_trk_rel`` check in simulation that a
+of its domain. Assertions in ``adc_trk_cand`` check in simulation that a
 copy marked valid matches the table and that a missed successor is
 running, so the chain decisions are the same as with a direct read of
 the table.
@@ -561,9 +564,10 @@ thread. The candidate registers and both kinds of copies sit in their
 own module (``adc_trk_cand``), which also loads the direct registers.
 The retry register keeps its thread one-hot as well.
 
-The round-robin pick of the mask is built for depth. The thread table
-is split into groups of 16 threads (``PICK_GROUP``), and each group
-picks its own lowest request and selects that entry's candidate fields
+The round-robin pick of the mask (``adc_trk_pick``) is built for
+depth. The thread table is split into groups of 16 threads
+(``PICK_GROUP``), and each group picks its own lowest request and
+selects that entry's candidate fields
 while the choice among the groups is still settling. A group looks only
 at its requests above the pointer if it has any, and at all of them
 otherwise. The first group with a request above the pointer therefore

@@ -4,7 +4,8 @@
 // query answered and its RAM data read in the cycle before it commits. One slot commits
 // per cycle, and an expired head takes its finished successor along in the same slot. A
 // mask candidate that loses the slot is picked again at once and then goes first. The
-// choice of the slot and the release itself are made in adc_trk_commit.
+// shared path is loaded in adc_trk_pick, and the choice of the slot and the release itself
+// are made in adc_trk_commit.
 module adc_trk_rel
   import adc_pkg::*;
   import adc_trk_pkg::*;
@@ -284,267 +285,49 @@ module adc_trk_rel
   end
 
   // Shared path: expiry, then flush, then the round-robin pick of the mask
-  thread_mask_t busy_mask;
-  thread_mask_t pick_request;
-  thread_mask_t retry_request;
-  thread_mask_t pick_grant;
-  logic         pick_any;
-  logic         pick_take;
-  logic         expiry_take;
-  logic         flush_take;
-  logic         a_leave;
-  logic         a_grant;
-  logic         retry_hold;
-  logic         a_needs_record  [2];
-  logic         a_needs_context;
-  cand_t        pick_cand;
+  logic direct_valid[2];
+  logic expire_heads_next;
+  logic a_leave;
+  logic a_grant;
+  logic a_needs_record[2];
+  logic a_needs_context;
 
-  always_comb begin
-    busy_mask = '0;
-    for (int port = 0; port < 2; port++) begin
-      if (direct_q[port].cand.valid) busy_mask = busy_mask | direct_onehot_q[port];
-    end
-    if (chain_q.cand.valid) busy_mask = busy_mask | chain_onehot_q;
-    if (a_q.valid) busy_mask = busy_mask | a_onehot_q;
-    busy_mask = busy_mask | slow_busy_q;
-  end
+  assign direct_valid[0]   = direct_q[0].cand.valid;
+  assign direct_valid[1]   = direct_q[1].cand.valid;
+  assign expire_heads_next = heads_next(slot_next, slot_next_sel, expire_i.thread);
 
-  assign pick_request = releasable & ~busy_mask;
-
-  // Round-robin pick in groups of PICK_GROUP threads. Every group picks its own lowest request
-  // and selects that candidate's fields, while the choice among the groups is still being
-  // made. A group takes its requests above the pointer if it has any, and all of them
-  // otherwise. The first group with a request above the pointer then holds the lowest such
-  // request of the whole mask, and without one every group holds its plain lowest request, so
-  // the choice is the same as that of adc_rr_arb. While a retry waits, the only request is
-  // its thread, and the pointer stays.
-  localparam int unsigned PICK_GROUP = (NUM_THREADS < 16) ? NUM_THREADS : 16;
-  localparam int unsigned PICK_GROUPS = NUM_THREADS / PICK_GROUP;
-
-  typedef logic [PICK_GROUP-1:0] group_mask_t;
-  typedef logic [PICK_GROUPS-1:0] group_set_t;
-
-  function automatic group_mask_t lowest_in_group(group_mask_t vec);
-    group_mask_t below;
-    below = vec;
-    for (int shift = 1; shift < int'(PICK_GROUP); shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return vec & ~(below << 1);
-  endfunction
-
-  function automatic group_set_t lowest_group(group_set_t vec);
-    group_set_t below;
-    below = vec;
-    for (int shift = 1; shift < int'(PICK_GROUPS); shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return vec & ~(below << 1);
-  endfunction
-
-  function automatic group_mask_t above_in_group(group_mask_t vec);
-    group_mask_t acc;
-    acc = vec;
-    for (int shift = 1; shift < int'(PICK_GROUP); shift = shift * 2) begin
-      acc = acc | (acc << shift);
-    end
-    return acc << 1;
-  endfunction
-
-  function automatic group_set_t above_group(group_set_t vec);
-    group_set_t acc;
-    acc = vec;
-    for (int shift = 1; shift < int'(PICK_GROUPS); shift = shift * 2) begin
-      acc = acc | (acc << shift);
-    end
-    return acc << 1;
-  endfunction
-
-  thread_mask_t masked_request;
-  thread_mask_t local_grant;
-  thread_mask_t local_request_all;
-  group_set_t   group_plain;
-  group_set_t   group_masked;
-  group_set_t   group_retry;
-  group_set_t   group_request;
-  group_set_t   group_grant;
-  group_set_t   group_written;
-  logic         any_masked;
-  cand_t        group_cand        [PICK_GROUPS];
-
-  assign masked_request = pick_request & pick_above_q;
-  assign retry_request  = pick_request & retry_onehot_q;
-
-  // Lowest request of each group
-  always_comb begin
-    for (int g = 0; g < PICK_GROUPS; g++) begin
-      group_mask_t plain;
-      group_mask_t masked;
-      group_mask_t retry;
-      group_mask_t local_request;
-      plain           = pick_request[g*PICK_GROUP+:PICK_GROUP];
-      masked          = masked_request[g*PICK_GROUP+:PICK_GROUP];
-      retry           = retry_request[g*PICK_GROUP+:PICK_GROUP];
-      group_plain[g]  = plain != '0;
-      group_masked[g] = masked != '0;
-      group_retry[g]  = retry != '0;
-      if (retry_valid_q) begin
-        local_request = retry;
-      end else if (group_masked[g]) begin
-        local_request = masked;
-      end else begin
-        local_request = plain;
-      end
-      local_request_all[g*PICK_GROUP+:PICK_GROUP] = local_request;
-      local_grant[g*PICK_GROUP+:PICK_GROUP] = lowest_in_group(local_request);
-    end
-  end
-
-  // An insertion written now drops a new shared-path candidate of its domain. For the pick,
-  // every entry is compared with the written domain beforehand and the grant selects the
-  // result, so that the compare does not wait for the picked domain.
-  thread_mask_t written_mask;
-  logic         pick_written;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      written_mask[t] = table_i[t].domain == insert_written_i.domain;
-    end
-  end
-
-  // Candidate of each group
-  always_comb begin
-    for (int g = 0; g < PICK_GROUPS; g++) begin
-      group_cand[g]    = '0;
-      group_written[g] = 1'b0;
-      for (int k = 0; k < PICK_GROUP; k++) begin
-        thread_t t;
-        t = thread_t'(g * PICK_GROUP + k);
-        if (local_grant[t]) begin
-          group_cand[g]    = group_cand[g] | cand_of(table_i[t], t);
-          group_written[g] = group_written[g] | written_mask[t];
-        end
-      end
-    end
-  end
-
-  // Choice among the groups
-  assign any_masked = group_masked != '0;
-  assign group_request = retry_valid_q ? group_retry : (any_masked ? group_masked : group_plain);
-  assign group_grant = lowest_group(group_request);
-  assign pick_any = group_request != '0;
-
-  always_comb begin
-    pick_cand = '0;
-    for (int g = 0; g < PICK_GROUPS; g++) begin
-      if (group_grant[g]) pick_cand = pick_cand | group_cand[g];
-    end
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      pick_grant[t] = group_grant[t/PICK_GROUP] && local_grant[t];
-    end
-    pick_written = insert_written_i.valid && ((group_grant & group_written) != '0);
-  end
-
-  // Pointer, moved past a normal pick. It is built from the group and local grants, so that it
-  // needs no prefix over all threads.
-  thread_mask_t pick_later;
-
-  always_comb begin
-    group_set_t later_group;
-    later_group = above_group(group_request);
-    for (int g = 0; g < PICK_GROUPS; g++) begin
-      if (later_group[g]) begin
-        pick_later[g*PICK_GROUP+:PICK_GROUP] = '1;
-      end else if (group_grant[g]) begin
-        pick_later[g*PICK_GROUP+:PICK_GROUP] =
-            above_in_group(local_request_all[g*PICK_GROUP+:PICK_GROUP]);
-      end else begin
-        pick_later[g*PICK_GROUP+:PICK_GROUP] = '0;
-      end
-    end
-  end
-
-  assign pick_above_d = (pick_take && !retry_valid_q) ? pick_later : pick_above_q;
-
-`ifndef SYNTHESIS
-  // The plain arbiter is kept in simulation as the reference of the grouped pick.
-  thread_mask_t rr_grant;
-
-  adc_rr_arb #(
-      .N(NUM_THREADS)
-  ) u_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (pick_request),
-      .accept_i(pick_take && !retry_valid_q),
-      .grant_o (rr_grant)
+  adc_trk_pick u_pick (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .table_i            (table_i),
+      .releasable_i       (releasable),
+      .direct_valid_i     (direct_valid),
+      .direct_onehot_i    (direct_onehot_q),
+      .chain_valid_i      (chain_q.cand.valid),
+      .chain_onehot_i     (chain_onehot_q),
+      .slow_busy_i        (slow_busy_q),
+      .expire_i           (expire_i),
+      .expire_heads_next_i(expire_heads_next),
+      .flush_offer_i      (flush_offer_i),
+      .insert_written_i   (insert_written_i),
+      .pick_i             (a_q),
+      .pick_onehot_i      (a_onehot_q),
+      .pick_above_i       (pick_above_q),
+      .retry_valid_i      (retry_valid_q),
+      .retry_onehot_i     (retry_onehot_q),
+      .slow_lost_i        (slow_lost),
+      .slow_onehot_i      (slow_onehot_q),
+      .pick_o             (a_d),
+      .pick_onehot_o      (a_onehot_d),
+      .pick_retry_o       (a_retry_d),
+      .pick_above_o       (pick_above_d),
+      .retry_valid_o      (retry_valid_d),
+      .retry_onehot_o     (retry_onehot_d)
   );
 
-  `ADC_ASSERT(PickMatchesArbiter, pick_grant == (retry_valid_q ? retry_request : rr_grant))
-  `ADC_ASSERT(PickPointerMatchesArbiter, pick_above_q == u_pick.above_q)
-`endif
-
-  function automatic logic written_into(hold_t written, domain_t domain);
-    return written.valid && (written.domain == domain);
-  endfunction
-
-  assign expiry_take = expire_i.valid && (table_i[expire_i.thread].head || heads_next(
-      slot_next, slot_next_sel, expire_i.thread
-  ));
+  // A shared-path candidate that another commit takes away in this cycle is dropped on its
+  // way into the next register.
   assign a_leave = leaves(source, source_thread, unlink_o[1], insert_written_i, a_q);
-  // The shared path never waits, because its RAM read goes ahead of the chain. A candidate
-  // that another commit takes away in this cycle is dropped on its way into the next register.
-  assign flush_take = !expire_i.valid && flush_offer_i.valid && !busy_mask[flush_offer_i.thread];
-  assign pick_take = !expire_i.valid && !flush_take && pick_any;
-
-  always_comb begin
-    a_d       = a_q;
-    a_d.valid = 1'b0;
-    a_retry_d = 1'b0;
-    if (expiry_take) begin
-      a_d        = cand_of(table_i[expire_i.thread], expire_i.thread);
-      a_d.synth  = 1'b1;
-      a_d.retag  = 1'b0;
-      a_d.expiry = 1'b1;
-      if (written_into(insert_written_i, table_i[expire_i.thread].domain)) begin
-        a_d.valid = 1'b0;
-      end
-    end else if (flush_take) begin
-      a_d       = cand_of(table_i[flush_offer_i.thread], flush_offer_i.thread);
-      a_d.synth = table_i[flush_offer_i.thread].state != THR_DONE;
-      a_d.retag = 1'b0;
-      a_d.flush = 1'b1;
-      if (written_into(insert_written_i, table_i[flush_offer_i.thread].domain)) begin
-        a_d.valid = 1'b0;
-      end
-    end else if (pick_take) begin
-      a_d       = pick_cand;
-      a_retry_d = retry_valid_q;
-      if (pick_written) a_d.valid = 1'b0;
-    end
-  end
-
-  // Retry of a mask candidate that could commit and lost the slot. It is picked in the next
-  // cycle without an expiry or a flush step, or cleared then if its thread is not releasable.
-  // A loss while a retry waits can only come from a full skid, and is not kept.
-  assign retry_hold = retry_valid_q && (expire_i.valid || flush_take);
-  assign retry_valid_d = slow_lost || retry_hold;
-  assign retry_onehot_d = retry_valid_q ? retry_onehot_q : slow_onehot_q;
-
-  // The shared-path thread is also kept one-hot for the busy mask and its table lookup, so
-  // that neither waits for a decoder of a_q.thread.
-  always_comb begin
-    a_onehot_d = a_onehot_q;
-    if (expiry_take) begin
-      a_onehot_d = '0;
-      a_onehot_d[expire_i.thread] = 1'b1;
-    end else if (flush_take) begin
-      a_onehot_d = '0;
-      a_onehot_d[flush_offer_i.thread] = 1'b1;
-    end else if (pick_take) begin
-      a_onehot_d = pick_grant;
-    end
-  end
 
   // Successor paired with an expired head
   // Only some fields of this entry are read here.
@@ -880,7 +663,6 @@ module adc_trk_rel
   `ADC_NEVER(
       ChainReadCollision,
       (chain_record && a_needs_record[chain_next[THREAD_W-1]]) || (chain_context && a_needs_context))
-  `ADC_COVER(CoverRetryPick, pick_take && retry_valid_q)
   `ADC_COVER(CoverChainGivesWay,
              predicted_valid && (chain_next_done || chain_next_quar) && chain_next_collide)
   `ADC_COVER(CoverChainFromDirect, chain_found && (predicted_source == SRC_DIRECT0))

@@ -2296,14 +2296,14 @@ module tb_trk;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.u_rel.pick_take && u_dut.u_rel.retry_valid_q) seen_retry_pick++;
+      if (u_dut.u_rel.u_pick.pick_take && u_dut.u_rel.retry_valid_q) seen_retry_pick++;
       if (u_dut.u_rel.slow_lost && u_dut.u_rel.skid_busy) seen_skid_loss++;
       if (u_dut.u_rel.c_q.cand.valid && u_dut.u_rel.u_commit.slow_to_ins &&
           !u_dut.u_rel.insert_ready_i) begin
         seen_insert_refused++;
       end
       if (u_dut.u_rel.retry_valid_q && u_dut.u_rel.expire_i.valid) seen_retry_expiry++;
-      if (u_dut.u_rel.retry_valid_q && u_dut.u_rel.flush_take) seen_retry_flush++;
+      if (u_dut.u_rel.retry_valid_q && u_dut.u_rel.u_pick.flush_take) seen_retry_flush++;
     end
   end
 
@@ -2495,7 +2495,7 @@ module tb_trk;
   always @(posedge clk) begin
     if (rst_n && u_dut.u_rel.insert_written_i.valid) begin
       if (u_dut.u_rel.retry_valid_q &&
-          ((u_dut.u_rel.written_mask & u_dut.u_rel.retry_onehot_q) != '0)) begin
+          ((u_dut.u_rel.u_pick.written_mask & u_dut.u_rel.retry_onehot_q) != '0)) begin
         seen_insert_at_pick++;
       end
       if (u_dut.u_rel.a_q.valid && u_dut.u_rel.a_retry_q &&

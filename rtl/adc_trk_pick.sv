@@ -1,0 +1,318 @@
+// Shared-path pick of the release engine. In every cycle the shared-path register takes an
+// applied expiry, else the flush step's offer, else a round-robin pick of the releasable
+// heads that no candidate register holds. A mask candidate that lost the slot waits in the
+// retry register and is then the only request of the pick, which leaves the pointer alone.
+module adc_trk_pick
+  import adc_pkg::*;
+  import adc_trk_pkg::*;
+(
+    input logic         clk_i,
+    input logic         rst_ni,
+    input entry_t       table_i     [NUM_THREADS],
+    input thread_mask_t releasable_i,
+
+    // Threads held by the other candidate registers
+    input logic         direct_valid_i [2],
+    input thread_mask_t direct_onehot_i[2],
+    input logic         chain_valid_i,
+    input thread_mask_t chain_onehot_i,
+    input thread_mask_t slow_busy_i,
+
+    // Expiry, flush and insertion of this cycle
+    input thread_ref_t expire_i,
+    input logic        expire_heads_next_i,
+    input thread_ref_t flush_offer_i,
+    input hold_t       insert_written_i,
+
+    // Shared-path register, pick pointer and retry register, and their next state
+    input  cand_t        pick_i,
+    input  thread_mask_t pick_onehot_i,
+    input  thread_mask_t pick_above_i,
+    input  logic         retry_valid_i,
+    input  thread_mask_t retry_onehot_i,
+    input  logic         slow_lost_i,
+    input  thread_mask_t slow_onehot_i,
+    output cand_t        pick_o,
+    output thread_mask_t pick_onehot_o,
+    output logic         pick_retry_o,
+    output thread_mask_t pick_above_o,
+    output logic         retry_valid_o,
+    output thread_mask_t retry_onehot_o
+);
+
+  `include "adc_assert.svh"
+
+  function automatic cand_t cand_of(entry_t entry, thread_t thread);
+    cand_t cand;
+    cand.valid        = 1'b1;
+    cand.thread       = thread;
+    cand.domain       = entry.domain;
+    cand.stamp        = entry.stamp;
+    cand.cls          = entry.cls;
+    cand.retag        = entry_pending(entry);
+    cand.retag_domain = entry.retag_domain;
+    cand.synth        = entry.state == THR_QUAR;
+    cand.flush        = 1'b0;
+    cand.expiry       = 1'b0;
+    return cand;
+  endfunction
+
+  // Busy threads and requests
+  thread_mask_t busy_mask;
+  thread_mask_t pick_request;
+  thread_mask_t retry_request;
+  thread_mask_t pick_grant;
+  logic         pick_any;
+  logic         pick_take;
+  logic         expiry_take;
+  logic         flush_take;
+  logic         retry_hold;
+  cand_t        pick_cand;
+
+  always_comb begin
+    busy_mask = '0;
+    for (int port = 0; port < 2; port++) begin
+      if (direct_valid_i[port]) busy_mask = busy_mask | direct_onehot_i[port];
+    end
+    if (chain_valid_i) busy_mask = busy_mask | chain_onehot_i;
+    if (pick_i.valid) busy_mask = busy_mask | pick_onehot_i;
+    busy_mask = busy_mask | slow_busy_i;
+  end
+
+  assign pick_request = releasable_i & ~busy_mask;
+
+  // Round-robin pick in groups of PICK_GROUP threads. Every group picks its own lowest request
+  // and selects that candidate's fields, while the choice among the groups is still being
+  // made. A group takes its requests above the pointer if it has any, and all of them
+  // otherwise. The first group with a request above the pointer then holds the lowest such
+  // request of the whole mask, and without one every group holds its plain lowest request, so
+  // the choice is the same as that of adc_rr_arb. While a retry waits, the only request is
+  // its thread, and the pointer stays.
+  localparam int unsigned PICK_GROUP = (NUM_THREADS < 16) ? NUM_THREADS : 16;
+  localparam int unsigned PICK_GROUPS = NUM_THREADS / PICK_GROUP;
+
+  typedef logic [PICK_GROUP-1:0] group_mask_t;
+  typedef logic [PICK_GROUPS-1:0] group_set_t;
+
+  function automatic group_mask_t lowest_in_group(group_mask_t vec);
+    group_mask_t below;
+    below = vec;
+    for (int shift = 1; shift < int'(PICK_GROUP); shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return vec & ~(below << 1);
+  endfunction
+
+  function automatic group_set_t lowest_group(group_set_t vec);
+    group_set_t below;
+    below = vec;
+    for (int shift = 1; shift < int'(PICK_GROUPS); shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return vec & ~(below << 1);
+  endfunction
+
+  function automatic group_mask_t above_in_group(group_mask_t vec);
+    group_mask_t acc;
+    acc = vec;
+    for (int shift = 1; shift < int'(PICK_GROUP); shift = shift * 2) begin
+      acc = acc | (acc << shift);
+    end
+    return acc << 1;
+  endfunction
+
+  function automatic group_set_t above_group(group_set_t vec);
+    group_set_t acc;
+    acc = vec;
+    for (int shift = 1; shift < int'(PICK_GROUPS); shift = shift * 2) begin
+      acc = acc | (acc << shift);
+    end
+    return acc << 1;
+  endfunction
+
+  thread_mask_t masked_request;
+  thread_mask_t local_grant;
+  thread_mask_t local_request_all;
+  group_set_t   group_plain;
+  group_set_t   group_masked;
+  group_set_t   group_retry;
+  group_set_t   group_request;
+  group_set_t   group_grant;
+  group_set_t   group_written;
+  logic         any_masked;
+  cand_t        group_cand        [PICK_GROUPS];
+
+  assign masked_request = pick_request & pick_above_i;
+  assign retry_request  = pick_request & retry_onehot_i;
+
+  // Lowest request of each group
+  always_comb begin
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      group_mask_t plain;
+      group_mask_t masked;
+      group_mask_t retry;
+      group_mask_t local_request;
+      plain           = pick_request[g*PICK_GROUP+:PICK_GROUP];
+      masked          = masked_request[g*PICK_GROUP+:PICK_GROUP];
+      retry           = retry_request[g*PICK_GROUP+:PICK_GROUP];
+      group_plain[g]  = plain != '0;
+      group_masked[g] = masked != '0;
+      group_retry[g]  = retry != '0;
+      if (retry_valid_i) begin
+        local_request = retry;
+      end else if (group_masked[g]) begin
+        local_request = masked;
+      end else begin
+        local_request = plain;
+      end
+      local_request_all[g*PICK_GROUP+:PICK_GROUP] = local_request;
+      local_grant[g*PICK_GROUP+:PICK_GROUP] = lowest_in_group(local_request);
+    end
+  end
+
+  // An insertion written now drops a new shared-path candidate of its domain. For the pick,
+  // every entry is compared with the written domain beforehand and the grant selects the
+  // result, so that the compare does not wait for the picked domain.
+  thread_mask_t written_mask;
+  logic         pick_written;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      written_mask[t] = table_i[t].domain == insert_written_i.domain;
+    end
+  end
+
+  // Candidate of each group
+  always_comb begin
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      group_cand[g]    = '0;
+      group_written[g] = 1'b0;
+      for (int k = 0; k < PICK_GROUP; k++) begin
+        thread_t t;
+        t = thread_t'(g * PICK_GROUP + k);
+        if (local_grant[t]) begin
+          group_cand[g]    = group_cand[g] | cand_of(table_i[t], t);
+          group_written[g] = group_written[g] | written_mask[t];
+        end
+      end
+    end
+  end
+
+  // Choice among the groups
+  assign any_masked = group_masked != '0;
+  assign group_request = retry_valid_i ? group_retry : (any_masked ? group_masked : group_plain);
+  assign group_grant = lowest_group(group_request);
+  assign pick_any = group_request != '0;
+
+  always_comb begin
+    pick_cand = '0;
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      if (group_grant[g]) pick_cand = pick_cand | group_cand[g];
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      pick_grant[t] = group_grant[t/PICK_GROUP] && local_grant[t];
+    end
+    pick_written = insert_written_i.valid && ((group_grant & group_written) != '0);
+  end
+
+  // Pointer, moved past a normal pick. It is built from the group and local grants, so that it
+  // needs no prefix over all threads.
+  thread_mask_t pick_later;
+
+  always_comb begin
+    group_set_t later_group;
+    later_group = above_group(group_request);
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      if (later_group[g]) begin
+        pick_later[g*PICK_GROUP+:PICK_GROUP] = '1;
+      end else if (group_grant[g]) begin
+        pick_later[g*PICK_GROUP+:PICK_GROUP] =
+            above_in_group(local_request_all[g*PICK_GROUP+:PICK_GROUP]);
+      end else begin
+        pick_later[g*PICK_GROUP+:PICK_GROUP] = '0;
+      end
+    end
+  end
+
+  assign pick_above_o = (pick_take && !retry_valid_i) ? pick_later : pick_above_i;
+
+`ifndef SYNTHESIS
+  // The plain arbiter is kept in simulation as the reference of the grouped pick.
+  thread_mask_t rr_grant;
+
+  adc_rr_arb #(
+      .N(NUM_THREADS)
+  ) u_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (pick_request),
+      .accept_i(pick_take && !retry_valid_i),
+      .grant_o (rr_grant)
+  );
+
+  `ADC_ASSERT(PickMatchesArbiter, pick_grant == (retry_valid_i ? retry_request : rr_grant))
+  `ADC_ASSERT(PickPointerMatchesArbiter, pick_above_i == u_arb.above_q)
+`endif
+
+  // Expiry, then flush, then the pick of the mask
+  function automatic logic written_into(hold_t written, domain_t domain);
+    return written.valid && (written.domain == domain);
+  endfunction
+
+  assign expiry_take = expire_i.valid && (table_i[expire_i.thread].head || expire_heads_next_i);
+  // The shared path never waits, because its RAM read goes ahead of the chain.
+  assign flush_take  = !expire_i.valid && flush_offer_i.valid && !busy_mask[flush_offer_i.thread];
+  assign pick_take   = !expire_i.valid && !flush_take && pick_any;
+
+  always_comb begin
+    pick_o       = pick_i;
+    pick_o.valid = 1'b0;
+    pick_retry_o = 1'b0;
+    if (expiry_take) begin
+      pick_o        = cand_of(table_i[expire_i.thread], expire_i.thread);
+      pick_o.synth  = 1'b1;
+      pick_o.retag  = 1'b0;
+      pick_o.expiry = 1'b1;
+      if (written_into(insert_written_i, table_i[expire_i.thread].domain)) begin
+        pick_o.valid = 1'b0;
+      end
+    end else if (flush_take) begin
+      pick_o       = cand_of(table_i[flush_offer_i.thread], flush_offer_i.thread);
+      pick_o.synth = table_i[flush_offer_i.thread].state != THR_DONE;
+      pick_o.retag = 1'b0;
+      pick_o.flush = 1'b1;
+      if (written_into(insert_written_i, table_i[flush_offer_i.thread].domain)) begin
+        pick_o.valid = 1'b0;
+      end
+    end else if (pick_take) begin
+      pick_o       = pick_cand;
+      pick_retry_o = retry_valid_i;
+      if (pick_written) pick_o.valid = 1'b0;
+    end
+  end
+
+  // Retry of a mask candidate that could commit and lost the slot. It is picked in the next
+  // cycle without an expiry or a flush step, or cleared then if its thread is not releasable.
+  // A loss while a retry waits can only come from a full skid, and is not kept.
+  assign retry_hold = retry_valid_i && (expire_i.valid || flush_take);
+  assign retry_valid_o = slow_lost_i || retry_hold;
+  assign retry_onehot_o = retry_valid_i ? retry_onehot_i : slow_onehot_i;
+
+  // The shared-path thread is also kept one-hot for the busy mask and its table lookup, so
+  // that neither waits for a decoder of the binary thread.
+  always_comb begin
+    pick_onehot_o = pick_onehot_i;
+    if (expiry_take) begin
+      pick_onehot_o = '0;
+      pick_onehot_o[expire_i.thread] = 1'b1;
+    end else if (flush_take) begin
+      pick_onehot_o = '0;
+      pick_onehot_o[flush_offer_i.thread] = 1'b1;
+    end else if (pick_take) begin
+      pick_onehot_o = pick_grant;
+    end
+  end
+
+  `ADC_COVER(CoverRetryPick, pick_take && retry_valid_i)
+
+endmodule
