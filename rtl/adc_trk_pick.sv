@@ -215,8 +215,8 @@ module adc_trk_pick
     pick_written = insert_written_i.valid && ((group_grant & group_written) != '0);
   end
 
-  // Pointer, moved past a normal pick. It is built from the group and local grants, so that it
-  // needs no prefix over all threads.
+  // Pointer, moved past a normal pick. It is built from the group requests and the requests
+  // within the picked group, so that it needs no prefix over all threads.
   thread_mask_t pick_later;
 
   always_comb begin
