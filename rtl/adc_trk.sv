@@ -111,10 +111,12 @@ module adc_trk
 
   // Release engine
   unlink_t                           unlink           [          2];
-  thread_ref_t                       head_move;
+  thread_mask_t                      unlink_mask;
+  thread_mask_t                      retag_clear;
+  thread_mask_t                      head_mask;
   thread_ref_t                       revoke;
   thread_ref_t                       revoke_apply;
-  thread_ref_t                       retire           [          2];
+  thread_mask_t                      retire_mask;
   thread_mask_t                      park;
   logic                              unpark;
   thread_end_t                       revoke_end;
@@ -359,9 +361,11 @@ module adc_trk
       .context_rdata_i   (context_t'(context_rdata)),
       .context_perr_i    (context_perr),
       .unlink_o          (unlink),
-      .head_o            (head_move),
+      .unlink_mask_o     (unlink_mask),
+      .retag_clear_o     (retag_clear),
+      .head_mask_o       (head_mask),
       .revoke_o          (revoke),
-      .retire_o          (retire),
+      .retire_mask_o     (retire_mask),
       .park_o            (park),
       .unpark_o          (unpark),
       .rel_valid_o       (rel_valid_o),
@@ -428,26 +432,27 @@ module adc_trk
   );
 
   adc_trk_tab u_tab (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .link_i      (link_event),
-      .cmp_i       (cmp_event),
-      .cmp_accept_i(cmp_accept),
-      .cmp_late_i  (cmp_late),
-      .expire_i    (expire_apply),
-      .pass_i      (pass_event),
-      .qrel_i      (qrel_event),
-      .unlink_i    (unlink),
-      .head_i      (head_move),
-      .revoke_i    (revoke_apply),
-      .retire_i    (retire),
-      .insert_i    (insert_event),
-      .turn_set_i  (turn_set),
-      .turn_taken_i(turn_taken),
-      .park_i      (park),
-      .unpark_i    (unpark),
-      .table_o     (table_q),
-      .free_set_o  (free_set_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .link_i       (link_event),
+      .cmp_i        (cmp_event),
+      .cmp_accept_i (cmp_accept),
+      .cmp_late_i   (cmp_late),
+      .expire_i     (expire_apply),
+      .pass_i       (pass_event),
+      .qrel_i       (qrel_event),
+      .unlink_i     (unlink_mask),
+      .retag_clear_i(retag_clear),
+      .head_i       (head_mask),
+      .revoke_i     (revoke_apply),
+      .retire_i     (retire_mask),
+      .insert_i     (insert_event),
+      .turn_set_i   (turn_set),
+      .turn_taken_i (turn_taken),
+      .park_i       (park),
+      .unpark_i     (unpark),
+      .table_o      (table_q),
+      .free_set_o   (free_set_o)
   );
 
   // Thread ends and error events

@@ -58,9 +58,14 @@ module adc_trk_commit
     output unlink_t      unlink_o[2],
     output thread_ref_t  head_o,
     output thread_ref_t  revoke_o,
-    output thread_ref_t  retire_o[2],
     output thread_mask_t park_o,
     output logic         unpark_o,
+
+    // The same updates as one bit per thread
+    output thread_mask_t unlink_mask_o,
+    output thread_mask_t retag_clear_o,
+    output thread_mask_t head_mask_o,
+    output thread_mask_t retire_mask_o,
 
     // Flush
     output thread_ref_t flush_done_o,
@@ -343,9 +348,93 @@ module adc_trk_commit
   assign insert_stamp_o = win.stamp;
 
   assign retag_count_o = fire && win.retag && !win.flush;
-  assign unpark_o = (fire && win.retag && !to_ins && !win.flush) || (flush_fire && entry_pending(
-      slow_entry
-  )) || insert_done_i;
+
+  // Table updates as thread masks. The thread and the successor of every source are decoded
+  // from flops and the table before the source is known, so that behind the source choice,
+  // which waits for the record parity, each thread needs only an AND-OR of its own bits. The
+  // order of the sources is that of slot_next_o.
+  thread_mask_t       source_onehot[5];
+  thread_mask_t       next_onehot  [5];
+  logic               source_to_ins[5];
+  logic               source_unpark[5];
+  thread_mask_t       skid_onehot  [2];
+  logic         [4:0] slot_sel;
+  logic               pair_sel;
+
+  always_comb begin
+    logic direct_to_insert[2];
+    logic direct_unpark   [2];
+    logic slow_unpark;
+    for (int port = 0; port < 2; port++) begin
+      direct_to_insert[port] = direct_i[port].cand.retag && direct_i[port].older &&
+          !direct_i[port].cand.flush;
+      direct_unpark[port] = direct_i[port].cand.retag && !direct_to_insert[port] &&
+          !direct_i[port].cand.flush;
+    end
+    slow_unpark = (slow_i.cand.retag && !slow_to_ins && !slow_i.cand.flush) ||
+        (slow_i.cand.flush && entry_pending(slow_entry));
+    source_onehot = '{
+        slow_onehot_i,
+        slow_onehot_i,
+        chain_onehot_i,
+        direct_onehot_i[0],
+        direct_onehot_i[1]
+    };
+    source_to_ins = '{slow_to_ins, slow_to_ins, 1'b0, direct_to_insert[0], direct_to_insert[1]};
+    source_unpark = '{
+        slow_unpark,
+        slow_unpark,
+        chain_i.cand.retag && !chain_i.cand.flush,
+        direct_unpark[0],
+        direct_unpark[1]
+    };
+    for (int k = 0; k < 5; k++) begin
+      next_onehot[k] = slot_next_o[k].valid ? thread_onehot(slot_next_o[k].thread) : '0;
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      skid_onehot[slot] = thread_onehot(skid_thread_q[slot]);
+    end
+  end
+
+  assign slot_sel = slot_next_sel_o;
+  assign pair_sel = slot_sel[1] && slow_i.cand.expiry;
+
+  // Late AND-OR per thread. The threads taken by each source are formed once and shared by
+  // the unlink, the re-tag flag and the retirement, so that a source select drives only one
+  // gate per thread for these and one for the head.
+  always_comb begin
+    logic         [3:0] source_sel;
+    thread_mask_t       taken       [4];
+    thread_mask_t       pair_taken;
+    thread_mask_t       released;
+    thread_mask_t       skid_retire;
+    logic               slot_unpark;
+    source_sel = {
+      source == SRC_DIRECT1, source == SRC_DIRECT0, source == SRC_CHAIN, source == SRC_SLOW
+    };
+    pair_taken = pair_sel ? pair_onehot_i : '0;
+    unlink_mask_o = pair_taken;
+    released = (pair_sel && !source_to_ins[1]) ? pair_onehot_i : '0;
+    slot_unpark = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      taken[k] = {NUM_THREADS{source_sel[k]}} & source_onehot[k+1];
+      unlink_mask_o = unlink_mask_o | taken[k];
+      if (!source_to_ins[k+1]) released = released | taken[k];
+      slot_unpark = slot_unpark || (source_sel[k] && source_unpark[k+1]);
+    end
+    retag_clear_o = released | pair_taken;
+    head_mask_o   = '0;
+    for (int k = 0; k < 5; k++) begin
+      head_mask_o = head_mask_o | ({NUM_THREADS{slot_sel[k]}} & next_onehot[k]);
+    end
+    skid_retire = '0;
+    if (skid_valid_q[0]) begin
+      skid_retire = skid_onehot[0] | (skid_valid_q[1] ? skid_onehot[1] : '0);
+    end
+    retire_mask_o = '0;
+    if (rel_ready_i) retire_mask_o = skid_busy ? skid_retire : released;
+    unpark_o = slot_unpark || insert_done_i;
+  end
 
   // Held-back heads are parked unless a pending re-tag went away since their query
   always_comb begin
@@ -396,11 +485,14 @@ module adc_trk_commit
 
   assign handshake = rel_valid_o[0] && rel_ready_i;
 
+  // The release handed over, for the checks of the masks
+  thread_ref_t retire[2];
+
   always_comb begin
     for (int slot = 0; slot < 2; slot++) begin
-      retire_o[slot].valid = handshake && rel_valid_o[slot];
-      retire_o[slot].thread = skid_busy ? skid_thread_q[slot] : ((slot == 0) ? win.thread :
-                                                                              slow_i.pair_thread);
+      retire[slot].valid = handshake && rel_valid_o[slot];
+      retire[slot].thread = skid_busy ? skid_thread_q[slot] : ((slot == 0) ? win.thread :
+                                                                            slow_i.pair_thread);
     end
   end
 
@@ -497,5 +589,38 @@ module adc_trk_commit
   `ADC_COVER(CoverAheadOfChain, slow_ahead && chain_ok && !slow_i.retry)
   `ADC_COVER(CoverSkid, rel_fire[0] && !rel_ready_i)
   `ADC_COVER(CoverInsert, to_ins)
+
+  // Every mask equals the decode of the thread it stands for
+  function automatic thread_mask_t ref_onehot(logic valid, thread_t thread);
+    return valid ? thread_onehot(thread) : '0;
+  endfunction
+
+  thread_mask_t unlink_decoded;
+  thread_mask_t retag_clear_decoded;
+  thread_mask_t retire_decoded;
+  logic         unpark_by_winner;
+
+  always_comb begin
+    unlink_decoded = '0;
+    retag_clear_decoded = '0;
+    retire_decoded = '0;
+    for (int slot = 0; slot < 2; slot++) begin
+      unlink_decoded = unlink_decoded | ref_onehot(unlink_o[slot].valid, unlink_o[slot].thread);
+      retag_clear_decoded = retag_clear_decoded |
+          ref_onehot(unlink_o[slot].valid && !unlink_o[slot].keep_retag, unlink_o[slot].thread);
+      retire_decoded = retire_decoded | ref_onehot(retire[slot].valid, retire[slot].thread);
+    end
+  end
+
+  always_comb begin
+    unpark_by_winner = (fire && win.retag && !to_ins && !win.flush) || insert_done_i;
+    if (flush_fire && entry_pending(slow_entry)) unpark_by_winner = 1'b1;
+  end
+
+  `ADC_ASSERT(UnlinkMask, unlink_mask_o == unlink_decoded)
+  `ADC_ASSERT(RetagClearMask, retag_clear_o == retag_clear_decoded)
+  `ADC_ASSERT(HeadMask, head_mask_o == ref_onehot(head_o.valid, head_o.thread))
+  `ADC_ASSERT(RetireMask, retire_mask_o == retire_decoded)
+  `ADC_ASSERT(UnparkBySource, unpark_o == unpark_by_winner)
 
 endmodule

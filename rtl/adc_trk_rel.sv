@@ -53,10 +53,12 @@ module adc_trk_rel
     input  logic                         context_perr_i,
 
     // Thread table updates
-    output unlink_t      unlink_o[2],
-    output thread_ref_t  head_o,
+    output unlink_t      unlink_o     [2],
+    output thread_mask_t unlink_mask_o,
+    output thread_mask_t retag_clear_o,
+    output thread_mask_t head_mask_o,
     output thread_ref_t  revoke_o,
-    output thread_ref_t  retire_o[2],
+    output thread_mask_t retire_mask_o,
     output thread_mask_t park_o,
     output logic         unpark_o,
 
@@ -167,6 +169,7 @@ module adc_trk_rel
 
   thread_ref_t       slot_next     [5];
   logic        [4:0] slot_next_sel;
+  thread_ref_t       head_move;
 
   adc_trk_commit #(
       .BUILD(BUILD)
@@ -203,11 +206,14 @@ module adc_trk_rel
       .slot_next_o    (slot_next),
       .slot_next_sel_o(slot_next_sel),
       .unlink_o       (unlink_o),
-      .head_o         (head_o),
+      .head_o         (head_move),
       .revoke_o       (revoke_o),
-      .retire_o       (retire_o),
       .park_o         (park_o),
       .unpark_o       (unpark_o),
+      .unlink_mask_o  (unlink_mask_o),
+      .retag_clear_o  (retag_clear_o),
+      .head_mask_o    (head_mask_o),
+      .retire_mask_o  (retire_mask_o),
       .flush_done_o   (flush_done_o),
       .flush_next_o   (flush_next_o),
       .flush_req_o    (flush_req_o),
@@ -866,11 +872,11 @@ module adc_trk_rel
   );
 
   `ADC_ASSERT(HeadsNextDirect0, heads_next(slot_next, slot_next_sel, cmp_i[0].thread
-              ) == becomes_head(head_o, cmp_i[0].thread))
+              ) == becomes_head(head_move, cmp_i[0].thread))
   `ADC_ASSERT(HeadsNextDirect1, heads_next(slot_next, slot_next_sel, cmp_i[1].thread
-              ) == becomes_head(head_o, cmp_i[1].thread))
+              ) == becomes_head(head_move, cmp_i[1].thread))
   `ADC_ASSERT(HeadsNextExpiry, heads_next(slot_next, slot_next_sel, expire_i.thread
-              ) == becomes_head(head_o, expire_i.thread))
+              ) == becomes_head(head_move, expire_i.thread))
   `ADC_ASSERT(UnlinkedShared, unlinked(source, source_thread, a_q.thread
               ) == (unlink_o[0].valid && (unlink_o[0].thread == a_q.thread)))
   `ADC_ASSERT(UnlinkedDirect0, unlinked(source, source_thread, direct_q[0].cand.thread

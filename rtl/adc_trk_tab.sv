@@ -9,22 +9,23 @@ module adc_trk_tab
     input  logic          clk_i,
     input  logic          rst_ni,
     input  link_event_t   link_i,
-    input  cmp_event_t    cmp_i       [          2],
-    input  thread_mask_t  cmp_accept_i[          2],
-    input  thread_mask_t  cmp_late_i  [          2],
+    input  cmp_event_t    cmp_i        [          2],
+    input  thread_mask_t  cmp_accept_i [          2],
+    input  thread_mask_t  cmp_late_i   [          2],
     input  thread_ref_t   expire_i,
     input  thread_ref_t   pass_i,
     input  thread_ref_t   qrel_i,
-    input  unlink_t       unlink_i    [          2],
-    input  thread_ref_t   head_i,
+    input  thread_mask_t  unlink_i,
+    input  thread_mask_t  retag_clear_i,
+    input  thread_mask_t  head_i,
     input  thread_ref_t   revoke_i,
-    input  thread_ref_t   retire_i    [          2],
+    input  thread_mask_t  retire_i,
     input  insert_event_t insert_i,
     input  thread_ref_t   turn_set_i,
     input  thread_mask_t  turn_taken_i,
     input  thread_mask_t  park_i,
     input  logic          unpark_i,
-    output entry_t        table_o     [NUM_THREADS],
+    output entry_t        table_o      [NUM_THREADS],
     output thread_mask_t  free_set_o
 );
 
@@ -72,20 +73,19 @@ module adc_trk_tab
         entry.freed = 1'b1;
       end
 
-      // Commit of a release or a move to the inserter
-      for (int slot = 0; slot < 2; slot++) begin
-        if (unlink_i[slot].valid && (unlink_i[slot].thread == t)) begin
-          entry.linked = 1'b0;
-          entry.head   = 1'b0;
-          entry.tail   = 1'b0;
-          entry.turn   = 1'b0;
-          entry.parked = 1'b0;
-          if (!unlink_i[slot].keep_retag) begin
-            entry.retag = 1'b0;
-          end
-        end
+      // Commit of a release or a move to the inserter. Its events come as thread masks,
+      // because the commit decides them late in the cycle.
+      if (unlink_i[i]) begin
+        entry.linked = 1'b0;
+        entry.head   = 1'b0;
+        entry.tail   = 1'b0;
+        entry.turn   = 1'b0;
+        entry.parked = 1'b0;
       end
-      if (head_i.valid && (head_i.thread == t)) begin
+      if (retag_clear_i[i]) begin
+        entry.retag = 1'b0;
+      end
+      if (head_i[i]) begin
         entry.head = 1'b1;
         entry.turn = 1'b1;
       end
@@ -99,13 +99,11 @@ module adc_trk_tab
       end
 
       // Release handed over
-      for (int slot = 0; slot < 2; slot++) begin
-        if (retire_i[slot].valid && (retire_i[slot].thread == t)) begin
-          if (entry.state == THR_QUAR) begin
-            entry.dropped = 1'b1;
-          end else begin
-            entry.state = THR_FREE;
-          end
+      if (retire_i[i]) begin
+        if (entry.state == THR_QUAR) begin
+          entry.dropped = 1'b1;
+        end else begin
+          entry.state = THR_FREE;
         end
       end
       if ((entry.state == THR_QUAR) && entry.dropped && entry.freed) begin
