@@ -593,6 +593,24 @@ successors and with the thread of every candidate register before the
 source is known, and the source then only picks one compare result. Assertions check that both forms agree with
 ``head_o`` and ``unlink_o``.
 
+The commit's own table updates reach the thread table as one bit per
+thread rather than as thread numbers. These are the threads that leave
+their list, those whose re-tag flag is cleared with it, the new head,
+and the threads whose release is handed over. Every source's thread is
+already one-hot in a flop, and the successor of every source is decoded
+from the table before the source is known, so each mask is an AND-OR of
+the source selects with these vectors. The threads taken by each source
+are formed once and shared by the unlink, the re-tag flag and the
+retirement, so a select drives one gate per thread for these three and
+one for the head. Behind the source choice an entry only combines its
+own bits of the masks and updates its fields, with no compare of a
+thread number and no wide multiplexer. The thread references of the
+unlink and the head are still made for the domain table's link step, the
+flush and the assertions above. Assertions check in every cycle that
+each mask equals the decode of the thread reference it stands for, and
+that the unpark flag, which is also built from the source selects,
+equals its form from the winning candidate.
+
 The chain limit is applied at commit, not when the chain is formed.
 After 8 consecutive chained commits (``CHAIN_LIMIT``), each further
 chain candidate commits only if no direct candidate and no shared-path
