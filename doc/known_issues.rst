@@ -300,10 +300,6 @@ Verification not yet done
        waits for the flush. ``rel_parity_pair`` takes either, as long as
        the drop carries the head's descriptor. Every round so far gave
        a timeout drop.
-   * - One module is past the guideline of about 600 lines of logic.
-     - ``adc_trk_rel.sv`` has 736 lines that are neither blank nor
-       comments, after the timing rounds added a grouped pick and
-       registered copies to the release engine. It was not split again.
    * - The semaphore log's completion count assumes the owner written by
        the grant.
      - To keep the count off the table's late path, the semaphore granted

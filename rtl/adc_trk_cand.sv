@@ -1,6 +1,6 @@
 // Candidate registers of the release engine, each with a one-hot copy of its thread and a copy
 // of its thread's successor. The direct registers are loaded here from the completion ports,
-// and the other registers take the next state that adc_trk_rel computes. Assertions check the
+// and the other registers take the next state that adc_trk_rel and adc_trk_pick compute. Assertions check the
 // copies against the thread table. The pointer of the round-robin pick and the busy vector of
 // the shared-path commit register are kept here too.
 module adc_trk_cand

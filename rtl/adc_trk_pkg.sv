@@ -167,6 +167,7 @@ package adc_trk_pkg;
   function automatic logic entry_pending(entry_t entry);
     return (entry.state == THR_DONE) && entry.retag;
   endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Release engine candidates
@@ -192,6 +193,24 @@ package adc_trk_pkg;
     logic    flush;
     logic    expiry;
   } cand_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Candidate of a table entry, as the mask and the chain take it
+  function automatic cand_t cand_of(entry_t entry, thread_t thread);
+    cand_t cand;
+    cand.valid        = 1'b1;
+    cand.thread       = thread;
+    cand.domain       = entry.domain;
+    cand.stamp        = entry.stamp;
+    cand.cls          = entry.cls;
+    cand.retag        = entry_pending(entry);
+    cand.retag_domain = entry.retag_domain;
+    cand.synth        = entry.state == THR_QUAR;
+    cand.flush        = 1'b0;
+    cand.expiry       = 1'b0;
+    return cand;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     cand_t    cand;

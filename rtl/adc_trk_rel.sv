@@ -75,21 +75,6 @@ module adc_trk_rel
 
   `include "adc_assert.svh"
 
-  function automatic cand_t cand_of(entry_t entry, thread_t thread);
-    cand_t cand;
-    cand.valid        = 1'b1;
-    cand.thread       = thread;
-    cand.domain       = entry.domain;
-    cand.stamp        = entry.stamp;
-    cand.cls          = entry.cls;
-    cand.retag        = entry_pending(entry);
-    cand.retag_domain = entry.retag_domain;
-    cand.synth        = entry.state == THR_QUAR;
-    cand.flush        = 1'b0;
-    cand.expiry       = 1'b0;
-    return cand;
-  endfunction
-
   // Candidate registers (adc_trk_cand), their one-hot thread copies and successor copies
   direct_t      direct_q       [2];
   thread_mask_t direct_onehot_q[2];
