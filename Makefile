@@ -25,7 +25,7 @@ VL_RUN := {work}/obj/sim +TEST={test} +SEED={seed} +PACKETS={packets} \
 
 KNOWN_FAILS := dv/known_fails.txt
 
-.PHONY: all lint test coverage header-check test-one test-long elab model mutants formal pnr gate clean
+.PHONY: all lint test coverage header-check test-one test-long elab model mutants formal pnr gate lines clean
 
 all: lint test elab
 
@@ -120,6 +120,9 @@ gate: $(addprefix gate-,$(BUILDS))
 # Murphi models of the ordering protocol, outside CI
 model:
 	$(MAKE) -C formal/murphi
+
+lines:
+	python3 dv/line_counts.py
 
 clean:
 	rm -rf $(OUT)
