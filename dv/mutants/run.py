@@ -49,7 +49,8 @@ def run_job(args, name, row):
         shutil.copytree(os.path.join(args.out, "source", tree), os.path.join(folder, tree))
 
     # Plant the fault where the drawn text is. A line that has only moved is found again by
-    # its text, as long as that text occurs once in the file.
+    # its text, and where the text occurs several times, by the occurrence nearest the drawn
+    # line, as long as no other occurrence is as near.
     entry = test_entry(row["test"])
     moved = ""
     if row.get("new") is not None:
@@ -59,9 +60,11 @@ def run_job(args, name, row):
         number = int(row["line"])
         if number > len(lines) or lines[number - 1].strip() != row["old"]:
             same = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
-            if len(same) != 1:
+            nearest = sorted(same, key=lambda line: abs(line - number))
+            if not nearest or (len(nearest) > 1 and
+                               abs(nearest[0] - number) == abs(nearest[1] - number)):
                 return "gone", f"{row['file']}:{number} no longer reads as drawn"
-            number = same[0]
+            number = nearest[0]
             moved = f", line now {number}"
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"]
