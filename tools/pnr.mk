@@ -50,23 +50,39 @@ $(addprefix pnr-,$(BUILDS)): pnr-%: pnr-synth-%
 $(addprefix pnr-layout-,$(BUILDS)): pnr-layout-%:
 	$(call PNR_LAYOUT,$*)
 
-# Routed netlist against the RTL. The checker refuses inputs in its working folder, so they
-# lie one folder below it.
+# Routed netlist against the RTL, in two checks that chain: the synthesized netlist against the
+# routed one, register by register, then the RTL reference against the synthesized netlist with
+# the stage records as hints. The routed netlist alone against the RTL found no answer in an hour,
+# because the layout resizes, buffers and rebuilds logic that the stage records do not know.
+# The checker refuses inputs in its working folder, so they lie one folder below it.
+LEC_THREADS ?= 2
+LEC_BUDGET ?= 3600
+LEC_LIBS = $(shell printf "'%s', " $(SYNTH_LIBS_SLOW) | sed 's/, $$//')
+
+define LEC_JOB
+	@sed -e 's|@TOP@|$(SYNTH_TOP)|g' -e "s|@LIBS@|$(LEC_LIBS)|" -e 's|@THREADS@|$(LEC_THREADS)|' \
+	  -e 's|@BUDGET@|$(LEC_BUDGET)|' $(1) > $(2)/job.yaml
+	@echo "equivalence, $(3), log in $(2)"
+	@cd $(2) && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	  grep -v "search is at work" eqcheck.log | tail -2; \
+	  if [ $$status -ne 0 ]; then echo "$(3): not proved equal (exit $$status)" >&2; exit 1; fi
+endef
+
 $(addprefix lec-,$(BUILDS)): lec-%:
 	@test -f $(call PNR_RESULTS,$*)/6_final.v || { echo "no routed $* netlist, run make pnr-$*" >&2; exit 1; }
-	@rm -rf $(PNR_OUT)/$*/lec && mkdir -p $(PNR_OUT)/$*/lec/in
+	@test -d $(PNR_OUT)/$*/synth/stages || { echo "no $* stage records, run make pnr-synth-$*" >&2; exit 1; }
+	@rm -rf $(PNR_OUT)/$*/lec && mkdir -p $(PNR_OUT)/$*/lec/rtl/in $(PNR_OUT)/$*/lec/routed/in
 	@gatesyn ref --top $(SYNTH_TOP) -F $(PNR_REDUCED) -F rtl/adc_$*.f \
-	  -o $(PNR_OUT)/$*/lec/in/ref.v --findings $(PNR_OUT)/$*/lec/findings.txt \
-	  > $(PNR_OUT)/$*/lec/ref.log 2>&1 || { tail -20 $(PNR_OUT)/$*/lec/ref.log; exit 1; }
-	@cp $(call PNR_RESULTS,$*)/6_final.v $(PNR_OUT)/$*/lec/in/routed.v
-	@cp -r $(PNR_OUT)/$*/synth/stages $(PNR_OUT)/$*/lec/in/stages
-	@sed -e 's|@TOP@|$(SYNTH_TOP)|g' \
-	  -e "s|@LIBS@|$$(printf "'%s', " $(SYNTH_LIBS_SLOW) | sed 's/, $$//')|" \
-	  tools/lec.yaml > $(PNR_OUT)/$*/lec/job.yaml
-	@echo "equivalence of the routed $* netlist, log in $(PNR_OUT)/$*/lec"
-	@cd $(PNR_OUT)/$*/lec && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
-	  tail -5 eqcheck.log; \
-	  if [ $$status -ne 0 ]; then echo "lec-$*: not proved equal (exit $$status)" >&2; exit 1; fi
+	  -o $(PNR_OUT)/$*/lec/rtl/in/ref.v --findings $(PNR_OUT)/$*/lec/rtl/findings.txt \
+	  > $(PNR_OUT)/$*/lec/rtl/ref.log 2>&1 || { tail -20 $(PNR_OUT)/$*/lec/rtl/ref.log; exit 1; }
+	@cp $(PNR_OUT)/$*/synth/netlist.v $(PNR_OUT)/$*/lec/rtl/in/netlist.v
+	@cp -r $(PNR_OUT)/$*/synth/stages $(PNR_OUT)/$*/lec/rtl/in/stages
+	@cp $(PNR_OUT)/$*/synth/netlist.v $(PNR_OUT)/$*/lec/routed/in/netlist.v
+	@cp $(call PNR_RESULTS,$*)/6_final.v $(PNR_OUT)/$*/lec/routed/in/routed.v
+	@cmp -s $(PNR_OUT)/$*/synth/netlist.v $(call PNR_RESULTS,$*)/1_2_yosys.v \
+	  || { echo "the $* layout was not made from this netlist" >&2; exit 1; }
+	$(call LEC_JOB,tools/lec_routed.yaml,$(PNR_OUT)/$*/lec/routed,synthesized and routed $* netlists)
+	$(call LEC_JOB,tools/lec.yaml,$(PNR_OUT)/$*/lec/rtl,RTL and synthesized $* netlist)
 
 # Synthesized reduced netlist in the simulator: the X-start reset check, then one top-level test
 $(addprefix gate-,$(BUILDS)): gate-%:
