@@ -167,21 +167,27 @@ Verification not yet done
        request before the next one, and sequence numbers stay below 16
        and never go back. Without these the search did not reach depth
        8 in 10 minutes.
-   * - The routed netlists are not proved equal to the RTL.
-     - The job in ``tools/`` was run with a one-hour budget on the
-       routed ingress netlist and, as a trial, on the synthesized one.
-       Both ended with no answer (budget spent, exit code 2), which
-       counts as a failure. A second job on the routed ingress netlist,
-       which pairs the registers one to one (no ``mode`` line), also
-       ended with no answer after 48 minutes. The machine was shared
-       with the other members' jobs at a load of 35 to 70 on 8 cores.
-       The egress check (``make lec-egress``, before the RTL changes
-       above) ended with no answer after 45 minutes because the routed
-       reset synchronizer flop ``u_rst_sync.sync_q[1]`` has no partner
-       of its own in the reference, so the checker's rule against
-       unseen pulses on clears could not be judged. Turning that rule
-       off would hide glitches on the reset, so it was left on. A run
-       on an idle machine, or unit by unit, is the next step.
+   * - The routed netlists are proved equal to the RTL in two chained
+       checks, and the second makes a weaker claim than a register-by-
+       register proof.
+     - ``make lec-BUILD`` first proves the routed netlist equal to the
+       synthesized one with every register paired, then proves the
+       synthesized netlist against the RTL with the stage records of
+       synthesis as hints. One check of the routed netlist against the
+       RTL found no answer within an hour, because the layout rebuilds
+       cones of logic that the hints do not describe. The second check
+       lets registers differ from the RTL's (synthesis drops constant
+       bits and merges copies), so it shows that every start state of
+       the netlist acts as some start state of the RTL. It also runs
+       without the guard against pulses on clocks and clears, which
+       stopped at the reset synchronizer's last flop, and has the
+       netlist's clocks and clears proved plain instead (clocks through
+       buffers alone, clears from one input or synchronizer). A planted
+       gate fault in a copy of the routed netlist failed the first check
+       with 43 differing points. The same fault in a copy of the
+       synthesized netlist ended the second check with no answer after
+       about 31 minutes, which fails the target but names no differing
+       point.
    * - The layout covers the reduced configuration only.
      - The full design of about 440,000 cells is past the 40,000 cells
        at which the layout runs whole, so ``make pnr`` lays out
