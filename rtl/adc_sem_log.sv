@@ -198,12 +198,17 @@ module adc_sem_log
   // slot 1 in a cycle without a release or skip error, because the request path is too late to
   // decide on.
   logic       report_valid;
-  logic       report_parity;
-  sem_t       report_sem;
-  err_event_t report_event;
   logic       report_slot1;
+  err_event_t report_event;
   err_event_t err_d         [2];
   err_event_t err_q         [2];
+
+  // Whether a parity entry waits, kept as a register beside parity_log_q. The OR over the log was
+  // the head of the slow path into slot 1, so the choice between the two kinds now starts from
+  // these flags. The report select has one copy and the log update another, to split the load.
+  logic       parity_wait_q;
+  logic       parity_wait_d;
+  logic       parity_take_q;
 
   // Lowest set flag and its index, found by pairs from the leaves up
   function automatic logic [SEM_W:0] lowest_sem(logic [NUM_SEMS-1:0] flags);
@@ -248,18 +253,30 @@ module adc_sem_log
   assign clear_sem_o   = clear_first[SEM_W-1:0];
   assign clear_hot_o   = parity_fail_i & ~above_set(parity_fail_i);
 
-  logic [SEM_W:0] parity_first;
-  logic [SEM_W:0] revoke_first;
+  logic       [     SEM_W:0] parity_first;
+  logic       [     SEM_W:0] revoke_first;
+  logic       [NUM_SEMS-1:0] parity_hot;
+  logic       [NUM_SEMS-1:0] revoke_hot;
+  logic                      parity_rest;
+  err_event_t                parity_event;
+  err_event_t                revoke_event;
 
+  // Candidates of each kind, formed apart from the choice between them
   always_comb begin
     parity_first = lowest_sem(parity_log_q);
     revoke_first = lowest_sem(revoke_pend_q);
-    report_valid = parity_first[SEM_W] || revoke_first[SEM_W];
-    report_parity = parity_first[SEM_W];
-    report_sem = parity_first[SEM_W] ? parity_first[SEM_W-1:0] : revoke_first[SEM_W-1:0];
-    report_event = report_parity ? make_event(ERR_PARITY_SEM, '0, report_sem) :
-        make_event(ERR_SEM_REVOKE, revoke_thread_q[report_sem], report_sem);
-    report_slot1 = report_valid && !rel_event_i.valid;
+    parity_hot = parity_log_q & ~above_set(parity_log_q);
+    revoke_hot = revoke_pend_q & ~above_set(revoke_pend_q);
+    parity_rest = (parity_log_q & ~parity_hot) != '0;
+    parity_event = make_event(ERR_PARITY_SEM, '0, parity_first[SEM_W-1:0]);
+    revoke_event = make_event(ERR_SEM_REVOKE, revoke_thread_q[revoke_first[SEM_W-1:0]],
+                              revoke_first[SEM_W-1:0]);
+  end
+
+  always_comb begin
+    report_valid  = parity_wait_q || revoke_first[SEM_W];
+    report_event  = parity_wait_q ? parity_event : revoke_event;
+    report_slot1  = report_valid && !rel_event_i.valid;
     report_lost_o = report_valid && rel_event_i.valid;
   end
 
@@ -271,10 +288,10 @@ module adc_sem_log
     revoke_thread_d = revoke_thread_q;
     parity_log_d    = parity_log_q;
     if (report_slot1) begin
-      if (report_parity) begin
-        parity_log_d[report_sem] = 1'b0;
+      if (parity_take_q) begin
+        parity_log_d = parity_log_q & ~parity_hot;
       end else begin
-        revoke_pend_d[report_sem] = 1'b0;
+        revoke_pend_d = revoke_pend_q & ~revoke_hot;
       end
     end
     for (int s = 0; s < NUM_SEMS; s++) begin
@@ -292,6 +309,11 @@ module adc_sem_log
       parity_log_d[seq_fail_sem_q] = 1'b1;
     end
 
+    // Same as parity_log_d != 0. A report takes the lowest entry away, and the table's reset
+    // and a failed sequence number each add one.
+    parity_wait_d = ((report_slot1 && parity_take_q) ? parity_rest : parity_wait_q)
+        || clear_valid_o || seq_fail_q;
+
     auto_pend_d = auto_owed - AUTO_W'(auto_owed != '0);
   end
 
@@ -300,6 +322,8 @@ module adc_sem_log
       revoke_pend_q        <= '0;
       revoke_thread_q      <= '{default: '0};
       parity_log_q         <= '0;
+      parity_wait_q        <= 1'b0;
+      parity_take_q        <= 1'b0;
       auto_pend_q          <= '0;
       auto_add_q           <= '0;
       err_q                <= '{default: err_event_t'('0)};
@@ -308,6 +332,8 @@ module adc_sem_log
       revoke_pend_q        <= revoke_pend_d;
       revoke_thread_q      <= revoke_thread_d;
       parity_log_q         <= parity_log_d;
+      parity_wait_q        <= parity_wait_d;
+      parity_take_q        <= parity_wait_d;
       auto_pend_q          <= auto_pend_d;
       auto_add_q           <= auto_add;
       err_q                <= err_d;
@@ -324,6 +350,9 @@ module adc_sem_log
   assign late_owner_other = late_own_i && owned_i[late_sem_i] && !parity_fail_i[late_sem_i]
       && (owner_i[late_sem_i] != late_thread_i);
 
+  // Both copies against the OR they stand for
+  `ADC_ASSERT(ParityWaitCopy, parity_wait_q == parity_first[SEM_W])
+  `ADC_ASSERT(ParityTakeCopy, parity_take_q == parity_first[SEM_W])
   `ADC_NEVER(LateOwnerDiffers, late_owner_other)
   `ADC_NEVER(AutoCountOverflow,
              32'(auto_pend_q) + 32'(auto_add_q) + 32'(auto_add) >= (32'(1) << AUTO_W))
