@@ -615,6 +615,15 @@ entry goes out on slot 1 in a cycle without a release or skip error. If
 it has to wait, the release channel is held not ready for one cycle so
 that the entry gets through.
 
+Parity entries go before revoke entries, and within each kind the lowest
+semaphore goes first. Whether any parity entry waits is kept in a
+register of its own beside the per-semaphore flags and is computed from
+the same next state, so the choice between the two kinds does not wait
+for an OR over all the flags. The register has two copies, one for the
+choice of the entry and one for the update of the flags, and assertions
+check both against the flags. The parity and revoke entries are each
+formed on their own, and the register only picks one of the two.
+
 Parity
 ~~~~~~
 
