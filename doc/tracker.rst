@@ -146,6 +146,15 @@ flush) and the initialization counter. The write port is registered, so
 a write reaches the RAM one cycle after it is decided. This keeps the
 late link decision away from the macro's write pins.
 
+The link's write has no register of its own. A link that writes in L1
+is in L2 in the next cycle, so the port takes the address and the tail
+from the L2 registers whenever L2 holds a link of its bank. The port
+registers hold only the side or initialization write, which is decided
+from flops as if the link did not write, and L2 overrides it. The stall
+of L1, which comes from the table's read data late in the cycle, then
+only decides the load of the L2 registers and no longer reaches the
+write port's address and data.
+
 Record and context RAMs
 ~~~~~~~~~~~~~~~~~~~~~~~
 

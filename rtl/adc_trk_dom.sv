@@ -63,13 +63,19 @@ module adc_trk_dom
     end
   end
 
-  // Banks, with the write port registered
-  logic                     write_q     [2];
-  bank_addr_t               write_addr_q[2];
-  tail_entry_t              write_data_q[2];
-  logic                     bank_we     [2];
-  bank_addr_t               bank_waddr  [2];
-  tail_entry_t              bank_wdata  [2];
+  // Banks, with the write port registered. The link's write is carried by the L2 registers
+  // and the other writers' by their own, so that the stall only selects the L2 load.
+  logic                     write_en    [2];
+  bank_addr_t               write_addr  [2];
+  tail_entry_t              write_data  [2];
+  logic                     link_write  [2];
+  logic                     l2_write    [2];
+  logic                     other_we    [2];
+  bank_addr_t               other_addr  [2];
+  tail_entry_t              other_data  [2];
+  logic                     other_we_q  [2];
+  bank_addr_t               other_addr_q[2];
+  tail_entry_t              other_data_q[2];
   logic                     bank_re     [2];
   bank_addr_t               bank_raddr  [2];
   logic        [TAIL_W-1:0] bank_rdata  [2];
@@ -80,9 +86,9 @@ module adc_trk_dom
       .WIDTH(TAIL_W)
   ) u_even_ram (
       .clk_i        (clk_i),
-      .we_i         (write_q[0]),
-      .waddr_i      (write_addr_q[0]),
-      .wdata_i      (write_data_q[0]),
+      .we_i         (write_en[0]),
+      .waddr_i      (write_addr[0]),
+      .wdata_i      (write_data[0]),
       .re_i         (bank_re[0]),
       .raddr_i      (bank_raddr[0]),
       .rdata_o      (bank_rdata[0]),
@@ -94,9 +100,9 @@ module adc_trk_dom
       .WIDTH(TAIL_W)
   ) u_odd_ram (
       .clk_i        (clk_i),
-      .we_i         (write_q[1]),
-      .waddr_i      (write_addr_q[1]),
-      .wdata_i      (write_data_q[1]),
+      .we_i         (write_en[1]),
+      .waddr_i      (write_addr[1]),
+      .wdata_i      (write_data[1]),
       .re_i         (bank_re[1]),
       .raddr_i      (bank_raddr[1]),
       .rdata_o      (bank_rdata[1]),
@@ -174,7 +180,7 @@ module adc_trk_dom
   assign flight_domain  = l2_valid_q && (l2_q.domain == l1_q.domain);
 
   assign source_tail[0] = buf_entry_q;
-  assign source_tail[1] = write_data_q[l1_bank];
+  assign source_tail[1] = write_data[l1_bank];
   assign source_tail[2] = fwd_entry_q[l1_bank];
   assign source_tail[3] = tail_entry_t'(bank_rdata[l1_bank]);
 
@@ -193,7 +199,7 @@ module adc_trk_dom
     int unsigned source;
     if (buf_valid_q && (buf_domain_q == l1_q.domain)) begin
       source = 0;
-    end else if (write_q[l1_bank] && (write_addr_q[l1_bank] == l1_index)) begin
+    end else if (write_en[l1_bank] && (write_addr[l1_bank] == l1_index)) begin
       source = 1;
     end else if (fwd_valid_q[l1_bank] && (fwd_index_q[l1_bank] == l1_index)) begin
       source = 2;
@@ -273,33 +279,49 @@ module adc_trk_dom
   assign context_wdata_o.length = l2_q.length;
   assign context_wdata_o.handle = l2_q.handle;
 
-  // Bank ports
+  // Bank read ports
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       bank_re[b]    = 1'b0;
       bank_raddr[b] = l1_index;
-      bank_we[b]    = 1'b0;
-      bank_waddr[b] = l1_index;
-      bank_wdata[b] = '0;
-
       if (link_fire && (int'(link_i.domain[0]) == b)) begin
         bank_re[b]    = 1'b1;
         bank_raddr[b] = link_i.domain[DOMAIN_W-1:1];
       end else if (l1_stall && (int'(l1_bank) == b)) begin
         bank_re[b] = 1'b1;
       end
+    end
+  end
 
+  // Bank write ports. The link's write wins over the others and needs no register of its
+  // own, because L2 holds the same link in the next cycle. A buffer write of the linking
+  // domain is cancelled only when the link writes, so the other writers' decision does not
+  // wait for the stall. Without a write the address follows L1, as the RAM ignores it then.
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      link_write[b] = l1_fire && (int'(l1_bank) == b);
+      other_we[b]   = 1'b0;
+      other_addr[b] = l1_index;
+      other_data[b] = '0;
       if (init_writing) begin
-        bank_we[b]    = 1'b1;
-        bank_waddr[b] = init_count_q[BANK_AW-1:0];
-      end else if (l1_fire && (int'(l1_bank) == b)) begin
-        bank_we[b]          = 1'b1;
-        bank_wdata[b].valid = 1'b1;
-        bank_wdata[b].tail  = l1_q.thread;
-      end else if (buf_valid_q && !buf_cancel && (int'(buf_domain_q[0]) == b)) begin
-        bank_we[b]    = 1'b1;
-        bank_waddr[b] = buf_domain_q[DOMAIN_W-1:1];
-        bank_wdata[b] = buf_entry_q;
+        other_we[b]   = 1'b1;
+        other_addr[b] = init_count_q[BANK_AW-1:0];
+      end else if (buf_valid_q && (int'(buf_domain_q[0]) == b)) begin
+        other_we[b]   = 1'b1;
+        other_addr[b] = buf_domain_q[DOMAIN_W-1:1];
+        other_data[b] = buf_entry_q;
+      end
+
+      l2_write[b] = l2_valid_q && (int'(l2_q.domain[0]) == b);
+      write_en[b] = l2_write[b] || other_we_q[b];
+      if (l2_write[b]) begin
+        write_addr[b]       = l2_q.domain[DOMAIN_W-1:1];
+        write_data[b]       = '0;
+        write_data[b].valid = 1'b1;
+        write_data[b].tail  = l2_q.thread;
+      end else begin
+        write_addr[b] = other_addr_q[b];
+        write_data[b] = other_data_q[b];
       end
     end
   end
@@ -320,12 +342,12 @@ module adc_trk_dom
       buf_domain_q    <= '0;
       buf_entry_q     <= '0;
       for (int b = 0; b < 2; b++) begin
-        fwd_valid_q[b] <= 1'b0;
-        write_q[b] <= 1'b0;
-        write_addr_q[b] <= '0;
-        write_data_q[b] <= '0;
-        fwd_index_q[b] <= '0;
-        fwd_entry_q[b] <= '0;
+        fwd_valid_q[b]  <= 1'b0;
+        other_we_q[b]   <= 1'b0;
+        other_addr_q[b] <= '0;
+        other_data_q[b] <= '0;
+        fwd_index_q[b]  <= '0;
+        fwd_entry_q[b]  <= '0;
       end
     end else begin
       if (link_fire) begin
@@ -345,12 +367,12 @@ module adc_trk_dom
       linked_thread_q <= l2_q.thread;
 
       for (int b = 0; b < 2; b++) begin
-        write_q[b] <= bank_we[b];
-        write_addr_q[b] <= bank_waddr[b];
-        write_data_q[b] <= bank_wdata[b];
-        fwd_valid_q[b] <= write_q[b];
-        fwd_index_q[b] <= write_addr_q[b];
-        fwd_entry_q[b] <= write_data_q[b];
+        other_we_q[b]   <= other_we[b];
+        other_addr_q[b] <= other_addr[b];
+        other_data_q[b] <= other_data[b];
+        fwd_valid_q[b]  <= write_en[b];
+        fwd_index_q[b]  <= write_addr[b];
+        fwd_entry_q[b]  <= write_data[b];
       end
 
       if (side_i.valid && side_ready_o) begin
@@ -359,8 +381,7 @@ module adc_trk_dom
         buf_domain_q <= side_i.domain;
         buf_entry_q  <= side_i.entry;
       end else if (buf_valid_q) begin
-        if (buf_cancel || (bank_we[buf_domain_q[0]] && !(l1_fire && (l1_bank == buf_domain_q[0]))))
-        begin
+        if (buf_cancel || (other_we[buf_domain_q[0]] && !link_write[buf_domain_q[0]])) begin
           buf_valid_q <= 1'b0;
         end else begin
           buf_waited_q <= 1'b1;
@@ -384,5 +405,55 @@ module adc_trk_dom
   `ADC_COVER(CoverTailGone, l2_valid_q && l2_has_tail_q && !tail_stayed)
   `ADC_COVER(CoverTailLeaving, l2_valid_q && tail_stayed && tail_leaving)
   `ADC_COVER(CoverForward, l1_fire && !tail_from_ram)
+  `ADC_COVER(CoverBufferBehindLink,
+             l1_fire && buf_valid_q && !buf_cancel && (buf_domain_q[0] == l1_bank))
+
+`ifndef SYNTHESIS
+  // Write port decided and registered in one piece, as the reference for the split port
+  logic        ref_we    [2];
+  bank_addr_t  ref_addr  [2];
+  tail_entry_t ref_data  [2];
+  logic        ref_we_q  [2];
+  bank_addr_t  ref_addr_q[2];
+  tail_entry_t ref_data_q[2];
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      ref_we[b]   = 1'b0;
+      ref_addr[b] = l1_index;
+      ref_data[b] = '0;
+      if (init_writing) begin
+        ref_we[b]   = 1'b1;
+        ref_addr[b] = init_count_q[BANK_AW-1:0];
+      end else if (l1_fire && (int'(l1_bank) == b)) begin
+        ref_we[b]         = 1'b1;
+        ref_data[b].valid = 1'b1;
+        ref_data[b].tail  = l1_q.thread;
+      end else if (buf_valid_q && !buf_cancel && (int'(buf_domain_q[0]) == b)) begin
+        ref_we[b]   = 1'b1;
+        ref_addr[b] = buf_domain_q[DOMAIN_W-1:1];
+        ref_data[b] = buf_entry_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_we_q   <= '{default: '0};
+      ref_addr_q <= '{default: '0};
+      ref_data_q <= '{default: '0};
+    end else begin
+      ref_we_q   <= ref_we;
+      ref_addr_q <= ref_addr;
+      ref_data_q <= ref_data;
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_write_check
+    `ADC_ASSERT(WriteEnableKept, write_en[b] == ref_we_q[b])
+    `ADC_ASSERT(WriteAddressKept, write_addr[b] == ref_addr_q[b])
+    `ADC_ASSERT(WriteDataKept, write_data[b] == ref_data_q[b])
+  end
+`endif
 
 endmodule
