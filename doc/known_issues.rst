@@ -14,35 +14,33 @@ Missed targets
 
    * - Issue
      - Reason
-   * - The ingress build misses 2.08 ns at the slow corner by 8.8 ps.
-     - ``make synth`` on the current RTL meets setup at the slow corner
-       in the egress build (+22.8 ps) and setup and hold at the fast
-       corner in both builds. In ingress, two path groups fail. The
-       record RAM's read runs through its parity check and the release
-       commit's decision into the thread table (``u_tab.table_q``, 121
-       endpoints, -8.8 ps), into the head and owed-turn fields that the
-       commit's unlink and new head set. The two rounds on the
-       commit so far (the arbiter's late select, then skid and store
-       registers loaded whenever they are free) took its other endpoints
-       off the list, but the decision logic itself and the thread
-       table's update have had no round of their own. The semaphore
-       unlink's registered semaphore into the table's previous pointers
-       (``prev_q``, -0.7 ps) was the second. A third round on the unlink
-       stage (the entry checked through the one-hot semaphore) gave that
-       path 825.7 ps in a full synthesis of the ingress build, where the
-       thread table was the only failing group, at -29.5 ps, with no
-       change to the tracker. The other paths of the
-       previous synthesis pass: the APB inputs into the counters and the
-       error log (address decoded and the direction captured in the
-       setup phase, the log's pop registered), the semaphore join and
-       owed-grant pickers (registered masks of the last pick), the grant
-       head (the previous cycle's parity result in the pick), the
-       semaphore log's completion count (balanced sum) and the release
-       engine's mask pick (grouped pick). Syntheses move single path
-       groups by up to 270 ps after small RTL changes elsewhere (the
-       egress build's counters fell to -272.2 ps in one run before the
-       direction was captured), so a margin of a few picoseconds is not
-       stable. No path was fixed by relaxing the clock.
+   * - The egress build misses 2.08 ns at the slow corner by 108.7 ps.
+     - ``make synth`` on the current RTL meets setup and hold at both
+       corners in the ingress build (slow corner +31.4 ps) and setup at
+       the fast corner and hold in the egress build. In egress, two
+       path groups fail at the slow corner. The semaphore grant stage's
+       registered grant head drives the table's pop of the granted
+       entry (``u_sem.u_table.entry_q``, 24 endpoints, -108.7 ps): the
+       head register has a fan-out of 30, and synthesis built nets of
+       fan-out 143 and 140 behind it. This path had three rounds (the
+       grant stage's one-hot semaphore, the queue heads carried up the
+       grant picker, the previous cycle's parity result in the pick),
+       and its logic is unchanged since the two previous syntheses, in
+       which it passed (the worst egress endpoint was +22.8 ps and
+       -14.9 ps elsewhere). The second is a register counter's
+       increment after the APB access register (``u_regs.count_q``, one
+       endpoint, -22.1 ps), which synthesis built as a ripple carry. It
+       had two rounds (write selects decoded in the setup phase, then
+       the write direction captured there) and passed in the two
+       previous syntheses. The paths of the last rounds pass: the
+       record RAM's read through the release commit into the thread
+       table at +91.5 ps (it was -8.8 ps in ingress), and the semaphore
+       unlink, the semaphore log's error slot and the domain table's
+       write address are not among the 500 worst endpoints of either
+       build. Syntheses move single path groups by 100 ps and more after
+       small RTL changes elsewhere, so a margin of a few tens of
+       picoseconds is not stable. No path was fixed by relaxing the
+       clock.
 
 Failing tests
 -------------
@@ -195,19 +193,16 @@ Verification not yet done
        no memory macro is placed, while the full design has 12
        (ingress) and 14 (egress). The full-size floorplan with macros
        has not been laid out.
-   * - The layout figures in the README predate the current RTL.
-     - Both layouts were made before the release engine's retry, the
-       completion intake, semaphore and enqueue arbiter timing changes
-       and the revoke fix, and were not repeated (a layout took about 50
-       minutes per build on the shared machine). The gate-level runs of
-       ``make gate`` were not repeated either.
    * - Gate-level runs are functional only.
      - They use the typical-corner cell models with ``-nospecify`` and
        no back-annotated delays, so timing rests on the layout's static
        timing alone. The smoke test starts the netlist's flops from
        random values (``-initreg``), as the RTL runs do. Only the reset
        check starts from X. It holds the data inputs at 0, every valid
-       low and every downstream ready high.
+       low and every downstream ready high. The netlist runs only the
+       ``smoke`` test, and the simulator warns there that two property
+       modules of the testbench find no target, because they bind to
+       units that the flat netlist no longer has.
    * - In the random tests, error log entries that find the log full
        are checked only through the counters.
      - The testbench reads one entry per four cycles over APB. Tests
