@@ -77,13 +77,11 @@ in every configuration (`sw/adc_regs.h`, interface document, section Registers).
 ## Measured results
 
 Each figure below was measured by the make target named beside it, on the team simulator with
-the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`, on the RTL after the timing work
-(delayed link write, dispatcher pick one cycle ahead, release engine and semaphore changes).
-The first four rows were measured again on the current RTL, which changed only the logic within
-each cycle of the register block, the release commit, the enqueue arbiter, the release engine's
-mask pick and the semaphore unit, and the `rel_` tests show the same output on every port in
-every cycle before and after the release-path changes. The million-packet run was made on the
-current RTL too.
+the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`, on the current RTL. The last
+changes only restructured logic within its cycles (the release commit's table updates, the
+domain table's write port, the semaphore unlink and log, and module splits), and every one of the
+132 top-level tests of `make test` prints the same digest of all output ports in every cycle
+(`dv/tb/compare_digests.py`) before and after them.
 
 | Target | Required | Measured | Make target (test) |
 |---|---|---|---|
@@ -100,52 +98,64 @@ FF, 2.08 ns), on the current RTL:
 
 | Build | Setup, slow corner | Setup, fast corner | Hold, fast corner | Cells | Flops | Macros | Area |
 |---|---|---|---|---|---|---|---|
-| ingress | -8.8 ps | +790.8 ps | +7.1 ps | 427,721 | 60,369 | 14 | 66,234 um2 |
-| egress | +22.8 ps | +794.7 ps | +7.1 ps | 436,197 | 61,224 | 16 | 67,738 um2 |
+| ingress | +31.4 ps | +819.7 ps | +7.4 ps | 430,044 | 60,379 | 14 | 66,470 um2 |
+| egress | -108.7 ps | +815.8 ps | +7.1 ps | 433,123 | 61,226 | 16 | 67,521 um2 |
 
-The egress build meets the clock at both corners. The ingress build misses it at the slow corner
-by 8.8 ps on the record RAM's read through the release commit into the thread table, and by
-0.7 ps on the semaphore unlink into the table's pointers. Both are listed with the rounds they
-had in `doc/known_issues.rst`. The paths that failed in the previous synthesis (the
-APB inputs into the counters and the error log, the release skid and the enqueue arbiter's
-store, the semaphore join, owed-grant and grant-head selects) pass.
+The ingress build meets the clock at both corners, with the record RAM's path through the release
+commit into the thread table now at +91.5 ps (it was -8.8 ps). In the egress build the paths that
+failed in the synthesis before the last changes (the semaphore log's error slot and the domain
+table's write address) are no longer among the 500 worst endpoints (the 500th has +65 ps), but
+the build misses the slow corner by 108.7 ps on the semaphore grant head into the semaphore table
+(24 endpoints) and by 22.1 ps on a register counter's increment after the APB access register
+(one endpoint). The logic of the first path is the same as in the previous two syntheses, where
+it passed: a single `make synth` moves path groups by 100 ps and more after changes elsewhere in
+the design. Both are listed with the rounds they had in `doc/known_issues.rst`.
 
 ## Verification results
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` | `make test` |
-| Line and branch coverage, Verilator | ingress 99.1% of lines, 97.3% of branches; egress 99.4% of lines, 98.3% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason; 105 runs pass, one listed known failure; 22.5 minutes at `JOBS=4`, most of it the compile of the register tests' image | `make coverage` |
-| Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 12 of 12 tasks pass: tracker order and loss to 11 steps, turn to 10, re-tag hold to 14, head progress to 21 in one domain and to 30 in four domains at the stated bound, expiry bound to 29, three reachability covers to 14 and 15; semaphore ownership to 11, cover to 12 (slowest task 158 s, in a CI run with `JOBS=8`) | `make formal` |
+| Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` (188 passed, and the two runs of `apb_setup_hold` fail as listed) | `make test` |
+| Line and branch coverage, Verilator | ingress 99.1% of lines, 97.3% of branches; egress 99.4% of lines, 98.3% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason; 108 runs pass; 33 minutes at `JOBS=4` in a CI run beside other jobs, most of it the compile of the register tests' image | `make coverage` |
+| Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 12 of 12 tasks pass: tracker order and loss to 11 steps, turn to 10, re-tag hold to 14, head progress to 21 in one domain and to 30 in four domains at the stated bound, expiry bound to 29, three reachability covers to 14 and 15; semaphore ownership to 11, cover to 12 (slowest task 218 s, in a CI run with `JOBS=8`) | `make formal` |
 | Planted faults | 30 rows: 27 killed, 2 proved equivalent with eqy (m10, m34), 1 waived (m02) | `make mutants` |
-| Ordering protocol models | message model: 3,882,889 states, no error, 173 s; pipeline model with the retry: 3,757,722 states, no error, 397 s (limit 1,200 s), on a shared machine (see `formal/murphi/README.rst`) | `make model` |
+| Ordering protocol models | message model: 3,882,889 states, no error, 173 s; pipeline model with the retry: 3,757,722 states, no error, 397 s (limit 1,200 s), on a shared machine (see `formal/murphi/README.rst`); the tracker's pipeline has not changed since | `make model` |
+| Lines of logic (neither blank nor comments) | RTL 7,873 in 37 files (largest `adc_trk_rel.sv` 546, `adc_trk.sv` 537, `adc_sem.sv` 526); top-level testbench 8,206; unit testbenches 7,929; formal harnesses 726; Murphi models 1,858; scripts 1,273 | `make lines` |
 
 ## Layout
 
-The full design is about 440,000 cells, well past the 40,000 cells at which the layout runs
+The full design is about 430,000 cells, well past the 40,000 cells at which the layout runs
 whole, so `make pnr` lays out the reduced configuration of `rtl/adc_reduced.f` (8 cores of 4
-threads, 256 domains, 8 semaphores) for each build. It still holds about 90,000 (ingress) and
-99,000 (egress) cells after synthesis. None of its arrays is past 4,096 bits, so the RAM
+threads, 256 domains, 8 semaphores) for each build. It still holds about 95,000 (ingress) and
+103,000 (egress) cells after synthesis. None of its arrays is past 4,096 bits, so the RAM
 wrapper keeps them all in flops and the layout places no memory macro. The layout runs the
 stock OpenROAD flow scripts on ASAP7 from one configuration, `pnr/config.mk`, with the
 synthesis constraints `syn/adc.sdc` (2.08 ns, separate minimum and maximum delays on every data
 port), and is timed after extraction at the slow (WC, RVT SS) and fast (BC, RVT FF) corners.
 
-Results of the layout, run as `make pnr-synth-BUILD` and then `make pnr-layout-BUILD` (the two
-steps of `make pnr-BUILD`) and printed by `pnr/figures.py`. Both rows were measured on an earlier
-RTL, before the release engine's retry and the last timing changes, and were not repeated (see
-`doc/known_issues.rst`). Cells and area are counted after
-layout, without tap and fill cells, and slack is in ps.
+Results of the layout on the current RTL, run as `make pnr-BUILD` and printed by
+`pnr/figures.py`. Cells and area are counted after layout, without tap and fill cells, and
+slack is in ps.
 
 | Build | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|---|---|
-| ingress | 107,771 | 15,198 um2 | 56.2% | +228.0 | +40.6 | +906.8 | +15.4 | 0 | 0 |
-| egress | 117,527 | 16,753 um2 | 56.2% | +242.0 | +48.0 | +915.4 | +21.6 | 0 | 0 |
+| ingress | 112,933 | 15,749 um2 | 56.3% | +177.3 | +66.0 | +843.9 | +28.4 | 0 | 0 |
+| egress | 121,968 | 17,467 um2 | 56.1% | +57.3 | +63.0 | +810.1 | +25.5 | 0 | 0 |
 
-`make gate` passed for both builds on that earlier RTL and was not repeated. The synthesized reduced netlist leaves
-reset with every control output known when started from X, and it passes the `smoke` test
-against the reference model. The equivalence check of the routed netlists (`make lec-BUILD`,
-part of `make pnr`) has not passed yet. `make pnr` and `make gate` are not part of CI.
+The routed netlist of each build is proved equal to its RTL by `make lec-BUILD` (part of `make
+pnr`), on the current RTL, in two checks that chain. The routed netlist is first proved equal to
+the synthesized one with every register paired, and the synthesized netlist is then proved
+against the RTL with the stage records of synthesis as hints. The second check lets registers
+differ from the RTL's, because synthesis drops constant bits and merges copies, and it replaces
+the checker's guard against pulses on clocks and clears by a proof that the netlist's clocks and
+clears are plain. Both checks of both builds ended with exit code 0, in about half a minute and
+four and a half minutes per build beside other jobs. What the chained claim leaves out is listed
+in `doc/known_issues.rst`, and `tools/README.rst` has the details.
+
+`make gate` passes for both builds on the current RTL. Started from X, the synthesized reduced
+netlist leaves reset with all 13 control outputs known in each of the 1,001 cycles checked, and
+it passes the `smoke` test against the reference model (64 records in each build). `make pnr` and
+`make gate` are not part of CI.
 
 ## Running
 
@@ -162,6 +172,7 @@ part of `make pnr`) has not passed yet. `make pnr` and `make gate` are not part 
 | `make synth` | Full-size synthesis and timing of both builds |
 | `make pnr` | Layout of the reduced configuration of both builds, then the equivalence check of each routed netlist (outside CI) |
 | `make gate` | The synthesized reduced netlists in the simulator: reset check from X and the smoke test (outside CI) |
+| `make lines` | Lines of logic of the RTL, testbenches, formal harnesses, models and scripts |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants`, `make test`, the register
 header check, `make formal` and `make coverage`, and closes with the test tally. Tests listed in
@@ -170,7 +181,9 @@ header check, `make formal` and `make coverage`, and closes with the test tally.
 
 ## Not yet there
 
-This is not release 1.0. See `doc/known_issues.rst` for the list with reasons. In short: the
-ingress build misses 2.08 ns at the slow corner by 8.8 ps, the routed netlists are not yet
-proved equal to the RTL, the layout covers the reduced configuration only and predates the
-current RTL, and the formal proofs are bounded and their deep tasks run with narrowed inputs.
+This is not release 1.0, because the egress build misses 2.08 ns at the slow corner. See
+`doc/known_issues.rst` for the list with reasons. In short: the egress build misses the clock by
+108.7 ps on two paths that had two or more rounds each and passed in the syntheses before, the
+layout covers the reduced configuration only, the routed netlists are proved equal to the RTL in
+two chained checks whose second claim is weaker than a register-by-register proof, and the formal
+proofs are bounded and their deep tasks run with narrowed inputs.
