@@ -202,7 +202,7 @@ class adc_tb_env;
       semchk.on_grant(vif.sem_gnt_data, cycle);
       gnt_noted = 1;
     end
-    if (vif.sem_gnt_valid && !vif.sem_gnt_ready) semchk.last_stall = cycle;
+    semchk.on_port(vif.sem_gnt_valid, vif.sem_gnt_ready, cycle);
     if (vif.sem_gnt_valid && vif.sem_gnt_ready) begin
       gnt_noted = 0;
       progress();

@@ -13,6 +13,9 @@ class adc_sem_request;
   grant_expect_e outcome;
   bit            granted;
   cycle_t        cancel_cycle = -1;
+
+  // Taken into an idle unit, so the grant is made exactly four cycles after the handshake
+  bit            exact;
 endclass
 
 class adc_sem_owner;
@@ -26,14 +29,27 @@ class adc_sem_checker;
   adc_tb_cfg    cfg;
   adc_ref_model model;
 
-  // Cycles that the engine may take to see a thread's state change
-  int unsigned margin = 4;
+  // Cycles after which a cancelled node has surely left its queue, and after which a freed
+  // semaphore has surely logged its revoke
+  int unsigned node_settle = 300;
+  int unsigned free_settle = 16;
 
   adc_sem_request pending[$];
   adc_sem_owner   owner[NUM_SEMS];
   bit             parity_injected;
 
-  cycle_t      last_stall = -1;
+  // Grant port: last cycle without a grant, last handshake, and the recent grants
+  cycle_t      last_idle = -1;
+  cycle_t      last_taken = -1;
+  cycle_t      port_shown[$];
+  cycle_t      port_taken[$];
+
+  // Requests whose grant was predicted exactly, by offset of the thread's end (for coverage)
+  int          exact_offsets[$];
+  bit          exact_held[$];
+  int unsigned exact_checked;
+  bit          exact_packets[int unsigned];
+
   cycle_t      grant_cycle[NUM_THREADS];
   int unsigned grants_ok;
   int unsigned grants_error[4];
@@ -53,6 +69,14 @@ class adc_sem_checker;
     grants_error = '{default: 0};
     ordered_grants = 0;
     auto_release_exact = 0;
+    last_idle = -1;
+    last_taken = -1;
+    port_shown.delete();
+    port_taken.delete();
+    exact_offsets.delete();
+    exact_held.delete();
+    exact_checked = 0;
+    exact_packets.delete();
   endfunction
 
   function void error(string message);
@@ -83,6 +107,69 @@ class adc_sem_checker;
 
   function bit may_have_expired(adc_packet packet, cycle_t cycle);
     return packet.expiry_cycle >= 0 && packet.expiry_cycle <= cycle;
+  endfunction
+
+  // Last cycle in which the unit can still make a grant of the packet, or -1 while it runs.
+  // The end reaches the unit two cycles after a completion handshake or an expiry. A revoke
+  // reaches it no later than the beat of the flush drop, which is all the ports show.
+  function cycle_t last_grant_cycle(adc_packet packet);
+    if (packet.cmp_seen) return packet.cmp_cycle + 2;
+    if (packet.expiry_cycle >= 0) return packet.expiry_cycle + 2;
+    if (packet.flushed) return packet.first_record_cycle;
+    return -1;
+  endfunction
+
+  // Whether a grant first shown in `shown` can have been made by cycle `made`. The output
+  // buffer shows a grant in the cycle after it is made unless grants wait ahead of it, so a
+  // grant made by then is shown by made + 1, or later only while the port has held a grant
+  // in every cycle since and it is one of the four that the buffer can hold.
+  function bit made_by(cycle_t made, cycle_t shown);
+    int unsigned ahead;
+    if (shown <= made + 1) return 1;
+    if (last_idle >= made + 1) return 0;
+    ahead = 0;
+    foreach (port_shown[i]) if (port_taken[i] < 0 || port_taken[i] >= made + 1) ahead++;
+    return ahead < 4;
+  endfunction
+
+  // An exact request is answered when its grant is made in cycle c + 4. A completion or
+  // expiry in cycle e drops it unless c + 4 <= e + 2.
+  function bit exact_delivered(adc_sem_request entry);
+    cycle_t ended;
+    ended = end_cycle(entry.packet);
+    return ended < 0 || entry.req_cycle + 4 <= ended + 2;
+  endfunction
+
+  function bit exact_still(adc_sem_request entry);
+    if (!entry.exact) return 0;
+    if (entry.packet.flushed || model.flush_domain.exists(entry.packet.domain())) begin
+      entry.exact = 0;
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  function void note_exact(adc_sem_request entry, bit held);
+    cycle_t ended;
+    ended = end_cycle(entry.packet);
+    exact_checked++;
+    exact_packets[entry.packet.id] = 1;
+    if (ended < 0) return;
+    exact_offsets.push_back(int'(ended - entry.req_cycle));
+    exact_held.push_back(held);
+  endfunction
+
+  // No other request is open, the last cancelled node has left and the semaphore has been
+  // free for a while, so nothing competes with this request for the grant select
+  function bit unit_idle(sem_req_t req, cycle_t cycle);
+    if (parity_injected) return 0;
+    foreach (pending[i]) begin
+      if (pending[i].cancel_cycle < 0) return 0;
+      if (pending[i].cancel_cycle + node_settle >= cycle) return 0;
+    end
+    if (owner[req.sem] != null && (owner[req.sem].release_cycle < 0 || owner[req.sem].release_cycle + free_settle >= cycle))
+      return 0;
+    return 1;
   endfunction
 
   function void log_sem(err_kind_e kind, thread_t thread, sem_t sem, bit optional = 0);
@@ -121,7 +208,12 @@ class adc_sem_checker;
 
       // Checked while the thread still runs, then cancelled by its end
       if (end_cycle(packet) >= 0) entry.cancel_cycle = end_cycle(packet);
+      entry.exact = entry.outcome == EXPECT_OK && req.mode == SEM_UNORDERED && unit_idle(req, cycle) &&
+                    !model.flush_domain.exists(packet.domain());
     end
+
+    // An error grant of a request checked up to two cycles later can take the select slot
+    foreach (pending[i]) if (pending[i].req_cycle >= cycle - 2) pending[i].exact = 0;
     pending.push_back(entry);
   endfunction
 
@@ -179,12 +271,35 @@ class adc_sem_checker;
     if (gnt.status == GNT_OK) grants_ok++;
     else grants_error[gnt.status]++;
 
+    // Grants of an accepted request, owed error grants included, stop with the thread's end
+    if (entry.outcome == EXPECT_OK && entry.packet != null) begin
+      cycle_t last;
+      last = last_grant_cycle(entry.packet);
+      if (last >= 0 && !made_by(last, cycle))
+        error($sformatf("grant %s to %s semaphore %0d shown in cycle %0d, made after the end of the thread at cycle %0d",
+                        gnt.status.name(), entry.packet.name(), gnt.sem, cycle, end_cycle(entry.packet)));
+    end
+    if (exact_still(entry)) begin
+      cycle_t due;
+      due = entry.req_cycle + 5;
+      if (last_taken + 1 > due) due = last_taken + 1;
+      if (!exact_delivered(entry))
+        error($sformatf("grant %s to %s semaphore %0d requested in cycle %0d, which its end at cycle %0d drops",
+                        gnt.status.name(), entry.packet.name(), gnt.sem, entry.req_cycle, end_cycle(entry.packet)));
+      else if (gnt.status != GNT_OK || cycle != due)
+        error($sformatf("grant %s to %s semaphore %0d shown in cycle %0d, expected GNT_OK in cycle %0d",
+                        gnt.status.name(), entry.packet.name(), gnt.sem, cycle, due));
+      note_exact(entry, due != entry.req_cycle + 5);
+    end
+    port_shown.push_back(cycle);
+    port_taken.push_back(-1);
+    if (port_shown.size() > 8) begin
+      void'(port_shown.pop_front());
+      void'(port_taken.pop_front());
+    end
+
     if (gnt.status == GNT_ERR_PARITY) begin
       if (!parity_injected) error($sformatf("parity error grant to thread %0d with no parity fault", gnt.thread));
-      return;
-    end
-    if (entry.cancel_cycle >= 0 && entry.cancel_cycle + margin < cycle && last_stall < entry.cancel_cycle) begin
-      error($sformatf("grant %s to thread %0d semaphore %0d after its request was cancelled at cycle %0d", gnt.status.name(), gnt.thread, gnt.sem, entry.cancel_cycle));
       return;
     end
     case (entry.outcome)
@@ -211,8 +326,6 @@ class adc_sem_checker;
       return;
     end
     ended = end_cycle(entry.packet);
-    if (ended >= 0 && ended + margin < cycle && last_stall < ended)
-      error($sformatf("grant GNT_OK to %s after its end at cycle %0d", entry.packet.name(), ended));
     if (owner[gnt.sem] != null && !owner_gone(owner[gnt.sem], cycle))
       error($sformatf("semaphore %0d granted to %s while %s holds it", gnt.sem, entry.packet.name(), owner[gnt.sem].packet.name()));
     if (entry.req.mode == SEM_ORDERED) begin
@@ -273,6 +386,16 @@ class adc_sem_checker;
   // releases the drop, at least one cycle before the drop's beat, so a semaphore still
   // held with no release taken by that beat is surely revoked.
   function void tick(cycle_t cycle);
+    // An exact grant that is due must be on the port by the first cycle the port is free
+    foreach (pending[i])
+      if (exact_still(pending[i]) && cycle >= pending[i].req_cycle + 5 && last_idle == cycle) begin
+        pending[i].exact = 0;
+        if (exact_delivered(pending[i]))
+          error($sformatf("no grant of semaphore %0d to %s, requested in cycle %0d and due in cycle %0d",
+                          pending[i].req.sem, pending[i].packet.name(), pending[i].req_cycle, pending[i].req_cycle + 5));
+        else note_exact(pending[i], cycle > pending[i].req_cycle + 5);
+      end
+
     foreach (model.by_thread[t]) begin
       adc_packet packet;
       bit revoked;
@@ -289,6 +412,15 @@ class adc_sem_checker;
       foreach (pending[i])
         if (pending[i].packet == packet && pending[i].cancel_cycle < 0)
           pending[i].cancel_cycle = revoked ? packet.first_record_cycle : packet.expiry_cycle;
+    end
+  endfunction
+
+  // Grant port in every cycle, after the grant shown in it was noted
+  function void on_port(bit valid, bit ready, cycle_t cycle);
+    if (!valid) last_idle = cycle;
+    if (valid && ready) begin
+      last_taken = cycle;
+      if (port_taken.size() != 0) port_taken[$] = cycle;
     end
   endfunction
 
