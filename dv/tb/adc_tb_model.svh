@@ -179,8 +179,10 @@ class adc_ref_model;
   thread_mask_t thread_enable = '1;
   cycle_t enable_change_cycle;
 
-  // Domains where a flush may drop packets
-  bit flush_domain[int unsigned];
+  // Domains where a flush may drop packets, and where known, the order of the first packet
+  // that the flush finds in its domain
+  bit     flush_domain[int unsigned];
+  longint flush_from[int unsigned];
 
   // Counts for the register check
   int unsigned dispatch_count[3];
@@ -209,6 +211,7 @@ class adc_ref_model;
     copy_packet = null;
     thread_enable = '1;
     flush_domain.delete();
+    flush_from.delete();
     dispatch_count = '{default: 0};
     record_count = '{default: 0};
     retag_count = 0;
@@ -673,6 +676,7 @@ class adc_ref_model;
   function pkt_fate_e settle(adc_packet packet, record_t record);
     bit flush_ok;
     flush_ok = flush_domain.exists(packet.domain()) || (packet.retag && flush_domain.exists(packet.retag_domain));
+    if (flush_from.exists(packet.domain()) && packet.order < flush_from[packet.domain()] && !packet.retag) flush_ok = 0;
     if (record.status == REC_DROP_FLUSH && flush_ok) begin
       packet.flushed = 1;
       if (packet.state == PKT_RUNNING) packet.state = PKT_TIMEOUT;

@@ -303,8 +303,8 @@ task automatic test_rel_parity_held(bit copies);
   finish_traffic();
 endtask
 
-// An expired head paired with a finished successor whose record is broken. The successor
-// and everything behind it leave as flush drops. A running successor's record is read for
+// An expired head paired with a finished successor whose record is broken. The head leaves
+// alone as a timeout drop, and the successor and everything behind it as flush drops. A running successor's record is read for
 // the pair too, but must not count, because no pair forms.
 task automatic test_rel_parity_pair();
   int unsigned limit;
@@ -362,6 +362,7 @@ task automatic test_rel_parity_pair();
     events = rel_parity_events;
     if (next_done) begin
       env.model.flush_domain[domain] = 1;
+      env.model.flush_from[domain] = next.order;
       env.model.log_exact(ERR_PARITY_RECORD, next.thread, domain);
       env.model.log_exact(ERR_FLUSH, next.thread, domain);
     end
@@ -395,9 +396,8 @@ task automatic test_rel_parity_pair();
     else if (rel_first_record[head.id].handle != head.desc.handle || rel_first_record[head.id].length != head.desc.length)
       adc_tb_report::error($sformatf("%s: drop of the expired %s does not carry its descriptor", label, head.name()));
     if (next_done) begin
-      // The specification leaves open whether the expired head's drop still leaves as a
-      // timeout drop or goes with the flush, so both are taken
-      if (rel_first_record[head.id].status == REC_DROP_TIMEOUT) timeout_drops++;
+      if (rel_first_record[head.id].status == REC_DROP_TIMEOUT && !head.flushed) timeout_drops++;
+      else adc_tb_report::error($sformatf("%s: %s left as %s, expected a timeout drop", label, head.name(), rel_first_record[head.id].status.name()));
       expect_flush_drop(next, 0, label);
       expect_flush_drop(third, 1, label);
       expect_flush_drop(tail, 0, label);
