@@ -455,6 +455,72 @@ thread's first request while that one still waits. The rules for
 granting are in the specification, section Ordered semaphores, and in
 :doc:`semaphores`.
 
+Grants around a thread end
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The semaphore unit sees the end of a thread two cycles after its
+completion handshake or expiry cycle *e*, and applies it one cycle
+later. A grant of the ended packet that the unit made in cycle *e* + 2
+or earlier is delivered, and none is made from *e* + 3 on. This holds
+for ``GNT_OK`` and for the error grants owed after a skip or a parity
+reset. Error grants of rejected requests are never dropped.
+
+A grant made in cycle *m* goes into a four-entry output buffer and is
+shown on the grant channel in *m* + 1 if the channel holds no grant in
+*m* or its grant is taken in *m*. Otherwise it waits behind the grants
+ahead of it and is shown in the cycle after the last of them is taken.
+Seen from the ports, a grant of a packet that ended in cycle *e* is
+therefore first shown in *e* + 3 at the latest, or later only if
+``sem_gnt_valid_o`` was high in every cycle from *e* + 3 until it is
+shown and at most three other grants were on the channel in those
+cycles. Once the channel has shown no grant in a cycle from *e* + 3 on,
+no grant of the packet follows.
+
+A request taken in cycle *c* for a free semaphore with an empty queue,
+while no other request is open in the unit, has its grant made in
+*c* + 4 and shown in *c* + 5. Its fate depends only on the offset of
+the end, as the table shows. A held grant channel moves only the cycle
+in which a delivered grant is shown.
+
+.. list-table:: Request in cycle *c*, end in cycle *e*
+   :header-rows: 1
+   :widths: 22 78
+
+   * - End
+     - Outcome
+   * - *e* <= *c* - 2
+     - The request is judged after the end and gets ``GNT_ERR_THREAD``.
+   * - *e* = *c* - 1
+     - The request is accepted and cancelled at its append. No grant.
+   * - *e* = *c*
+     - The request is appended and cancelled in its queue. No grant.
+   * - *e* = *c* + 1
+     - The grant is selected in the cycle the unit sees the end and is
+       dropped when it is performed. No grant.
+   * - *e* = *c* + 2
+     - The grant is made in the cycle the unit sees the end and is
+       delivered, shown in *e* + 3. The semaphore is released
+       (completion) or revoked (expiry) one cycle after the thread's
+       other semaphores.
+   * - *e* >= *c* + 3
+     - The grant is made before the end and shown in *c* + 5. The
+       semaphore is released or revoked with the thread's others.
+
+For example, a thread requests semaphore 5 in cycle 100 and completes
+in cycle 102. Its ``GNT_OK`` is shown in cycle 105, even though the
+thread counts as ended from cycle 104, and ``CNT_SEM_AUTO_RELEASE``
+counts the semaphore. Had it completed in cycle 101, no grant would
+follow. If ``sem_gnt_ready_i`` is low from cycle 103 to 160, the grant
+stays on the channel until 161, and a new packet dispatched on the same
+thread meanwhile can request semaphore 5 and be granted behind it. The
+core tells the two grants apart by ``seq``.
+
+A revoke by a flush reaches the unit no later than the first beat of the
+flush drop on the record stream, which is the only cycle the ports
+show. For a revoked thread the rule above therefore holds with that beat
+in place of *e* + 2, as a bound: no grant of the packet is made after
+the beat.
+
 Record stream
 -------------
 
@@ -1096,7 +1162,18 @@ the statement that the order between them is free.
    * - Grant and the end of its thread
      - A grant made before the end is applied is still delivered, and
        the semaphore is then released (completion) or revoked (expiry,
-       revoke) with the thread's others. A later one is not made.
+       revoke) with the thread's others. A later one is not made. The
+       cycles are given under Grants around a thread end.
+   * - Expiry of a domain's head whose finished successor fails parity
+       on its record
+     - The pair does not form. The head leaves alone as
+       ``REC_DROP_TIMEOUT`` with its dispatched handle and length, as
+       it would without the fault, and only ``ERR_TIMEOUT`` is logged
+       for it. The domain is then flushed from the successor:
+       ``ERR_PARITY_RECORD`` and ``ERR_FLUSH`` carry the successor's
+       thread, and the successor and every packet behind it leave as
+       ``REC_DROP_FLUSH``, the successor with its dispatched handle and
+       length.
    * - Parity failure of a semaphore and any operation on it
      - The semaphore is reset. A request checked in that cycle gets
        ``GNT_ERR_PARITY``, a release of it is dropped without a log, and

@@ -80,16 +80,20 @@ Verification not yet done
        semaphore is counted from the semaphore checker's pending
        requests and can be one longer than the design's queue for a
        few cycles after a request joins or before its grant is shown.
-   * - The cycles in which a grant still leaves after its thread's end
-       are not checked exactly.
-     - The semaphore chapter gives the rule (a grant performed by the
-       cycle the end is seen is delivered, one selected from then on is
-       dropped). The unit testbench takes a grant that the unit may
-       already have decided at the end as optional and accepts it once
-       or not at all, and the top-level checker accepts a ``GNT_OK``
-       up to four cycles after the end, or at any time after a stall of
-       the grant channel. Neither checks the cycle at which grants stop,
-       nor that a grant performed before the end is never dropped.
+   * - The cycle of a grant around its thread's end is predicted only
+       on an idle unit.
+     - The semaphore checker predicts the cycle in which a grant is
+       made, and so whether an end drops it, only for an unordered
+       request to a semaphore that has been free for 16 cycles, with no
+       other request open and no request cancelled in the last 300
+       cycles (a cancelled node may still be linked until then).
+       Elsewhere it applies the rule at the ports (interface document,
+       Grants around a thread end). That rule cannot tell a grant made
+       in the cycle the unit sees the end from one made a few cycles
+       later while the grant channel stays busy, and cannot find a grant
+       made before the end and then lost. For a revoke it takes the beat
+       of the flush drop as the end. The unit testbench still takes a
+       grant that the unit may have made at the end as optional.
    * - The formal proofs are bounded, and the deep ones run in a
        narrowed environment.
      - Every task is a bounded check from reset, at 16 threads and 4
@@ -251,20 +255,19 @@ Verification not yet done
        expects neither the revoke nor ``ERR_SEM_STALE``. No test
        releases in that window. ``sem_ends`` and ``sem_four_ends`` flush
        holders that never release, and the parity tests flush no holder.
-   * - The grant that follows a thread end has no stated cycle.
-     - The semaphore chapter applies an end one cycle after
-       ``thread_end_i``, but no document gives the cycle of
-       ``thread_end_i`` after a completion handshake, an expiry or a
-       revoke, nor the join cycle of an ordered request whose turn
-       arrives (``thr_turn_i`` is internal). ``sem_ends``,
-       ``sem_ordered_mix`` and ``sem_turn_link`` therefore check the
-       order of those grants and that cancelled requests are never
+   * - The grant to another thread that follows a thread end has no
+       stated cycle.
+     - The interface gives the cycle in which the unit sees a completion
+       or an expiry, but not the cycle of a revoke, nor the join cycle
+       of an ordered request whose turn arrives (``thr_turn_i`` is
+       internal). ``sem_ends``, ``sem_ordered_mix`` and
+       ``sem_turn_link`` therefore check the order of the grants to
+       waiters and younger threads and that cancelled requests are never
        granted, and only measure the cycles (11 from an expiry to the
        younger thread's ordered grant, 5 from a flush drop's beat to the
-       next waiter's grant, in the last runs). Grants after a stall of
-       the grant port are likewise checked for order only, because the
-       chapter bounds the output buffer but not the cycle of each grant
-       once ``sem_gnt_ready_i`` returns.
+       next waiter's grant, in the last runs). Grants behind a stall of
+       the grant channel are likewise checked for order only, unless
+       their request was taken on an idle unit.
    * - The top-level model cannot place a completion against a flush
        revoke.
      - A completion of a running packet in a flushed domain may come
@@ -293,14 +296,6 @@ Verification not yet done
        rate at 50% and the latencies, and check only the 0.95 at 10% in
        the full builds and the three-cycle first beat of a lone head
        into an empty stream.
-   * - The expired head's drop has no stated status when its pair fails
-       on the successor's record.
-     - The specification says that a record that fails parity is not
-       committed and that its domain is flushed, but not whether the
-       expired head of that pair still leaves as a timeout drop or
-       waits for the flush. ``rel_parity_pair`` takes either, as long as
-       the drop carries the head's descriptor. Every round so far gave
-       a timeout drop.
    * - The semaphore log's completion count assumes the owner written by
        the grant.
      - To keep the count off the table's late path, the semaphore granted

@@ -532,6 +532,16 @@ quarantined. Drop releases carry queue 0 and a copy count of 1. A
 record whose RAM read fails parity is not committed: the head stays in
 place and its domain is flushed.
 
+The successor of an expiry pair is the one record that is read for a
+packet other than the head. If it fails parity, the pair does not form.
+The expired head needs no record, so it is committed alone as
+``REC_DROP_TIMEOUT`` with the handle and length of its context entry,
+exactly as without the fault. The successor is then the head whose
+record failed. It stays in place and its domain is flushed, with
+``ERR_PARITY_RECORD`` and ``ERR_FLUSH`` logged in the successor's
+thread, and the successor leaves as ``REC_DROP_FLUSH`` with the handle
+and length of its context entry.
+
 The successor S of the last packet of the slot is looked up in the same
 cycle. If S is done (or quarantined with its drop due), has no re-tag
 and passes the short query, S becomes the chain candidate for the next
