@@ -96,6 +96,20 @@ from the second cycle after its completion handshake or expiry cycle,
 as the interface document gives it. Each message therefore has one
 expected answer and one expected log entry or none.
 
+Around a thread end the checker applies the interface's rule for
+grants. A grant of an ended packet must have been made by the second
+cycle after the completion handshake or expiry, and the checker reads
+from the grant channel whether it can have been. A grant shown later
+is accepted only if the channel held a grant in every cycle since then
+and at most three others were ahead of it. A request taken on an idle
+unit (unordered, its semaphore free for 16 cycles, no other request open
+and none cancelled in the last 300 cycles) is predicted exactly: its
+grant is made four cycles after the handshake, is dropped or delivered
+by the rule, and a delivered grant must be shown in the cycle after it
+is made or after the grant ahead of it is taken. An error grant of
+another request taken up to two cycles later can take the select slot,
+so such a request loses the exact prediction.
+
 Every test except ``regs``, the error log tests and the register race
 tests reads the error log while it runs. The
 APB agent polls ``ERRLOG_STATUS`` whenever it is otherwise idle, then
@@ -401,6 +415,23 @@ measures the targets, and the second the errors, semaphores and resets.
        domain's holder. The waiter behind a cancelled one is granted 4
        cycles after the holder's release, the cancelled waiters are never
        granted, and each round revokes exactly two semaphores.
+   * - ``grant_end_sweep``
+     - A request on an idle unit with its thread's completion or expiry
+       swept from three cycles before to six cycles after it, with the
+       grant channel ready, held low over the grant, or held behind a
+       stalled grant of another thread. The checker predicts every
+       outcome of the table in the interface document (Grants around a
+       thread end) and the cycle of every delivered grant, and the test
+       fails if an offset is not reached or a request is not predicted
+       exactly.
+   * - ``grant_end_reuse``
+     - The ended thread is dispatched again at once (only it and a
+       holder are enabled). The old grant, made in the end cycle, is held
+       on the channel while the new packet requests the same semaphore
+       or another one, and must leave first with the old ``seq``. An old
+       request queued behind the holder, and one dropped at the perform
+       stage, are never granted, and the new packet is granted in each
+       case.
    * - ``reset_traffic``
      - Reset under full traffic, then a register access, a descriptor
        and a completion in the first cycle after reset.
@@ -462,6 +493,12 @@ measures the targets, and the second the errors, semaphores and resets.
    * - ``parity_head``
      - A record parity error on a domain's head, with running entries
        behind it, flushing the domain.
+   * - ``pair_record_parity``
+     - An expired head whose finished successor has a broken record, on
+       an open stream, with a finished or running tail. The model
+       expects the head's timeout drop with its descriptor, flush drops
+       from the successor on, and ``ERR_PARITY_RECORD`` and
+       ``ERR_FLUSH`` in the successor's thread.
    * - ``parity_context``
      - A context parity error on an expired head. Its drop leaves with
        the flush status, its successor follows, the domain is not
@@ -509,10 +546,9 @@ measures the targets, and the second the errors, semaphores and resets.
    * - ``rel_parity_pair``
      - An expired head whose finished successor has a broken record,
        with the queue filled before the expiry and a ready pattern
-       after it. The successor and every packet behind it leave as
-       flush drops. The expired head's drop carries its descriptor, as
-       a timeout drop or a flush drop, because the specification does
-       not say which. With a running successor whose record entry is
+       after it. The head leaves alone as a timeout drop with its
+       descriptor, and the successor and every packet behind it leave
+       as flush drops. With a running successor whose record entry is
        broken, the record read for the pair must not count: no parity
        error and no flush.
    * - ``rel_patterns``
@@ -838,6 +874,19 @@ information. Verilator ignores
    * - Every grant status, completions on both ports in one cycle
      - ``cg_grant``, ``cg_ports``
      - The grant and completion handshakes
+   * - A request against its thread's end, and an old grant meeting
+       the new packet
+     - ``cg_grant_end.offset_by_port``: cancelled at the append or in
+       its queue, dropped at the perform stage, made in or before the
+       end cycle, each with the channel free or held by other grants.
+       ``cg_stale_grant.cp_newer.old_packet``
+     - The requests that the semaphore checker predicted exactly, with
+       the offset of the completion or expiry, and the grant handshakes
+       of a packet whose thread runs a newer one
+   * - Record parity on the successor of an expired head
+     - ``cg_pair_parity.cp_hit.successor_record``
+     - ``ERR_PARITY_RECORD`` events within 12 cycles of the expiry input
+       of a head of the same domain, in another thread
 
 Two of these are inferred by the testbench rather than read from a
 design signal. The tracker has no port that tells a chained commit, so

@@ -158,6 +158,37 @@ covergroup cg_ports with function sample(bit both_completions);
   }
 endgroup
 
+// A request against the end of its thread, by the offset of the end (completion handshake or
+// expiry) from the request handshake, with the grant port free or holding other grants
+covergroup cg_grant_end with function sample(int offset, bit held);
+  cp_offset: coverpoint offset {
+    bins cancelled_at_append = {-1};
+    bins cancelled_in_queue = {0};
+    bins dropped_at_perform = {1};
+    bins made_in_end_cycle = {2};
+    bins made_before_end = {[3 : 64]};
+  }
+  cp_port: coverpoint held {
+    bins free = {0};
+    bins held = {1};
+  }
+  offset_by_port: cross cp_offset, cp_port;
+endgroup
+
+// A grant of a packet that has ended, taken while its thread runs a newer packet
+covergroup cg_stale_grant with function sample(bit newer);
+  cp_newer: coverpoint newer {
+    bins old_packet = {1};
+  }
+endgroup
+
+// A record parity error on the successor of a head that has just expired
+covergroup cg_pair_parity with function sample(bit successor);
+  cp_hit: coverpoint successor {
+    bins successor_record = {1};
+  }
+endgroup
+
 cg_outcome       cov_outcome = new();
 cg_expiry_race   cov_expiry_race = new();
 cg_timeout_sem   cov_timeout_sem = new();
@@ -171,6 +202,9 @@ cg_reset         cov_reset = new();
 cg_sem_waiters   cov_sem_waiters = new();
 cg_grant         cov_grant = new();
 cg_ports         cov_ports = new();
+cg_grant_end     cov_grant_end = new();
+cg_stale_grant   cov_stale_grant = new();
+cg_pair_parity   cov_pair_parity = new();
 
 // Sampler state
 cycle_t      cov_expiry_cycle[NUM_THREADS];
@@ -182,6 +216,8 @@ int unsigned cov_inflight;
 cycle_t      cov_release_cycle = -1;
 int unsigned cov_release_domain;
 int unsigned cov_run;
+cycle_t      cov_domain_expiry[int unsigned];
+thread_t     cov_domain_expired[int unsigned];
 
 initial begin
   foreach (cov_expiry_cycle[t]) cov_expiry_cycle[t] = -10;
@@ -212,8 +248,30 @@ endfunction
 
 // Expiry input of the tracker: a completion of the thread in the cycle before
 function automatic void cov_on_expiry(thread_t thread);
+  adc_packet packet;
   cov_expiry_cycle[thread] = cycle;
   if (cov_completion_cycle[thread] == cycle - 1) cov_expiry_race.sample(-1);
+  packet = env.model.by_thread[thread];
+  if (packet != null) begin
+    cov_domain_expiry[packet.domain()] = cycle;
+    cov_domain_expired[packet.domain()] = thread;
+  end
+endfunction
+
+// The expired head commits three cycles after its expiry input, with its successor's record
+// read for the pair
+function automatic void cov_on_pair_parity(err_event_t error);
+  int unsigned domain;
+  domain = int'(error.aux);
+  if (cov_domain_expiry.exists(domain) && cycle - cov_domain_expiry[domain] <= 12 && cov_domain_expired[domain] != error.thread)
+    cov_pair_parity.sample(1);
+endfunction
+
+function automatic void cov_on_grant_taken(sem_gnt_t gnt);
+  adc_packet packet;
+  cov_grant.sample(gnt.status);
+  packet = env.model.by_thread[gnt.thread];
+  if (gnt.status == GNT_OK && packet != null && packet.seq != gnt.seq && packet.state == PKT_RUNNING) cov_stale_grant.sample(1);
 endfunction
 
 // Semaphores held or awaited by the thread when its expiry reaches the tracker, one bit per
@@ -371,7 +429,9 @@ always @(tick) begin
       cov_on_release(`ADC_TB_TRK.rel_o[0], `ADC_TB_TRK.rel_valid_o[1]);
 
     if (env.semchk.pending.size() != 0) cov_sample_queues();
-    if (vif.sem_gnt_valid && vif.sem_gnt_ready) cov_grant.sample(vif.sem_gnt_data.status);
+    if (vif.sem_gnt_valid && vif.sem_gnt_ready) cov_on_grant_taken(vif.sem_gnt_data);
+    while (env.semchk.exact_offsets.size() != 0)
+      cov_grant_end.sample(env.semchk.exact_offsets.pop_front(), env.semchk.exact_held.pop_front());
 
     events = 0;
     foreach (`ADC_TB_ERR.trk_err_i[i])
@@ -379,7 +439,10 @@ always @(tick) begin
         events++;
         cov_error.sample(`ADC_TB_ERR.trk_err_i[i].kind);
         if (`ADC_TB_ERR.trk_err_i[i].kind == ERR_TIMEOUT) cov_on_timeout(`ADC_TB_ERR.trk_err_i[i].thread);
-        if (`ADC_TB_ERR.trk_err_i[i].kind == ERR_PARITY_RECORD) cov_on_record_parity(`ADC_TB_ERR.trk_err_i[i]);
+        if (`ADC_TB_ERR.trk_err_i[i].kind == ERR_PARITY_RECORD) begin
+          cov_on_record_parity(`ADC_TB_ERR.trk_err_i[i]);
+          cov_on_pair_parity(`ADC_TB_ERR.trk_err_i[i]);
+        end
       end
     foreach (`ADC_TB_ERR.sem_err_i[i])
       if (`ADC_TB_ERR.sem_err_i[i].valid) begin

@@ -46,6 +46,7 @@ task automatic run_part();
     "stamp_guard": test_stamp_guard();
     "sem_four_ends": test_sem_four_ends();
     "errlog_full": test_errlog_full();
+    "pair_record_parity": test_pair_record_parity();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_regs
@@ -75,6 +76,8 @@ task automatic run_part();
     "sem_ordered_mix": test_sem_ordered_mix();
     "sem_unordered_mix": test_sem_unordered_mix();
     "sem_ends": test_sem_ends();
+    "grant_end_sweep": test_grant_end_sweep();
+    "grant_end_reuse": test_grant_end_reuse();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_stress
