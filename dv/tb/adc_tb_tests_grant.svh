@@ -184,8 +184,8 @@ task automatic test_grant_end_reuse();
     int unsigned kind;
     string label;
     kind = round % 4;
-    sem = (kind == 2) ? held : semx_sem(2 + round);
-    fresh_sem = (kind == 1) ? semx_sem(12 + round) : sem;
+    sem = (kind == 2) ? held : semx_sem(2 + round % 3);
+    fresh_sem = (kind == 1) ? semx_sem(5 + round % 3) : sem;
     label = $sformatf("reuse round %0d (kind %0d)", round, kind);
     semx_mark();
 
