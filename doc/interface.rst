@@ -626,6 +626,21 @@ access phase and takes effect at the end of that cycle. The write-only
 registers (``QUAR_RELEASE`` and ``ERRLOG_POP``) act on any write,
 whatever the strobes.
 
+A read returns the value that its register shows in the setup phase.
+The read data is registered at the end of the setup phase and held on
+``apb_prdata_o`` through the access phase, so a change made in the
+setup phase itself, or later, is not seen. A register shows a change
+from the cycle after the one in which it is made. For example, a
+dispatch handshake in cycle 100 moves ``CNT_DISPATCH_DATA`` in cycle
+101. A read with its setup phase in cycle 102 (access phase in 103)
+returns the new count, and one with its setup phase in 101 returns the
+old count. Likewise a write whose access phase is in cycle 200 is seen
+by a read whose setup phase is in 201, the earliest one that can
+follow it. The error log is the one exception, because it leaves an
+entry out from the cycle in which its pop acts (see ``ERRLOG_POP``). A
+read of an access that started in reset and waited returns reset
+values.
+
 Registers
 ---------
 
@@ -978,6 +993,55 @@ owner.
      - ``ERR_FLUSH``
      - domain
      - A domain flushed after a parity or tail error.
+
+Error event timing
+~~~~~~~~~~~~~~~~~~
+
+Every error event has a cycle, which we call its event cycle. The entry
+is written to the log in that cycle and shows in ``ERRLOG_DATA`` and
+``COUNT`` from the next one, where ``IRQ_STATUS`` and ``CNT_ERR`` also
+move. For the events that a port transfer or the watchdog causes, the
+event cycle is fixed, as the table gives. The others come from inside
+the block (parity, tail checks, flushes and revokes) and have no fixed
+cycle against the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Kinds
+     - Cause in cycle C
+     - Event cycle, source
+   * - 0 to 4 (``ERR_DUPLICATE``, ``ERR_LATE``, ``ERR_UNKNOWN``,
+       ``ERR_WRONG_PORT``, ``ERR_MALFORMED``)
+     - Completion handshake on port p
+     - C + 2, completion port p
+   * - 5 (``ERR_TIMEOUT``)
+     - Expiry cycle of the thread (specification, section Watchdog)
+     - C + 2, tracker
+   * - 11 (``ERR_SEM_THREAD``), and 13 (``ERR_SEM_REQUEST``) of a
+       request
+     - Request handshake
+     - C + 2, semaphore requests
+   * - 12 (``ERR_SEM_STALE``), and 13 (``ERR_SEM_REQUEST``) of a
+       release or skip
+     - Release or skip handshake
+     - C + 2, semaphore releases
+   * - 6 to 10, 14 and 15
+     - No port transfer
+     - Free
+
+The events of one cycle take the free places of the log in source
+order, two at most (see Meeting points for the order). An event that
+finds no place is counted in ``CNT_ERR`` and sets its ``IRQ_STATUS``
+bit and ``OVERFLOW``, but is not logged.
+
+For example, with 31 entries in the log, a wrong-port completion on
+port 1 and a request of a thread that is not running are both taken in
+cycle 100, and a thread expires in cycle 100 as well. The three events
+fall in cycle 102. The completion takes the last place, the timeout and
+the request are dropped and counted, ``OVERFLOW`` is set, and
+``COUNT`` reads 32 from cycle 103.
 
 Interrupt
 ---------

@@ -107,6 +107,17 @@ class adc_packet;
   endfunction
 endclass
 
+// Error sources in the order in which one cycle's events take the two log places. An event
+// from a source with a port cause reaches the log LOG_EVENT_DELAY cycles after that cause.
+localparam int LOG_SRC_NONE = -1;
+localparam int LOG_SRC_PORT0 = 0;
+localparam int LOG_SRC_PORT1 = 1;
+localparam int LOG_SRC_TIMEOUT = 2;
+localparam int LOG_SRC_SEM_REQUEST = 4;
+localparam int LOG_SRC_SEM_RELEASE = 5;
+localparam int LOG_SRC_APPEND = 6;
+localparam int unsigned LOG_EVENT_DELAY = 2;
+
 // Error log entry the model expects: any of the kinds in the mask, and one of the AUX values
 class adc_log_entry;
   int unsigned kinds;
@@ -114,6 +125,28 @@ class adc_log_entry;
   int unsigned aux[$];
   bit          optional;
   cycle_t      cycle;
+  int          source = LOG_SRC_NONE;
+
+  // Exact entry and event cycle, for an event with one kind, one AUX and a port cause
+  function bit exact();
+    return $countones(kinds) == 1 && aux.size() == 1 && !optional && source != LOG_SRC_NONE;
+  endfunction
+
+  function err_log_t word();
+    err_log_t entry;
+    int unsigned kind;
+    kind = 0;
+    while (!kinds[kind]) kind++;
+    entry.kind = err_kind_e'(kind);
+    entry.reserved = '0;
+    entry.thread = thread;
+    entry.aux = 16'(aux[0]);
+    return entry;
+  endfunction
+
+  function cycle_t event_cycle();
+    return cycle + LOG_EVENT_DELAY;
+  endfunction
 
   function bit fits(err_log_t entry);
     if (!kinds[entry.kind] || entry.thread != thread) return 0;
@@ -165,6 +198,8 @@ class adc_ref_model;
 
   // Error log entries expected and entries read but not yet explained
   adc_log_entry log_expected[$];
+  adc_log_entry log_timed[$];
+  bit           keep_timed;
   err_log_t     log_unmatched[$];
   cycle_t       log_unmatched_cycle[$];
   int unsigned  log_read;
@@ -219,6 +254,7 @@ class adc_ref_model;
     records_total = 0;
     presented = '{default: 0};
     log_expected.delete();
+    log_timed.delete();
     log_unmatched.delete();
     log_unmatched_cycle.delete();
     log_read = 0;
@@ -237,7 +273,8 @@ class adc_ref_model;
 
   // Error event for the counters and the log. Several kinds in the mask mean that the
   // specification leaves the kind free; an optional event may not happen at all.
-  function void log_event(int unsigned kinds, thread_t thread, int unsigned aux[$], bit optional = 0);
+  function void log_event(int unsigned kinds, thread_t thread, int unsigned aux[$], bit optional = 0,
+                         int source = LOG_SRC_NONE);
     adc_log_entry entry;
     int unsigned kind;
     entry = new();
@@ -246,7 +283,9 @@ class adc_ref_model;
     entry.aux = aux;
     entry.optional = optional;
     entry.cycle = now;
+    entry.source = source;
     log_expected.push_back(entry);
+    if (keep_timed) log_timed.push_back(entry);
     if (optional) error_optional.push_back(kinds);
     else if ($countones(kinds) > 1) error_either.push_back(kinds);
     else begin
@@ -257,10 +296,10 @@ class adc_ref_model;
     adc_tb_report::trace($sformatf("error event %s", entry.name()));
   endfunction
 
-  function void log_exact(err_kind_e kind, thread_t thread, int unsigned aux);
+  function void log_exact(err_kind_e kind, thread_t thread, int unsigned aux, int source = LOG_SRC_NONE);
     int unsigned values[$];
     values.push_back(aux);
-    log_event(1 << kind, thread, values);
+    log_event(1 << kind, thread, values, 0, source);
   endfunction
 
   // Domains the tracker can hold for a thread in its table: the last packet's domain, its
@@ -283,10 +322,10 @@ class adc_ref_model;
       foreach (waiting[c, i]) domains.push_back(waiting[c][i].domain());
   endfunction
 
-  function void log_completion(int unsigned kinds, thread_t thread);
+  function void log_completion(int unsigned kinds, thread_t thread, int port);
     int unsigned domains[$];
     table_domains(thread, domains);
-    log_event(kinds, thread, domains);
+    log_event(kinds, thread, domains, 0, port);
   endfunction
 
   function void note_presented(dispatch_t dispatch);
@@ -485,11 +524,11 @@ class adc_ref_model;
     packet = by_thread[cmp.thread];
     adc_tb_report::trace($sformatf("completion port %0d thread %0d seq %0d op %s retag %0d/%0d", port, cmp.thread, cmp.seq, cmp.op.name(), cmp.retag, cmp.retag_domain));
     if (int'(cmp.thread[THREAD_W-1]) != port) begin
-      log_completion(1 << ERR_WRONG_PORT, cmp.thread);
+      log_completion(1 << ERR_WRONG_PORT, cmp.thread, port);
       return null;
     end
     if (packet == null || packet.seq[STAMP_W-1:0] != cmp.seq[STAMP_W-1:0]) begin
-      log_completion(1 << ERR_UNKNOWN, cmp.thread);
+      log_completion(1 << ERR_UNKNOWN, cmp.thread, port);
       return null;
     end
     if (packet.handshake_cycle < 0) packet.handshake_cycle = cycle;
@@ -500,7 +539,7 @@ class adc_ref_model;
         if (flush_domain.exists(packet.domain())) begin
           int unsigned domains[$];
           table_domains(cmp.thread, domains);
-          log_event(1 << ERR_LATE, cmp.thread, domains, 1);
+          log_event(1 << ERR_LATE, cmp.thread, domains, 1, port);
         end
         packet.cmp_seen = 1;
         packet.cmp_cycle = cycle;
@@ -508,7 +547,7 @@ class adc_ref_model;
         mark_passed(packet, cycle);
         packet.state = PKT_DONE;
         if (packet.cmp_status == REC_DROP_MALFORMED) begin
-          log_exact(ERR_MALFORMED, cmp.thread, packet.domain());
+          log_exact(ERR_MALFORMED, cmp.thread, packet.domain(), port);
           packet.retag = 0;
         end else begin
           if (packet.retag) retag_count++;
@@ -520,18 +559,18 @@ class adc_ref_model;
       // The thread returns to the pool when its release is handed to the enqueue arbiter,
       // which the ports do not show; once its first record is out it is surely free.
       PKT_DONE: begin
-        if (packet.released) log_completion(1 << ERR_UNKNOWN, cmp.thread);
-        else log_completion((1 << ERR_DUPLICATE) | (1 << ERR_UNKNOWN), cmp.thread);
+        if (packet.released) log_completion(1 << ERR_UNKNOWN, cmp.thread, port);
+        else log_completion((1 << ERR_DUPLICATE) | (1 << ERR_UNKNOWN), cmp.thread, port);
       end
       PKT_TIMEOUT: begin
         if (!packet.late_seen) begin
           packet.late_seen = 1;
           packet.late_cycle = cycle;
-          log_completion(1 << ERR_LATE, cmp.thread);
+          log_completion(1 << ERR_LATE, cmp.thread, port);
         end else if (packet.released && cycle > packet.late_cycle) begin
-          log_completion(1 << ERR_UNKNOWN, cmp.thread);
+          log_completion(1 << ERR_UNKNOWN, cmp.thread, port);
         end else begin
-          log_completion((1 << ERR_LATE) | (1 << ERR_UNKNOWN), cmp.thread);
+          log_completion((1 << ERR_LATE) | (1 << ERR_UNKNOWN), cmp.thread, port);
         end
       end
       default: error($sformatf("completion for %s in state %s", packet.name(), packet.state.name()));
@@ -554,7 +593,7 @@ class adc_ref_model;
     packet.timed_out = 1;
     packet.expiry_cycle = cycle;
     mark_passed(packet, cycle);
-    log_exact(ERR_TIMEOUT, packet.thread, packet.domain());
+    log_exact(ERR_TIMEOUT, packet.thread, packet.domain(), LOG_SRC_TIMEOUT);
   endfunction
 
   function int unsigned limit_at(cycle_t cycle);
@@ -828,7 +867,7 @@ endclass
 // cycle after it and frees its place for the entries logged in that cycle. An error event
 // of cycle E is logged in E and sets its status bit and moves its counter in E + 1, and a
 // counted handshake of cycle H moves its counter in H + 1. OVERFLOW rises in E and sets
-// IRQ_STATUS bit 16 in E + 2.
+// IRQ_STATUS bit 16 in E + 2. A read returns what is visible in its setup phase.
 class adc_reg_model;
   localparam int unsigned POP_DELAY = 1;
   localparam logic [APB_DATA_W-1:0] IRQ_MASK = 32'h1_FFFF;
@@ -858,6 +897,7 @@ class adc_reg_model;
 
   // Actions by the cycle in which they act
   err_log_t              events[cycle_t][$];
+  int                    event_sources[cycle_t][$];
   bit                    pops[cycle_t];
   logic [APB_DATA_W-1:0] irq_sets[cycle_t];
   logic [APB_DATA_W-1:0] irq_clears[cycle_t];
@@ -868,6 +908,12 @@ class adc_reg_model;
   counter_write_t        counter_writes[int unsigned][cycle_t];
 
   int unsigned lost_events;
+  int unsigned kept_events;
+
+  // Cycles in which events met a full or nearly full log
+  int unsigned meet_mixed_full;
+  int unsigned meet_last_place;
+  int unsigned meet_pop_full;
 
   function new(adc_tb_cfg cfg);
     this.cfg = cfg;
@@ -928,6 +974,7 @@ class adc_reg_model;
     previous = state;
     enable_written = '0;
     events.delete();
+    event_sources.delete();
     pops.delete();
     irq_sets.delete();
     irq_clears.delete();
@@ -936,16 +983,29 @@ class adc_reg_model;
     increments.delete();
     counter_writes.delete();
     lost_events = 0;
+    kept_events = 0;
+    meet_mixed_full = 0;
+    meet_last_place = 0;
+    meet_pop_full = 0;
   endfunction
 
   function void check_future(cycle_t cycle, string what);
     if (cycle <= applied) error($sformatf("register model: %s for cycle %0d, which was already applied", what, cycle));
   endfunction
 
-  // Error event of cycle `cycle`, in the source order of that cycle
-  function void add_event(cycle_t cycle, err_log_t entry);
+  // Error event of cycle `cycle`. Events of one cycle are kept in source order, and an
+  // event without a source goes behind those already given.
+  function void add_event(cycle_t cycle, err_log_t entry, int source = LOG_SRC_APPEND);
+    int at;
     check_future(cycle, "error event");
-    events[cycle].push_back(entry);
+    if (!events.exists(cycle)) begin
+      events[cycle] = {};
+      event_sources[cycle] = {};
+    end
+    at = events[cycle].size();
+    while (at > 0 && event_sources[cycle][at-1] > source) at--;
+    events[cycle].insert(at, entry);
+    event_sources[cycle].insert(at, source);
   endfunction
 
   function void add_increment(int unsigned addr, cycle_t cycle);
@@ -965,21 +1025,38 @@ class adc_reg_model;
     previous = state;
 
     // The pop goes first and frees its place for the entries of its cycle
-    if (pops.exists(cycle) && state.entries.size() != 0) void'(state.entries.pop_front());
+    if (pops.exists(cycle) && state.entries.size() != 0) begin
+      void'(state.entries.pop_front());
+      if (events.exists(cycle) && state.entries.size() == ERRLOG_DEPTH - 1) meet_pop_full++;
+    end
 
     set = '0;
     lost = 0;
-    if (events.exists(cycle))
+    if (events.exists(cycle)) begin
+      int unsigned room;
+      bit tracker;
+      bit sem_unit;
+      room = ERRLOG_DEPTH - state.entries.size();
+      tracker = 0;
+      sem_unit = 0;
+      foreach (event_sources[cycle][i]) begin
+        if (event_sources[cycle][i] < LOG_SRC_SEM_REQUEST) tracker = 1;
+        else if (event_sources[cycle][i] < LOG_SRC_APPEND) sem_unit = 1;
+      end
+      if (tracker && sem_unit && events[cycle].size() > room) meet_mixed_full++;
+      if (room == 1 && events[cycle].size() >= 2) meet_last_place++;
       for (int i = 0; i < events[cycle].size(); i++) begin
         set[events[cycle][i].kind] = 1'b1;
         add_increment(REG_CNT_ERR + 4 * int'(events[cycle][i].kind), cycle + 1);
         if (i < 2 && state.entries.size() < ERRLOG_DEPTH) begin
           state.entries.push_back(events[cycle][i]);
+          kept_events++;
         end else begin
           lost = 1;
           lost_events++;
         end
       end
+    end
     if (overflow_clears.exists(cycle)) begin
       if (lost) error("register model: OVERFLOW cleared in the cycle of a lost event, an order the documents leave open");
       state.overflow = 0;
@@ -1041,15 +1118,15 @@ class adc_reg_model;
     endcase
   endfunction
 
-  // Read data of a read with its access phase in cycle `cycle`, the engine idle. The
-  // interface does not say whether a read returns the state of its access phase or of its
-  // setup phase, so both are given.
-  function void read(int unsigned addr, cycle_t cycle, output logic [APB_DATA_W-1:0] access_value,
-                     output logic [APB_DATA_W-1:0] setup_value);
+  // Read data of a read with its access phase in cycle `cycle`: the state visible in the
+  // setup phase, cycle - 1. A pop that acts in the setup phase is already out of the log.
+  function logic [APB_DATA_W-1:0] read(int unsigned addr, cycle_t cycle);
+    reg_state_t view;
     apply_through(cycle - 1);
     if (applied != cycle - 1) error($sformatf("register model: read of cycle %0d after cycle %0d was applied", cycle, applied));
-    access_value = value(state, addr);
-    setup_value = value(previous, addr);
+    view = previous;
+    if (pops.exists(cycle - 1) && view.entries.size() != 0) void'(view.entries.pop_front());
+    return value(view, addr);
   endfunction
 
   // Write whose access phase is in cycle `cycle`

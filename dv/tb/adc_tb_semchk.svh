@@ -85,10 +85,10 @@ class adc_sem_checker;
     return packet.expiry_cycle >= 0 && packet.expiry_cycle <= cycle;
   endfunction
 
-  function void log_sem(err_kind_e kind, thread_t thread, sem_t sem, bit optional = 0);
+  function void log_sem(err_kind_e kind, thread_t thread, sem_t sem, bit optional = 0, int source = LOG_SRC_NONE);
     int unsigned aux[$];
     aux.push_back(sem);
-    model.log_event(1 << kind, thread, aux, optional);
+    model.log_event(1 << kind, thread, aux, optional, source);
   endfunction
 
   function bit has_pending(adc_packet packet, cycle_t cycle);
@@ -108,7 +108,7 @@ class adc_sem_checker;
     if (packet == null || ended_at(packet, cycle)) begin
       entry.outcome = EXPECT_ERR_THREAD;
       entry.packet = null;
-      log_sem(ERR_SEM_THREAD, req.thread, req.sem);
+      log_sem(ERR_SEM_THREAD, req.thread, req.sem, 0, LOG_SRC_SEM_REQUEST);
     end else begin
       // A skip counts before a request checked in the same cycle, and a release after it
       if (has_pending(packet, cycle)) entry.outcome = EXPECT_ERR_REQUEST;
@@ -117,7 +117,7 @@ class adc_sem_checker;
                (owner[req.sem].release_cycle < 0 || owner[req.sem].release_cycle >= cycle))
         entry.outcome = EXPECT_ERR_REQUEST;
       else entry.outcome = EXPECT_OK;
-      if (entry.outcome == EXPECT_ERR_REQUEST) log_sem(ERR_SEM_REQUEST, req.thread, req.sem);
+      if (entry.outcome == EXPECT_ERR_REQUEST) log_sem(ERR_SEM_REQUEST, req.thread, req.sem, 0, LOG_SRC_SEM_REQUEST);
 
       // Checked while the thread still runs, then cancelled by its end
       if (end_cycle(packet) >= 0) entry.cancel_cycle = end_cycle(packet);
@@ -238,7 +238,7 @@ class adc_sem_checker;
     adc_packet packet;
     packet = match(rel.thread, rel.seq);
     if (packet == null || ended_at(packet, cycle)) begin
-      log_sem(ERR_SEM_STALE, rel.thread, rel.sem);
+      log_sem(ERR_SEM_STALE, rel.thread, rel.sem, 0, LOG_SRC_SEM_RELEASE);
       return;
     end
     if (rel.op == SEM_SKIP) begin
@@ -251,7 +251,7 @@ class adc_sem_checker;
     if (owner[rel.sem] != null && owner[rel.sem].packet == packet && owner[rel.sem].release_cycle < 0)
       owner[rel.sem].release_cycle = cycle;
     else
-      log_sem(ERR_SEM_REQUEST, rel.thread, rel.sem);
+      log_sem(ERR_SEM_REQUEST, rel.thread, rel.sem, 0, LOG_SRC_SEM_RELEASE);
   endfunction
 
   // A completion handshake that was accepted

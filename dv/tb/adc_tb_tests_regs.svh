@@ -5,12 +5,10 @@ bit           irq_checked;
 int unsigned  next_log_thread;
 cycle_t       planned_handshakes[2][$];
 cycle_t       last_dispatch_cycle;
-cycle_t       last_pop_access;
-int unsigned  setup_reads;
+int unsigned  reads_checked;
 
-// Cycles from the handshake of a wrong-port completion to its error event, by port. The
-// interface gives no such figure, so it is taken from the rise of irq_o, two cycles after
-// the event, and must then hold for every later event.
+// Cycles from the handshake of a wrong-port completion to its error event, by port, seen
+// at the rise of irq_o two cycles after the event. It must equal LOG_EVENT_DELAY.
 int           event_latency[2];
 int           sem_event_latency;
 localparam int unsigned LOG_SEM = 3 % NUM_SEMS;
@@ -28,8 +26,7 @@ task automatic regs_bring_up();
   event_latency = '{-1, -1};
   sem_event_latency = -1;
   env.sem_req_handshakes.delete();
-  last_pop_access = -10;
-  setup_reads = 0;
+  reads_checked = 0;
 endtask
 
 // Handshakes on the record stream and the dispatch bus move their counters
@@ -75,27 +72,22 @@ function automatic adc_apb_txn make_txn(bit write, int unsigned addr, logic [APB
   return txn;
 endfunction
 
-// A finished transfer acts on the model in its access phase. A read may return the state
-// of its setup phase instead, except a read of the log right behind a pop, which must see
-// the pop.
+// A finished transfer acts on the model in its access phase, and a read returns what the
+// model shows in its setup phase
 function automatic void txn_done(adc_apb_txn txn, string label);
   logic [APB_DATA_W-1:0] expected;
-  logic [APB_DATA_W-1:0] setup_value;
   bit mapped;
-  bit after_pop;
   mapped = reg_model.mapped(txn.addr);
   if (txn.slverr != !mapped)
     adc_tb_report::error($sformatf("%s: %s of %h answered with PSLVERR %0d", label, txn.write ? "write" : "read", txn.addr, txn.slverr));
   if (txn.wait_states != 0) adc_tb_report::error($sformatf("%s: access to %h took %0d wait states", label, txn.addr, txn.wait_states));
   if (txn.write) begin
     reg_model.write(txn.addr, txn.data, txn.strb, txn.done_cycle);
-    if (txn.addr == REG_ERRLOG_POP) last_pop_access = txn.done_cycle;
   end else begin
-    reg_model.read(txn.addr, txn.done_cycle, expected, setup_value);
-    after_pop = (txn.addr == REG_ERRLOG_DATA || txn.addr == REG_ERRLOG_STATUS) && txn.done_cycle == last_pop_access + 2;
-    if (txn.rdata !== expected && (txn.rdata !== setup_value || after_pop))
+    expected = reg_model.read(txn.addr, txn.done_cycle);
+    if (txn.rdata !== expected)
       adc_tb_report::error($sformatf("%s: read of %h in cycle %0d gives %h, expected %h", label, txn.addr, txn.done_cycle, txn.rdata, expected));
-    else if (txn.rdata !== expected) setup_reads++;
+    reads_checked++;
   end
 endfunction
 
@@ -171,7 +163,7 @@ function automatic void plan_event(bit port, cycle_t event_cycle);
   at = event_cycle - event_latency[port];
   if (at < cycle + 2) adc_tb_report::error($sformatf("completion for cycle %0d planned too late", at));
   env.cluster.send_completion(port, stray_completion(thread), at);
-  reg_model.add_event(event_cycle, wrong_port_entry(thread));
+  reg_model.add_event(event_cycle, wrong_port_entry(thread), port);
   planned_handshakes[port].push_back(at);
 endfunction
 
@@ -191,7 +183,7 @@ function automatic void check_handshakes(string label);
   end
 endfunction
 
-// Event latency from the rise of irq_o, twice per port
+// Event latency from the rise of irq_o, twice per port, against LOG_EVENT_DELAY
 task automatic calibrate_events();
   for (int round = 0; round < 2; round++)
     for (int p = 0; p < 2; p++) begin
@@ -217,10 +209,11 @@ task automatic calibrate_events();
         finish_test($sformatf("irq_o after a wrong-port completion on port %0d: rise in cycle %0d, completion in %0d", p, rise, at));
         return;
       end
-      if (round == 0) event_latency[p] = latency;
-      else if (event_latency[p] != latency)
-        adc_tb_report::error($sformatf("event latency of port %0d is %0d, and was %0d before", p, latency, event_latency[p]));
-      reg_model.add_event(rise - 2, wrong_port_entry(thread));
+      if (latency != LOG_EVENT_DELAY)
+        adc_tb_report::error($sformatf("wrong-port event of port %0d %0d cycles after its completion, expected %0d", p, latency,
+                                       LOG_EVENT_DELAY));
+      event_latency[p] = LOG_EVENT_DELAY;
+      reg_model.add_event(at + LOG_EVENT_DELAY, wrong_port_entry(thread));
       irq_checked = 1;
       reg_rw(1, REG_IRQ_STATUS, 32'h1 << ERR_WRONG_PORT, "clear after the event latency");
       reg_rw(1, REG_IRQ_ENABLE, 0, "disable after the event latency");
@@ -422,7 +415,7 @@ task automatic test_reg_races();
   drain();
   env.model.check_drained();
   env.semchk.check_drained();
-  measure("reads_with_setup_phase_state", $sformatf("%0d", setup_reads));
+  measure("reads_checked", $sformatf("%0d", reads_checked));
   measure("cycles", $sformatf("%0d", cycle));
 endtask
 
@@ -566,7 +559,7 @@ function automatic void check_request_handshake(cycle_t planned, string label);
   env.sem_req_handshakes.delete();
 endfunction
 
-// Latency of ERR_SEM_THREAD from the rise of irq_o, twice
+// Latency of ERR_SEM_THREAD from the rise of irq_o, twice, against LOG_EVENT_DELAY
 task automatic calibrate_sem_event();
   for (int round = 0; round < 2; round++) begin
     err_log_t entry;
@@ -588,10 +581,10 @@ task automatic calibrate_sem_event();
       finish_test($sformatf("irq_o after a request of a thread that is not running: rise in cycle %0d, request in %0d", rise, handshake));
       return;
     end
-    if (round == 0) sem_event_latency = latency;
-    else if (sem_event_latency != latency)
-      adc_tb_report::error($sformatf("request event latency is %0d, and was %0d before", latency, sem_event_latency));
-    reg_model.add_event(rise - 2, entry);
+    if (latency != LOG_EVENT_DELAY)
+      adc_tb_report::error($sformatf("request event %0d cycles after its handshake, expected %0d", latency, LOG_EVENT_DELAY));
+    sem_event_latency = LOG_EVENT_DELAY;
+    reg_model.add_event(handshake + LOG_EVENT_DELAY, entry);
     irq_checked = 1;
     reg_rw(1, REG_IRQ_STATUS, 32'h1 << ERR_SEM_THREAD, "clear after the request event latency");
     reg_rw(1, REG_IRQ_ENABLE, 0, "disable after the request event latency");
@@ -619,7 +612,7 @@ task automatic three_events(int unsigned level);
   while (cycle < request_cycle - 2) reg_step();
   entry = stray_request(planned);
   if (planned != request_cycle) adc_tb_report::error($sformatf("%s: request planned for cycle %0d, due in %0d", label, planned, request_cycle));
-  reg_model.add_event(event_cycle, entry);
+  reg_model.add_event(event_cycle, entry, LOG_SRC_SEM_REQUEST);
   reg_step(int'(event_cycle - cycle) + 8);
   check_handshakes(label);
   check_request_handshake(request_cycle, label);
@@ -704,7 +697,7 @@ task automatic test_errlog_pops();
   read_log_down(0, "last entry");
   reg_rw(0, REG_CNT_ERR + 4 * ERR_WRONG_PORT, 0, "events counted");
   measure("events_lost", $sformatf("%0d", reg_model.lost_events));
-  measure("reads_with_setup_phase_state", $sformatf("%0d", setup_reads));
+  measure("reads_checked", $sformatf("%0d", reads_checked));
   measure("cycles", $sformatf("%0d", cycle));
 endtask
 
@@ -722,7 +715,7 @@ task automatic test_errlog_pop_race();
   pop_trial(0, 1, 0);
   read_log_down(0, "read out");
   measure("events_lost", $sformatf("%0d", reg_model.lost_events));
-  measure("reads_with_setup_phase_state", $sformatf("%0d", setup_reads));
+  measure("reads_checked", $sformatf("%0d", reads_checked));
   measure("cycles", $sformatf("%0d", cycle));
 endtask
 
