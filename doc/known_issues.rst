@@ -209,35 +209,25 @@ Verification not yet done
        with a higher error rate overflow the log (in the last full run
        ``malformed``, ``bad_completions``, ``hang_random``,
        ``sem_ordered``, ``sem_ordered_reuse``, ``wdog_limit_lower``,
-       ``torture`` and ``expiry_storm``). The documents do not define
-       which entries a full log keeps in these tests, for three reasons.
-       The interface gives the cycle of an entry relative to its event
-       but not the cycle of each kind of event relative to the ports
-       (the handshake or expiry that causes it). It leaves the kind of
-       some completion events and the ``AUX`` of others free. And it
-       does not say whether a read returns the state of its setup or
-       its access phase. Every entry that was read is still matched,
-       and every counter is compared exactly. The directed tests
-       ``errlog_full``, ``errlog_pops`` and ``errlog_pop_race`` use
-       wrong-port completions and requests of threads that are not
-       running, whose event cycle ``errlog_pops`` and
-       ``errlog_pop_race`` take from the rise of ``irq_o``, and predict
+       ``torture`` and ``expiry_storm``). The interface now gives the
+       event cycle of every kind with a port cause, and the reference
+       model tags each such event with its source, but the log reader
+       of these tests is not yet driven by the cycle model of the
+       register block. Some of their events also have no fixed cycle
+       (revokes, flushes, and the ``ERR_SEM_REQUEST`` of a skip that
+       cancels a waiting request, which the model learns from the
+       grant), or may not happen at all (a late completion in a domain
+       being flushed), and one of them is enough to change which later
+       entries a full log keeps. Every entry that was read is still
+       matched, and every counter is compared exactly. The directed
+       tests ``errlog_full``, ``errlog_pops``, ``errlog_pop_race`` and
+       ``errlog_mix`` use only events with a fixed cycle and predict
        every kept and every dropped entry.
-   * - The register tests accept a read that returns the state of its
-       setup phase.
-     - The interface gives the cycle from which a value is visible but
-       not which cycle of a read samples it. For counters read as they
-       move, the register block returns the value that the model gives
-       for the setup phase (11 reads in ``reg_races``, seed 303), while
-       a counter write meets the increment in the cycle the interface
-       gives. A read of the log right behind a pop still sees the pop,
-       because the log leaves the popped entry out of its outputs in
-       the cycle the pop acts (``errlog_pops``). The model gives both
-       values and the tests accept either, except for a read of the
-       error log right behind a pop, which must see the pop. The bit
-       16 of ``IRQ_STATUS`` is taken as set two cycles after the
-       overflowing event, one cycle after ``OVERFLOW`` rises, which is
-       one of two readings of the interface.
+   * - ``IRQ_STATUS`` bit 16 is taken as set two cycles after the
+       overflowing event.
+     - The interface sets the bit when ``OVERFLOW`` goes from 0 to 1,
+       and the register tests take it one cycle after ``OVERFLOW``
+       rises, which is one of two readings of the interface.
    * - A release taken shortly before a flush drop leaves cannot be
        placed against the revoke.
      - The specification revokes a running entry in the cycle R in

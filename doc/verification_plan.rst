@@ -110,10 +110,15 @@ descriptor waiting for dispatch, because the thread can already be
 linked to it. The agent reads one entry per four cycles. Tests with
 more error events than that overflow the log, and the events that found
 it full are then checked only through the counters, which the model
-predicts exactly for every kind. The model cannot tell which events
-those were, because the interface gives no cycle in which each kind of
-event reaches the log. The directed test ``errlog_full`` stops the
-reader instead and predicts every kept and every dropped entry.
+predicts exactly for every kind. The directed tests ``errlog_full`` and
+``errlog_mix`` stop the reader instead and predict every kept and every
+dropped entry.
+
+The model tags every event that has a port cause with its source
+(completion port 0 or 1, the watchdog, semaphore requests or releases)
+and the cycle of the cause, and the event cycle follows from the
+interface's table of error event timing, two cycles later for every
+such source.
 
 The register tests use a second model, of the register block cycle by
 cycle. A write acts in its access phase and is visible from the next
@@ -122,16 +127,13 @@ its access phase and frees its place for the entries logged in that
 cycle. An error event of cycle E is written to the log in E, and sets
 its ``IRQ_STATUS`` bit and moves its counter in E + 1. A counted
 handshake of cycle H moves its counter in H + 1. ``irq_o`` is compared
-with the model in every cycle. The interface does not give the cycle of
-an error event relative to the ports, so these tests use wrong-port
-completions and requests of threads that are not running, and take
-the event cycle of each from the first rise of ``irq_o`` (two cycles
-after the event), twice per port. Every later
-event must then raise ``irq_o``, set its bit and fill its log place in
-the cycles the model gives. Nor does the interface say whether a read
-returns the state of its setup or its access phase. The model gives
-both and the tests accept either, except for a read of the error log
-right behind a pop, which must see the pop.
+with the model in every cycle. A read must return exactly what the
+model shows in its setup phase, with a pop that acts in that cycle
+already applied to the log. The tests first check the event cycle of a
+wrong-port completion on each port and of a request of a thread that is
+not running against the rise of ``irq_o`` (two cycles after the event),
+twice each, and every later event must then raise ``irq_o``, set its
+bit and fill its log place in the cycles the model gives.
 
 Port digest
 ~~~~~~~~~~~
@@ -421,6 +423,17 @@ measures the targets, and the second the errors, semaphores and resets.
        then two more after two pops, must read back in order, and the
        other nine must be dropped, counted and flagged in ``OVERFLOW``
        and ``IRQ_STATUS``.
+   * - ``errlog_mix``
+     - About 150 error events of eight kinds in 300 cycles, with the log
+       reader stopped: wrong-port and unknown completions, requests and
+       releases of threads that are not running, releases of semaphores
+       that are not held, malformed completions, expiries and late
+       completions. Their cycles are random, so several often fall in
+       one cycle. Pops, status and data reads and ``IRQ_STATUS`` clears
+       come at random in between, and ``irq_o`` is compared in every
+       cycle. Every kept entry is then read back and compared, and the
+       number of dropped events found from ``CNT_ERR``, ``COUNT`` and
+       the pops must equal the model's.
    * - ``apb_regs``
      - The reset value of every word up to 0x1FC and a few above, then
        every mapped word written with random data and byte strobes and
@@ -825,6 +838,12 @@ information. Verilator ignores
    * - Each error kind of the log, and more than two in one cycle
      - ``cg_error``, ``cg_error_burst``
      - The error unit's ``trk_err_i`` and ``sem_err_i``
+   * - Error events meeting a full log
+     - ``cg_log_meet.cp_meet``: tracker and semaphore events in one
+       cycle with too few places, two events for the last place, a pop
+       of a full log in a cycle with an event
+     - The register model of ``errlog_mix``, sampled once at the end of
+       the test for each case it met
    * - Reset under full traffic
      - ``cg_reset.reset_by_load.every_port_x_heavy``
      - A reset after initialization, with every port active in the 64

@@ -110,6 +110,15 @@ covergroup cg_error_burst with function sample(int unsigned events);
   }
 endgroup
 
+// Error events meeting a full or nearly full log, as the register model of the test saw them
+covergroup cg_log_meet with function sample(int unsigned meet);
+  cp_meet: coverpoint meet {
+    bins tracker_and_semaphores_into_full = {0};
+    bins two_events_last_place = {1};
+    bins pop_of_full_log_with_event = {2};
+  }
+endgroup
+
 // Record parity errors, on the model's head of the domain the event names or elsewhere
 covergroup cg_head_parity with function sample(bit at_head);
   cp_hit: coverpoint at_head {
@@ -166,6 +175,7 @@ cg_release       cov_releases = new();
 cg_chain_yield   cov_chain_yield = new();
 cg_error         cov_error = new();
 cg_error_burst   cov_error_burst = new();
+cg_log_meet      cov_log_meet = new();
 cg_head_parity   cov_head_parity = new();
 cg_reset         cov_reset = new();
 cg_sem_waiters   cov_sem_waiters = new();
@@ -322,6 +332,12 @@ function automatic void cov_on_release(release_t first, bit pair);
   cov_release_cycle = cycle;
   cov_release_domain = domain;
   cov_releases.sample(pair && first.status == REC_DROP_TIMEOUT, cov_run);
+endfunction
+
+function automatic void cov_on_log_meets(int unsigned mixed_full, int unsigned last_place, int unsigned pop_full);
+  if (mixed_full != 0) cov_log_meet.sample(0);
+  if (last_place != 0) cov_log_meet.sample(1);
+  if (pop_full != 0) cov_log_meet.sample(2);
 endfunction
 
 // Reset asserted after initialization. The reset is asynchronous, so the ports and the

@@ -909,6 +909,7 @@ class adc_reg_model;
 
   int unsigned lost_events;
   int unsigned kept_events;
+  int unsigned popped_entries;
 
   // Cycles in which events met a full or nearly full log
   int unsigned meet_mixed_full;
@@ -984,6 +985,7 @@ class adc_reg_model;
     counter_writes.delete();
     lost_events = 0;
     kept_events = 0;
+    popped_entries = 0;
     meet_mixed_full = 0;
     meet_last_place = 0;
     meet_pop_full = 0;
@@ -1027,6 +1029,7 @@ class adc_reg_model;
     // The pop goes first and frees its place for the entries of its cycle
     if (pops.exists(cycle) && state.entries.size() != 0) begin
       void'(state.entries.pop_front());
+      popped_entries++;
       if (events.exists(cycle) && state.entries.size() == ERRLOG_DEPTH - 1) meet_pop_full++;
     end
 

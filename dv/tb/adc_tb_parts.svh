@@ -46,6 +46,7 @@ task automatic run_part();
     "stamp_guard": test_stamp_guard();
     "sem_four_ends": test_sem_four_ends();
     "errlog_full": test_errlog_full();
+    "errlog_mix": test_errlog_mix();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_regs

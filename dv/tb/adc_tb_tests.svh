@@ -375,6 +375,7 @@ endfunction
 `include "adc_tb_tests_rel.svh"
 `include "adc_tb_tests_semx.svh"
 `include "adc_tb_tests_regs.svh"
+`include "adc_tb_tests_errwin.svh"
 
 task automatic run_test();
   case (test_name)
@@ -403,6 +404,7 @@ task automatic run_test();
       run_error_test(found);
       if (!found) run_release_test(found);
       if (!found) run_semx_test(found);
+      if (!found) run_errwin_test(found);
       if (!found) finish_test($sformatf("unknown test %s", test_name));
     end
   endcase

@@ -51,6 +51,7 @@ task automatic reg_step(int unsigned count = 1);
     bit expected;
     step();
     count_handshakes();
+    if (env.model.keep_timed) take_timed_events();
     if (irq_checked) begin
       expected = reg_model.irq_at(cycle);
       if (vif.irq !== expected) adc_tb_report::error($sformatf("irq_o is %b, the model expects %b", vif.irq, expected));
