@@ -203,26 +203,25 @@ Verification not yet done
        ``smoke`` test, and the simulator warns there that two property
        modules of the testbench find no target, because they bind to
        units that the flat netlist no longer has.
-   * - In the random tests, error log entries that find the log full
-       are checked only through the counters.
-     - The testbench reads one entry per four cycles over APB. Tests
-       with a higher error rate overflow the log (in the last full run
-       ``malformed``, ``bad_completions``, ``hang_random``,
+   * - In random tests with semaphore revokes, error log entries that
+       find the log full are checked only through the counters.
+     - The reference model keeps a cycle model of the log as the
+       testbench's reader sees it. It places every event with a port
+       cause at its event cycle and checks every ``ERRLOG_STATUS`` and
+       ``ERRLOG_DATA`` read and, at the end, the number of dropped
+       events exactly (``malformed`` and ``bad_completions`` overflow
+       the log by 358 to 606 events and are predicted exactly). It gives
+       up at the first event that has no fixed cycle or may not happen
+       (a revoke, a flush or parity event, the ``ERR_SEM_REQUEST`` of a
+       skip that cancels a waiting request, which the model learns from
+       the grant, or a late completion in a domain being flushed), and
+       prints where in ``MEASURE log_prediction``. ``hang_random``,
        ``sem_ordered``, ``sem_ordered_reuse``, ``wdog_limit_lower``,
-       ``torture`` and ``expiry_storm``). The interface now gives the
-       event cycle of every kind with a port cause, and the reference
-       model tags each such event with its source, but the log reader
-       of these tests is not yet driven by the cycle model of the
-       register block. Some of their events also have no fixed cycle
-       (revokes, flushes, and the ``ERR_SEM_REQUEST`` of a skip that
-       cancels a waiting request, which the model learns from the
-       grant), or may not happen at all (a late completion in a domain
-       being flushed), and one of them is enough to change which later
-       entries a full log keeps. Every entry that was read is still
-       matched, and every counter is compared exactly. The directed
-       tests ``errlog_full``, ``errlog_pops``, ``errlog_pop_race`` and
-       ``errlog_mix`` use only events with a fixed cycle and predict
-       every kept and every dropped entry.
+       ``torture`` and ``expiry_storm`` give up at their first
+       ``ERR_SEM_REVOKE``, because no document gives the cycle in which
+       a thread's end reaches the semaphore unit. After that, every
+       entry that was read is still matched, and every counter is
+       compared exactly.
    * - ``IRQ_STATUS`` bit 16 is taken as set two cycles after the
        overflowing event.
      - The interface sets the bit when ``OVERFLOW`` goes from 0 to 1,

@@ -118,7 +118,12 @@ The model tags every event that has a port cause with its source
 (completion port 0 or 1, the watchdog, semaphore requests or releases)
 and the cycle of the cause, and the event cycle follows from the
 interface's table of error event timing, two cycles later for every
-such source.
+such source. From these and the agent's own pops the model keeps the
+log cycle by cycle, so each ``ERRLOG_STATUS`` and ``ERRLOG_DATA`` read
+of the agent is checked exactly, and at the end the events that were
+never read must be exactly those the log dropped. The first event
+without a fixed cycle, or one that may not happen, ends this check for
+the rest of the test, and ``MEASURE log_prediction`` tells which.
 
 The register tests use a second model, of the register block cycle by
 cycle. A write acts in its access phase and is visible from the next

@@ -105,6 +105,8 @@ class adc_tb_env;
       REG_WDOG_LIMIT:
         model.set_limit(strobe_merge(model.limit_value[$], txn.data, txn.strb) & 32'hF_FFFF, txn.done_cycle);
       REG_QUAR_RELEASE: model.on_quar_release(thread_t'(txn.data), txn.done_cycle);
+      REG_ERRLOG_POP: model.window_pop(txn.done_cycle);
+      REG_ERRLOG_STATUS: if (txn.strb[1] && txn.data[8]) model.window_clear(txn.done_cycle);
       REG_CTRL: if (txn.strb[0]) begin
         if (dispatch_enabled && !txn.data[0]) begin
           disable_cycle = txn.done_cycle;
@@ -254,6 +256,15 @@ class adc_tb_env;
         model.log_lossy = 1;
         adc_tb_report::note("error log overflowed, so events missing from it are left to the counters");
       end
+      if (model.window_exact) begin
+        int unsigned count;
+        bit overflow;
+        adc_log_entry head;
+        model.window_view(txn.done_cycle, count, overflow, head);
+        if (txn.rdata[5:0] != count || txn.rdata[8] != overflow)
+          adc_tb_report::error($sformatf("ERRLOG_STATUS reads %h in cycle %0d, the model gives COUNT %0d and OVERFLOW %0d", txn.rdata,
+                                         txn.done_cycle, count, overflow));
+      end
       log_left = txn.rdata[5:0];
       if (log_left != 0) log_txn = apb.post(0, REG_ERRLOG_DATA, '0);
     end else if (txn.addr == REG_ERRLOG_DATA) begin
@@ -264,9 +275,19 @@ class adc_tb_env;
       entry.aux = txn.rdata[15:0];
       if (txn.rdata[27:24] != 0 || txn.rdata[23:16] >= NUM_THREADS)
         adc_tb_report::error($sformatf("ERRLOG_DATA %h has bits set outside its fields", txn.rdata));
+      if (model.window_exact) begin
+        int unsigned count;
+        bit overflow;
+        adc_log_entry head;
+        model.window_view(txn.done_cycle, count, overflow, head);
+        if (head == null || !head.fits(entry))
+          adc_tb_report::error($sformatf("ERRLOG_DATA reads %h in cycle %0d, the model gives %s", txn.rdata, txn.done_cycle,
+                                         head == null ? "an empty log" : head.name()));
+      end
       model.on_log_entry(entry, cycle);
       log_txn = apb.post(1, REG_ERRLOG_POP, '0);
     end else begin
+      model.window_pop(txn.done_cycle);
       log_left--;
       if (log_left != 0) log_txn = apb.post(0, REG_ERRLOG_DATA, '0);
     end

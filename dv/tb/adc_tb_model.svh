@@ -200,6 +200,19 @@ class adc_ref_model;
   adc_log_entry log_expected[$];
   adc_log_entry log_timed[$];
   bit           keep_timed;
+
+  // The log cycle by cycle as the testbench's reader sees it. It is exact while every
+  // event has a port cause and surely happens, and is given up at the first other one.
+  adc_log_entry window_events[cycle_t][$];
+  bit           window_pops[cycle_t];
+  bit           window_clears[cycle_t];
+  adc_log_entry window_entries[$];
+  bit           window_overflow;
+  cycle_t       window_applied;
+  bit           window_exact;
+  string        window_broken;
+  int unsigned  window_lost;
+
   err_log_t     log_unmatched[$];
   cycle_t       log_unmatched_cycle[$];
   int unsigned  log_read;
@@ -255,6 +268,15 @@ class adc_ref_model;
     presented = '{default: 0};
     log_expected.delete();
     log_timed.delete();
+    window_events.delete();
+    window_pops.delete();
+    window_clears.delete();
+    window_entries.delete();
+    window_overflow = 0;
+    window_applied = now;
+    window_exact = 1;
+    window_broken = "";
+    window_lost = 0;
     log_unmatched.delete();
     log_unmatched_cycle.delete();
     log_read = 0;
@@ -286,6 +308,8 @@ class adc_ref_model;
     entry.source = source;
     log_expected.push_back(entry);
     if (keep_timed) log_timed.push_back(entry);
+    if (source == LOG_SRC_NONE || optional) window_break($sformatf("%s has no fixed event cycle", entry.name()));
+    else window_add(entry);
     if (optional) error_optional.push_back(kinds);
     else if ($countones(kinds) > 1) error_either.push_back(kinds);
     else begin
@@ -300,6 +324,76 @@ class adc_ref_model;
     int unsigned values[$];
     values.push_back(aux);
     log_event(1 << kind, thread, values, 0, source);
+  endfunction
+
+  function void window_break(string reason);
+    if (!window_exact) return;
+    window_exact = 0;
+    window_broken = reason;
+    adc_tb_report::trace($sformatf("log window no longer exact: %s", reason));
+  endfunction
+
+  // Events of one cycle in source order
+  function void window_add(adc_log_entry entry);
+    cycle_t at;
+    int place;
+    at = entry.event_cycle();
+    if (at <= window_applied) begin
+      window_break($sformatf("%s for cycle %0d, which is past", entry.name(), at));
+      return;
+    end
+    if (!window_events.exists(at)) window_events[at] = {};
+    place = window_events[at].size();
+    while (place > 0 && window_events[at][place-1].source > entry.source) place--;
+    window_events[at].insert(place, entry);
+  endfunction
+
+  // ERRLOG_POP with its access phase in `access`, acting in the next cycle
+  function void window_pop(cycle_t access);
+    if (access + 1 <= window_applied) window_break($sformatf("pop of cycle %0d, which is past", access + 1));
+    window_pops[access + 1] = 1;
+  endfunction
+
+  function void window_clear(cycle_t access);
+    if (access <= window_applied) window_break($sformatf("OVERFLOW clear of cycle %0d, which is past", access));
+    window_clears[access] = 1;
+  endfunction
+
+  function void window_apply(cycle_t cycle);
+    bit lost;
+    if (window_pops.exists(cycle) && window_entries.size() != 0) void'(window_entries.pop_front());
+    lost = 0;
+    if (window_events.exists(cycle)) begin
+      foreach (window_events[cycle][i])
+        if (i < 2 && window_entries.size() < ERRLOG_DEPTH) begin
+          window_entries.push_back(window_events[cycle][i]);
+        end else begin
+          lost = 1;
+          window_lost++;
+        end
+      window_events.delete(cycle);
+    end
+    if (window_clears.exists(cycle)) begin
+      if (lost) window_break("OVERFLOW cleared in the cycle of a lost event");
+      window_overflow = 0;
+    end
+    if (lost) window_overflow = 1;
+    window_pops.delete(cycle);
+    window_clears.delete(cycle);
+    window_applied = cycle;
+  endfunction
+
+  // The log as a read with its access phase in `access` returns it: the state of the setup
+  // phase, with a pop that acts in that cycle already applied
+  function void window_view(cycle_t access, output int unsigned count, output bit overflow, output adc_log_entry head);
+    while (window_applied < access - 2) window_apply(window_applied + 1);
+    count = window_entries.size();
+    head = (count != 0) ? window_entries[0] : null;
+    if (window_pops.exists(access - 1) && count != 0) begin
+      count--;
+      head = (count != 0) ? window_entries[1] : null;
+    end
+    overflow = window_overflow;
   endfunction
 
   // Domains the tracker can hold for a thread in its table: the last packet's domain, its
@@ -371,7 +465,8 @@ class adc_ref_model;
     end
   endfunction
 
-  // After the drain every expected entry has been read
+  // After the drain every expected entry has been read, and with the window exact the
+  // events that were never read are exactly those it dropped
   function void check_log_drained();
     int unsigned shown;
     retry_log(now, 1);
@@ -383,6 +478,11 @@ class adc_ref_model;
         if (shown < 8) error($sformatf("error event %s from cycle %0d never reached the log", log_expected[i].name(), log_expected[i].cycle));
         shown++;
       end
+    if (window_exact) begin
+      while (window_events.size() != 0) window_apply(window_applied + 1);
+      if (log_missing != window_lost)
+        error($sformatf("%0d error events were never read, and the log dropped %0d of them", log_missing, window_lost));
+    end
   endfunction
 
   // Descriptor accepted on a stream

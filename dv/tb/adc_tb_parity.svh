@@ -4,7 +4,8 @@
 // flipping that bit makes the next read of the entry a parity error. The semaphore table
 // is a flop array checked in every cycle, so one flipped bit fails in that same cycle.
 // The semaphore unit's sequence RAM sits behind the same wrapper. These paths are the only
-// internal names the testbench uses.
+// internal names the testbench uses. An injection ends the exact check of the error log,
+// because the event it causes has no fixed cycle.
 `ifdef ADC_TB_NETLIST
 // A netlist keeps no RAM arrays by these names, so injection is refused there and the parity
 // tests fail rather than pass without a fault.
@@ -42,6 +43,7 @@ endfunction
 // Flips the parity bit of one domain-table entry
 function automatic bit flip_domain_entry(int unsigned domain);
   int unsigned top;
+  env.model.window_break("parity fault injected");
   if (domain % 2 == 0) begin
     top = $bits(`ADC_TB_DOMAIN_BANK_MEM(even)[0]) - 1;
     `ADC_TB_DOMAIN_BANK_MEM(even)[domain / 2][top] = !`ADC_TB_DOMAIN_BANK_MEM(even)[domain / 2][top];
@@ -56,6 +58,7 @@ endfunction
 function automatic bit flip_record_entry(thread_t thread);
   int unsigned top;
   int unsigned index;
+  env.model.window_break("parity fault injected");
   index = thread % PORT_THREADS;
   if (thread[THREAD_W-1] == 1'b0) begin
     top = $bits(`ADC_TB_RECORD_MEM(0)[0]) - 1;
@@ -70,6 +73,7 @@ endfunction
 // Flips the parity bit of the context entry of one thread
 function automatic bit flip_context_entry(thread_t thread);
   int unsigned top;
+  env.model.window_break("parity fault injected");
   top = $bits(`ADC_TB_CONTEXT_MEM[0]) - 1;
   `ADC_TB_CONTEXT_MEM[thread][top] = !`ADC_TB_CONTEXT_MEM[thread][top];
   return 1;
@@ -77,6 +81,7 @@ endfunction
 
 // Flips the lowest bit of one semaphore entry
 function automatic bit flip_sem_entry(int unsigned sem);
+  env.model.window_break("parity fault injected");
   `ADC_TB_SEM_TABLE[sem][0] = !`ADC_TB_SEM_TABLE[sem][0];
   return 1;
 endfunction
@@ -84,6 +89,7 @@ endfunction
 // Flips the parity bit of the stored sequence number of one thread, leaving the number intact
 function automatic bit flip_seq_entry(thread_t thread);
   int unsigned top;
+  env.model.window_break("parity fault injected");
   top = $bits(`ADC_TB_SEQ_MEM[0]) - 1;
   `ADC_TB_SEQ_MEM[thread][top] = !`ADC_TB_SEQ_MEM[thread][top];
   return 1;
@@ -96,6 +102,7 @@ endfunction
 function automatic bit write_domain_tail(int unsigned domain, thread_t tail, output logic [THREAD_W:0] old_data);
   logic [THREAD_W+1:0] entry;
   logic [THREAD_W:0] data;
+  env.model.window_break("domain-table tail rewritten");
   old_data = '0;
   if ($bits(`ADC_TB_DOMAIN_BANK_MEM(even)[0]) != THREAD_W + 2 || $bits(`ADC_TB_DOMAIN_BANK_MEM(odd)[0]) != THREAD_W + 2)
     return 0;

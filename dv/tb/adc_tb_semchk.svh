@@ -243,6 +243,11 @@ class adc_sem_checker;
     end
     if (rel.op == SEM_SKIP) begin
       if (packet.skip_cycle >= 0 || (packet.pass_cycle >= 0 && packet.pass_cycle < cycle)) return;
+
+      // Whether the skip cancels a waiting ordered request shows only at its grant
+      foreach (pending[i])
+        if (pending[i].packet == packet && !pending[i].granted && pending[i].cancel_cycle < 0 && pending[i].req.mode == SEM_ORDERED)
+          model.window_break($sformatf("skip of %s with an ordered request pending", packet.name()));
       packet.skip_cycle = cycle;
       packet.skip_sem = rel.sem;
       model.mark_passed(packet, cycle);

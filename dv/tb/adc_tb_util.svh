@@ -202,6 +202,9 @@ task automatic finish_traffic(bit errors_checked = 1);
   measure("events_optional", $sformatf("%0d", env.model.error_optional.size()));
   if (cfg.check_log) measure("log_entries_checked", $sformatf("%0d", env.model.log_read));
   if (env.model.log_lossy) measure("log_events_lost_to_overflow", $sformatf("%0d", env.model.log_missing));
+  if (cfg.check_log)
+    measure("log_prediction", env.model.window_exact ? $sformatf("exact, %0d dropped", env.model.window_lost)
+                                                     : $sformatf("given up: %s", env.model.window_broken));
   measure("semaphore_grants", $sformatf("%0d ok, %0d error", env.semchk.grants_ok,
           env.semchk.grants_error[1] + env.semchk.grants_error[2] + env.semchk.grants_error[3]));
   measure("cycles", $sformatf("%0d", cycle));
