@@ -637,9 +637,7 @@ returns the new count, and one with its setup phase in 101 returns the
 old count. Likewise a write whose access phase is in cycle 200 is seen
 by a read whose setup phase is in 201, the earliest one that can
 follow it. The error log is the one exception, because it leaves an
-entry out from the cycle in which its pop acts (see ``ERRLOG_POP``). A
-read of an access that started in reset and waited returns reset
-values.
+entry out from the cycle in which its pop acts (see ``ERRLOG_POP``).
 
 Registers
 ---------
@@ -998,12 +996,14 @@ Error event timing
 ~~~~~~~~~~~~~~~~~~
 
 Every error event has a cycle, which we call its event cycle. The entry
-is written to the log in that cycle and shows in ``ERRLOG_DATA`` and
-``COUNT`` from the next one, where ``IRQ_STATUS`` and ``CNT_ERR`` also
-move. For the events that a port transfer or the watchdog causes, the
-event cycle is fixed, as the table gives. The others come from inside
-the block (parity, tail checks, flushes and revokes) and have no fixed
-cycle against the ports.
+is written to the log in that cycle, so a read whose setup phase is in
+the next cycle or later finds it in ``ERRLOG_DATA`` and ``COUNT``. The
+event moves ``CNT_ERR`` and sets its ``IRQ_STATUS`` bit in the next
+cycle, so reads find those one cycle later than the entry, and
+``irq_o`` (with the bit enabled) rises two cycles after the event. For the events that a port
+transfer or the watchdog causes, the event cycle is fixed, as the table
+gives. The others come from inside the block (parity, tail checks,
+flushes and revokes) and have no fixed cycle against the ports.
 
 .. list-table::
    :header-rows: 1
