@@ -107,12 +107,8 @@ logged under either of two kinds (the specification leaves this free
 until the packet's record has left), and ``AUX`` of a completion event
 for a thread that has just returned to the pool may be the domain of any
 descriptor waiting for dispatch, because the thread can already be
-linked to it. The agent reads one entry per four cycles. Tests with
-more error events than that overflow the log, and the events that found
-it full are then checked only through the counters, which the model
-predicts exactly for every kind. The directed tests ``errlog_full`` and
-``errlog_mix`` stop the reader instead and predict every kept and every
-dropped entry.
+linked to it. The agent reads one entry per four cycles, so tests with
+more error events than that overflow the log.
 
 The model tags every event that has a port cause with its source
 (completion port 0 or 1, the watchdog, semaphore requests or releases)
@@ -123,7 +119,11 @@ log cycle by cycle, so each ``ERRLOG_STATUS`` and ``ERRLOG_DATA`` read
 of the agent is checked exactly, and at the end the events that were
 never read must be exactly those the log dropped. The first event
 without a fixed cycle, or one that may not happen, ends this check for
-the rest of the test, and ``MEASURE log_prediction`` tells which.
+the rest of the test, and ``MEASURE log_prediction`` tells which. From
+then on the events that found the log full are checked only through
+the counters, which the model predicts exactly for every kind. The
+directed tests ``errlog_full`` and ``errlog_mix`` stop the reader and
+predict every kept and every dropped entry.
 
 The register tests use a second model, of the register block cycle by
 cycle. A write acts in its access phase and is visible from the next
