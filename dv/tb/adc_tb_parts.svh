@@ -47,6 +47,7 @@ task automatic run_part();
     "sem_four_ends": test_sem_four_ends();
     "errlog_full": test_errlog_full();
     "pair_record_parity": test_pair_record_parity();
+    "errlog_mix": test_errlog_mix();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_regs

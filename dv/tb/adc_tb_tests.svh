@@ -376,6 +376,7 @@ endfunction
 `include "adc_tb_tests_semx.svh"
 `include "adc_tb_tests_regs.svh"
 `include "adc_tb_tests_grant.svh"
+`include "adc_tb_tests_errwin.svh"
 
 task automatic run_test();
   case (test_name)
@@ -405,6 +406,7 @@ task automatic run_test();
       if (!found) run_release_test(found);
       if (!found) run_semx_test(found);
       if (!found) run_grant_test(found);
+      if (!found) run_errwin_test(found);
       if (!found) finish_test($sformatf("unknown test %s", test_name));
     end
   endcase
