@@ -64,7 +64,7 @@ module adc_trk
   `include "adc_assert.svh"
 
   localparam int unsigned REC_W = record_width(BUILD);
-  localparam int unsigned GROUPS = 16;
+  localparam int unsigned GROUPS = (NUM_THREADS < 16) ? NUM_THREADS : 16;
   localparam int unsigned GROUP_SIZE = NUM_THREADS / GROUPS;
   localparam int unsigned GROUP_W = $clog2(GROUP_SIZE + 1);
 
@@ -532,7 +532,7 @@ module adc_trk
     end
   end
 
-  // Counts in two stages: sixteen groups, then their sum
+  // Counts in two stages: up to sixteen groups, then their sum
   logic [GROUP_W-1:0] busy_group_q [GROUPS];
   logic [GROUP_W-1:0] quar_group_q [GROUPS];
   logic [ THREAD_W:0] inflight_q;
