@@ -247,6 +247,22 @@ module fv_sem
     end
   end
 
+  // Threads that ended at least once, and whether the last request came after such an end
+  thread_mask_t ended_once_q;
+  thread_mask_t req_again_q;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ended_once_q <= '0;
+      req_again_q  <= '0;
+    end else begin
+      ended_once_q <= ended_once_q | ending;
+      if (req_take) begin
+        req_again_q[sem_req_data_i.thread] <= ended_once_q[sem_req_data_i.thread];
+      end
+    end
+  end
+
   // A request waiting for a semaphore that another thread holds
   logic contended;
 
@@ -265,6 +281,7 @@ module fv_sem
       cover (gnt_ok && gnt_current && req_ordered_q[gnt_thread]);
       cover (gnt_ok && gnt_current && granted_q[gnt_sem] && !held_q[gnt_sem]);
       cover (contended);
+      cover (gnt_ok && gnt_current && req_again_q[gnt_thread]);
     end
   end
 

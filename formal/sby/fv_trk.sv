@@ -188,6 +188,24 @@ module fv_trk
     end
   end
 
+  // Threads that came back to the pool at least once, and those dispatched again since
+  thread_mask_t returned_q;
+  thread_mask_t reused_q;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      returned_q <= '0;
+      reused_q   <= '0;
+    end else begin
+      returned_q <= returned_q | free_set;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (link_take && (link_i.thread == thread_t'(t)) && returned_q[t]) begin
+          reused_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Environment
   always_comb begin
     if (rst_ni) begin
@@ -587,6 +605,10 @@ module fv_trk
       cover (released[0] && released[1]);
       cover (free_set != '0);
       cover (turn_after_older != '0);
+`ifdef FV_COVER_REUSE
+      cover (link_take && returned_q[link_i.thread]);
+      cover (linked_valid && reused_q[linked_thread]);
+`endif
 `endif
     end
   end

@@ -18,11 +18,15 @@ TASKS = [
     ("trk.sby", "order"),
     ("trk.sby", "loss"),
     ("trk.sby", "turn"),
+    ("trk.sby", "order_wide"),
+    ("trk.sby", "loss_wide"),
+    ("trk.sby", "turn_wide"),
     ("trk.sby", "retag"),
     ("trk.sby", "progress"),
     ("trk.sby", "progress_domains"),
     ("trk.sby", "expiry"),
     ("trk.sby", "cover"),
+    ("trk.sby", "cover_wide"),
     ("trk.sby", "cover_retag"),
     ("trk.sby", "cover_response"),
     ("sem.sby", "owner"),
@@ -30,7 +34,8 @@ TASKS = [
 ]
 
 # Tasks that take minutes
-LONG = {("trk.sby", "retag"), ("trk.sby", "expiry"), ("trk.sby", "progress_domains")}
+LONG = {("trk.sby", "loss"), ("trk.sby", "order"), ("trk.sby", "turn"), ("trk.sby", "retag"),
+        ("trk.sby", "expiry"), ("trk.sby", "progress_domains")}
 
 
 def stop(proc, workdir):
