@@ -92,39 +92,48 @@ Verification not yet done
        nor that a grant performed before the end is never dropped.
    * - The formal proofs are bounded, and the deep ones run in a
        narrowed environment.
-     - Every task is a bounded check from reset, at 16 threads and 4
-       domains for the tracker and 4 threads and 2 semaphores for the
-       semaphore unit. No unbounded proof finished, because PDR did not
-       converge on either unit in runs of 5 to 10 minutes. The tasks in
-       the full environment are shallow: order and loss run to 11 steps,
-       turn to 10 and semaphore ownership to 11, while the first release
-       comes in step 10, so they see only the first commits. The deeper
-       tasks (re-tag hold to 14 steps, head progress to 21 and 30,
-       expiry to 29) assume that the output is always ready, that no
-       register release or second completion port is used, that a
-       completion names a running thread and that data fields are zero,
-       and some of them use only 4 threads or one domain, the expiry
-       task both (``formal/sby/README.rst``, Environment). What they
-       prove holds only for the traces those assumptions leave. A
-       planted fault that disables the re-tag hold fails the ``retag``
-       task in step 13, but the hold itself is checked only in that
-       narrowed environment with 4 threads, and only in step 13, the
-       first step in which a head can be held, because depth 15 no
-       longer finishes within the time limit on the current release
-       engine. The expiry and head progress tasks end in the first
-       step in which their bound can be broken, or one step later, so
-       they check only responses that start in the earliest one or two
-       cycles possible (an expiry armed in step 12, a head waiting from
-       step 12 or 13). With the mask path disabled in a copy of the
-       RTL, the bound of 16 is first broken in step 29, which is why
-       the four-domain task runs to depth 30.
+     - Every task is a bounded check from reset. No unbounded proof
+       finished, because PDR did not converge on either unit in runs of
+       5 to 10 minutes, nor on the order task at 4 threads in 580 s. The
+       tasks in the full environment run at 4 threads to 14 steps (order,
+       turn) and 15 steps (loss), past the reuse of a thread (released
+       in step 10, back in the pool in step 11, dispatched again in step
+       12), but not to the second commit of a reused thread, and with
+       no more than four packets in flight. At 16 threads they stay at
+       10 and 11 steps. Semaphore ownership stays at 11 steps, which
+       covers a grant to the next packet of a thread that has ended
+       (step 8). Each further step costs five to ten times the one
+       before. A
+       planted fault in the expiry pair (a re-tagged successor paired
+       with its expired head) is not caught by the order task in 14
+       steps. The deeper tasks (re-tag hold to 14 steps, head progress
+       to 21 and 30, expiry to 29) assume that the output is always
+       ready, that no register release or second completion port is
+       used, that a completion names a running thread and that data
+       fields are zero, and some of them use only 4 threads or one
+       domain, the expiry task both (``formal/sby/README.rst``,
+       Environment). What they prove holds only for the traces those
+       assumptions leave. A planted fault that disables the re-tag hold
+       fails the ``retag`` task in step 13, but the hold itself is
+       checked only in that narrowed environment with 4 threads, and
+       only in step 13, the first step in which a head can be held,
+       because depth 15 no longer finishes within the time limit on the
+       current release engine. The expiry and head progress tasks end
+       in the first step in which their bound can be broken, or one step
+       later, so they check only responses that start in the earliest
+       one or two cycles possible (an expiry armed in step 12, a head
+       waiting from step 12 or 13). With the mask path disabled in a
+       copy of the RTL, the bound of 16 is first broken in step 29,
+       which is why the four-domain task runs to depth 30.
    * - The formal tasks run close to their time limit on a loaded
        machine.
-     - In the last CI run (``make formal JOBS=8`` beside a synthesis and
-       the million-packet run) all twelve tasks passed, the slowest
-       (``progress_domains``) in 158 s against the limit of 900 s. In an
-       earlier CI run on the same RTL family, with the machine at a load
-       average of 50 to 90 from other jobs, the four deep tracker tasks
+     - In the last run of ``make formal JOBS=8`` (all sixteen tasks, the
+       machine shared by other jobs at a load average of 35 to 65) every
+       task passed and the stage took 765 s. The slowest tasks were
+       ``progress_domains`` in 754 s and the 4-thread ``loss`` in 736 s
+       against the limit of 900 s, although no task used more than 125
+       s of CPU time. In an earlier CI run on the same RTL family, at a
+       load average of 50 to 90, the four deep tracker tasks
        (``retag``, ``progress``, ``progress_domains``, ``expiry``) hit
        the limit and failed, so the stage needs a machine that is not
        heavily shared. No run on an idle machine was made.

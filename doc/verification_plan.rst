@@ -976,22 +976,29 @@ that left its list without moving to the re-tag inserter.
        pending. An expiry input that loses to a completion of the same
        thread is not applied and is not checked.
 
-The proofs are bounded. The tracker runs with 4 cores of 4 threads (the
-fewest threads it builds with) and 4 domains, so its domain table is
-ready 5 cycles after reset. The semaphore unit runs with 2 cores of 2
-threads and 2 semaphores. A task of depth N checks the steps 0 to N-1
-after reset. A bounded response can first be broken a whole bound after
-it starts counting, so each such task runs at least to that step, and a cover
-task shows that the start is reached in time. For example, an expiry
-arms the check in step 12 at the earliest and the successor bound can
-first be broken in step 28, so the expiry task runs to depth 29.
+The proofs are bounded. The tracker runs at two sizes, both with 4
+domains, so that its domain table is ready 5 cycles after reset. With 2
+cores of 2 threads, the fewest it builds with, the tasks in the free
+environment reach the reuse of a thread: the first packet is committed
+in step 10, its thread returns to the pool in step 11 and is dispatched
+again in step 12. The same tasks also run with 4 cores of 4 threads to
+the earlier depths of 10 and 11, because only the larger size has more
+than four packets in flight. The semaphore unit runs with 2 cores of 2
+threads and 2 semaphores, and a thread can end and be granted a
+semaphore for its next packet in step 8. A task of depth N checks the
+steps 0 to N-1 after reset. A bounded response can first be broken a
+whole bound after it starts counting, so each such task runs at least to
+that step, and a cover task shows that the start is reached in time. For
+example, an expiry arms the check in step 12 at the earliest and the
+successor bound can first be broken in step 28, so the expiry task runs
+to depth 29.
 
-The shallow tasks drive the unit's inputs as freely as its neighbours
-allow. The deep ones add assumptions that narrow the search: the output
-is always ready, one completion port and no register release are used,
-completions name running threads and data fields are zero, and some
-tasks use only 4 threads or one domain. A cover reached under these
-assumptions is also reachable without them.
+The tasks marked free drive the unit's inputs as freely as its
+neighbours allow. The narrowed ones add assumptions that cut the
+search: the output is always ready, one completion port and no register
+release are used, completions name running threads and data fields are
+zero, and some tasks use only 4 of the 16 threads or one domain. A cover
+reached under these assumptions is also reachable without them.
 
 .. list-table::
    :header-rows: 1
@@ -1003,13 +1010,25 @@ assumptions is also reachable without them.
      - Depth
    * - ``trk order``
      - Order
+     - free, 4 threads
+     - 14
+   * - ``trk loss``
+     - Nothing lost or duplicated
+     - free, 4 threads
+     - 15
+   * - ``trk turn``
+     - Exclusive ownership (turn)
+     - free, 4 threads
+     - 14
+   * - ``trk order_wide``
+     - Order
      - free
      - 11
-   * - ``trk loss``
+   * - ``trk loss_wide``
      - Nothing lost or duplicated
      - free
      - 11
-   * - ``trk turn``
+   * - ``trk turn_wide``
      - Exclusive ownership (turn)
      - free
      - 10
@@ -1034,9 +1053,11 @@ assumptions is also reachable without them.
      - free
      - 11
 
-The cover tasks ``trk cover`` (depth 14), ``trk cover_retag`` (14),
-``trk cover_response`` (15) and ``sem cover`` (12) reach the antecedent
-of every assertion above. Engines, results and the first step of each
+The cover tasks ``trk cover`` (depth 16, at 4 threads), ``trk
+cover_wide`` (14), ``trk cover_retag`` (14), ``trk cover_response`` (15)
+and ``sem cover`` (12) reach the antecedent of every assertion above,
+and ``trk cover`` also reaches a thread dispatched again after its
+return to the pool. Engines, results and the first step of each
 cover are in ``formal/sby/README.rst``. A task that fails, times out or
 stays undecided fails ``make formal``, except a failure listed in
 ``dv/known_fails.txt``.
