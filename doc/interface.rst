@@ -443,6 +443,14 @@ so an ordered request of the same thread in that cycle or later gets
 and requests a semaphore in cycle 201 has the request taken and then
 cancelled, while a request in cycle 202 gets ``GNT_ERR_THREAD``.
 
+A thread revoked by a flush counts as ended from the cycle of the beat
+that carries its flush drop. The revoke itself comes at least one cycle
+before that beat, and any number of cycles before it while
+``m_enq_tready_i`` is low, in a cycle that the ports do not show. A
+message taken after the flush has started and before that beat may
+therefore find the thread running or ended. The outcomes allowed are
+listed under Meeting points.
+
 Every request yields exactly one grant unless its thread completes,
 expires or is revoked while the request is pending, in which case the
 request is cancelled and no grant is sent. A grant with ``GNT_OK`` to a
@@ -1086,13 +1094,51 @@ the statement that the order between them is free.
    * - Skip while an ordered request of the thread waits for its turn
      - The request is cancelled with ``GNT_ERR_REQUEST`` and the skip is
        reported. A request already queued stays queued.
-   * - Semaphore request or release and completion, expiry or revoke of
-       its thread
+   * - Semaphore request or release and completion or expiry of its
+       thread
      - A request with its handshake two or more cycles after the
        completion handshake or expiry cycle gets ``GNT_ERR_THREAD``, and
        such a release or skip is logged as ``ERR_SEM_STALE``. An earlier
        message is handled as from a running thread. A pending request is
        cancelled without a grant.
+   * - Semaphore release, skip or request of a running thread whose
+       domain is being flushed
+     - From the cycle of the beat that carries the thread's flush drop,
+       a release or skip is logged as ``ERR_SEM_STALE`` and a request
+       gets ``GNT_ERR_THREAD``. Between the start of the flush and that
+       beat the outcome is free, because the revoke falls in a cycle
+       that the ports do not show. A release then either frees the
+       semaphore and logs nothing, or is logged as ``ERR_SEM_STALE``
+       and the semaphore, still held, is revoked with
+       ``ERR_SEM_REVOKE``. Either way the semaphore is freed exactly
+       once. A skip is applied or logged as ``ERR_SEM_STALE``, and a
+       request is taken and later cancelled, or gets ``GNT_ERR_THREAD``.
+       Once a semaphore that the thread held is granted to another
+       thread without a release, the revoke has been applied, and every
+       later message of the thread is stale.
+   * - Completion of a running thread whose domain is being flushed
+     - A completion with its handshake in the cycle of the beat that
+       carries the thread's flush drop, or later, is late. Between the
+       start of the flush and that beat the outcome is free, for the
+       same reason. As the completion comes later it is:
+
+       #. accepted, and the packet leaves with its own records, when
+          its domain releases it before the flush reaches it,
+       #. accepted, and the flush drop carries the completion's handle
+          and length,
+       #. accepted, and the flush drop carries the handle and length of
+          the dispatch,
+       #. late, and the flush drop carries the handle and length of the
+          dispatch.
+
+       An accepted completion logs nothing and its semaphores count as
+       automatic releases (``CNT_SEM_AUTO_RELEASE``). A late one logs
+       ``ERR_LATE``, and each semaphore that the thread held is logged
+       as ``ERR_SEM_REVOKE``. The thread returns to the pool in every
+       case, because a late completion frees a revoked thread. For
+       example, while ``m_enq_tready_i`` is low the drop's beat waits
+       but the revoke does not, so a completion taken then can be late
+       although the drop has not left.
    * - Grant and the end of its thread
      - A grant made before the end is applied is still delivered, and
        the semaphore is then released (completion) or revoked (expiry,
@@ -1157,5 +1203,5 @@ the statement that the order between them is free.
        limit is set.
    * - Parity error on a domain's head entry while completions arrive
      - The domain is flushed in list order. A completion of an entry
-       that is still running is then late, because the flush revoked the
-       thread.
+       that is still running is accepted or late as given above for a
+       domain being flushed.
