@@ -174,6 +174,8 @@ class adc_tb_env;
         adc_tb_report::error("dispatch continues after DISPATCH_EN was cleared");
       progress();
     end
+    if (vif.m_enq_tvalid && vif.m_enq_tready) model.peek_beat(vif.m_enq_tdata, vif.m_enq_tkeep);
+    else model.flush_beat_ids.delete();
     if (vif.cmp0_valid && vif.cmp0_ready) begin
       adc_packet packet;
       if (keep_handshakes) cmp_handshakes[0].push_back(cycle);

@@ -77,6 +77,14 @@ class adc_packet;
   sem_t   skip_sem;
   bit     revokes_noted;
 
+  // Completion taken while a flush may already have revoked the thread: the log tells
+  // which, through the events of this group
+  int     window_group = -1;
+
+  // A semaphore of the thread went to another thread before its drop left, which only
+  // the revoke can have done
+  bit     revoke_seen;
+
   // Records
   bit          released;
   bit          finished;
@@ -84,6 +92,7 @@ class adc_packet;
   bit          flushed;
   int unsigned records_seen;
   int unsigned records_expected;
+  bit          flush_cmp_values;
   cycle_t      first_record_cycle = -1;
   cycle_t      last_record_cycle = -1;
 
@@ -113,6 +122,7 @@ class adc_log_entry;
   thread_t     thread;
   int unsigned aux[$];
   bit          optional;
+  int          group = -1;
   cycle_t      cycle;
 
   function bit fits(err_log_t entry);
@@ -179,14 +189,28 @@ class adc_ref_model;
   thread_mask_t thread_enable = '1;
   cycle_t enable_change_cycle;
 
-  // Domains where a flush may drop packets
-  bit flush_domain[int unsigned];
+  // Domains where a flush may drop packets, and the cycle the model first saw each
+  bit     flush_domain[int unsigned];
+  cycle_t flush_start[int unsigned];
+
+  // Packets whose flush drop is in the beat of this cycle, known before the cycle's
+  // completions and semaphore messages are taken
+  bit flush_beat_ids[int unsigned];
+
+  // Outcome groups: events that are logged all together or not at all. An accepted
+  // completion stands for the group left out, and frees its semaphores as auto releases.
+  int          group_next;
+  int unsigned group_members[int];
+  int unsigned group_hits[int];
+  int unsigned group_kinds[int][$];
+  adc_packet   group_packet[int];
+  int unsigned group_auto_release[int];
 
   // Counts for the register check
   int unsigned dispatch_count[3];
   int unsigned record_count[REC_STATUS_KINDS];
   int unsigned retag_count;
-  int unsigned auto_release_count;
+  int unsigned window_auto_release;
   int unsigned error_exact[ERR_KINDS];
   int unsigned error_either[$];
   int unsigned error_optional[$];
@@ -209,10 +233,18 @@ class adc_ref_model;
     copy_packet = null;
     thread_enable = '1;
     flush_domain.delete();
+    flush_start.delete();
+    flush_beat_ids.delete();
+    group_next = 0;
+    group_members.delete();
+    group_hits.delete();
+    group_kinds.delete();
+    group_packet.delete();
+    group_auto_release.delete();
     dispatch_count = '{default: 0};
     record_count = '{default: 0};
     retag_count = 0;
-    auto_release_count = 0;
+    window_auto_release = 0;
     error_exact = '{default: 0};
     error_either.delete();
     error_optional.delete();
@@ -237,17 +269,22 @@ class adc_ref_model;
 
   // Error event for the counters and the log. Several kinds in the mask mean that the
   // specification leaves the kind free; an optional event may not happen at all.
-  function void log_event(int unsigned kinds, thread_t thread, int unsigned aux[$], bit optional = 0);
+  function void log_event(int unsigned kinds, thread_t thread, int unsigned aux[$], bit optional = 0, int group = -1);
     adc_log_entry entry;
     int unsigned kind;
     entry = new();
     entry.kinds = kinds;
     entry.thread = thread;
     entry.aux = aux;
-    entry.optional = optional;
+    entry.optional = optional || group >= 0;
+    entry.group = group;
     entry.cycle = now;
     log_expected.push_back(entry);
-    if (optional) error_optional.push_back(kinds);
+    if (group >= 0) begin
+      group_members[group]++;
+      group_kinds[group].push_back(kinds);
+    end
+    if (entry.optional) error_optional.push_back(kinds);
     else if ($countones(kinds) > 1) error_either.push_back(kinds);
     else begin
       kind = 0;
@@ -311,6 +348,7 @@ class adc_ref_model;
       foreach (log_expected[i])
         if (log_expected[i].fits(entry) &&
             (pass == 1 || ($countones(log_expected[i].kinds) == 1 && log_expected[i].aux.size() == 1 && !log_expected[i].optional))) begin
+          if (log_expected[i].group >= 0) group_hits[log_expected[i].group]++;
           log_expected.delete(i);
           return 1;
         end
@@ -332,10 +370,57 @@ class adc_ref_model;
     end
   endfunction
 
+  function int new_group(adc_packet packet);
+    int group;
+    group = group_next++;
+    group_members[group] = 0;
+    group_hits[group] = 0;
+    group_packet[group] = packet;
+    group_auto_release[group] = 0;
+    return group;
+  endfunction
+
+  function void drop_optional(int unsigned kinds);
+    foreach (error_optional[i]) if (error_optional[i] == kinds) begin
+      error_optional.delete(i);
+      return;
+    end
+  endfunction
+
+  // Once the log is read, each group was logged whole or not at all, and its events
+  // become exact counts either way
+  function void settle_groups();
+    foreach (group_members[group]) begin
+      adc_packet packet;
+      bit taken;
+      packet = group_packet[group];
+      if (group_hits[group] != 0 && group_hits[group] != group_members[group]) begin
+        error($sformatf("%0d of the %0d events of one outcome reached the log (%s)", group_hits[group], group_members[group],
+                        (packet != null) ? packet.name() : "release of a revoked thread"));
+        continue;
+      end
+      taken = (group_members[group] != 0 && group_hits[group] == group_members[group]);
+      for (int i = 0; i < group_kinds[group].size(); i++) begin
+        int unsigned kind;
+        drop_optional(group_kinds[group][i]);
+        kind = 0;
+        while (!group_kinds[group][i][kind]) kind++;
+        if (taken) error_exact[kind]++;
+      end
+      if (packet != null && !taken) window_auto_release += group_auto_release[group];
+      if (packet != null && taken && !packet.flushed)
+        error($sformatf("%s was logged late, but it left with its own records rather than a flush drop", packet.name()));
+      if (packet != null && taken && packet.flush_cmp_values)
+        error($sformatf("%s was logged late, but its flush drop carries the completion's handle and length", packet.name()));
+    end
+    group_members.delete();
+  endfunction
+
   // After the drain every expected entry has been read
   function void check_log_drained();
     int unsigned shown;
     retry_log(now, 1);
+    if (!log_lossy) settle_groups();
     shown = 0;
     foreach (log_expected[i])
       if (log_lossy && !log_expected[i].optional) begin
@@ -495,12 +580,20 @@ class adc_ref_model;
     if (packet.handshake_cycle < 0) packet.handshake_cycle = cycle;
     case (packet.state)
       PKT_RUNNING: begin
-        // The model sees a flush only when its drop reaches the record stream. A completion
-        // that comes after the revoke but before that drop is late in the tracker.
-        if (flush_domain.exists(packet.domain())) begin
+        // From the beat of its flush drop on the thread is surely revoked, and before it
+        // the completion is accepted or late as the revoke falls
+        if (flush_beat_ids.exists(packet.id) || packet.revoke_seen) begin
+          packet.state = PKT_TIMEOUT;
+          packet.late_seen = 1;
+          packet.late_cycle = cycle;
+          log_completion(1 << ERR_LATE, cmp.thread);
+          return null;
+        end
+        if (in_flush_window(packet)) begin
           int unsigned domains[$];
           table_domains(cmp.thread, domains);
-          log_event(1 << ERR_LATE, cmp.thread, domains, 1);
+          packet.window_group = new_group(packet);
+          log_event(1 << ERR_LATE, cmp.thread, domains, 1, packet.window_group);
         end
         packet.cmp_seen = 1;
         packet.cmp_cycle = cycle;
@@ -537,6 +630,25 @@ class adc_ref_model;
       default: error($sformatf("completion for %s in state %s", packet.name(), packet.state.name()));
     endcase
     return null;
+  endfunction
+
+  // A running packet of a domain whose flush has started and whose drop has not left yet.
+  // The revoke falls in this window, at least one cycle before the drop's beat.
+  function bit in_flush_window(adc_packet packet);
+    domain_t domain;
+    domain = packet.domain();
+    if (!flush_domain.exists(domain) || packet.flushed || packet.state != PKT_RUNNING) return 0;
+    return !flush_start.exists(domain) || packet.dispatch_cycle <= flush_start[domain];
+  endfunction
+
+  // First record of each flush drop in the beat of this cycle
+  function void peek_beat(logic [AXIS_W-1:0] data, logic [AXIS_KEEP_W-1:0] keep);
+    record_t records[2];
+    flush_beat_ids.delete();
+    records[0] = data[RECORD_W-1:0];
+    records[1] = data[AXIS_W-1:RECORD_W];
+    for (int i = 0; i < 2; i++)
+      if ((i == 0 || keep == 16'hFFFF) && records[i].status == REC_DROP_FLUSH) flush_beat_ids[packet_id(records[i].handle)] = 1;
   endfunction
 
   // Software release through QUAR_RELEASE, acting from the cycle after the write
@@ -577,6 +689,7 @@ class adc_ref_model;
     int unsigned limit;
     now = cycle;
     retry_log(cycle, 0);
+    foreach (flush_domain[domain]) if (!flush_start.exists(domain)) flush_start[domain] = cycle;
     limit = limit_at(cycle - 3);
     foreach (by_thread[t]) begin
       adc_packet packet;
@@ -720,6 +833,9 @@ class adc_ref_model;
       last = (index == packet.copies - 1);
     end
     if (record.status != status) error($sformatf("%s record %0d status %s, expected %s", packet.name(), index, record.status.name(), status.name()));
+    if (packet.flushed && packet.cmp_seen)
+      packet.flush_cmp_values = (record.handle != packet.desc.handle || record.length != packet.desc.length) &&
+                                record.handle == packet.cmp.handle && record.length == packet.cmp.length;
     if (either_handle) begin
       if (!((record.handle == packet.desc.handle && record.length == packet.desc.length) ||
             (packet.cmp_seen && record.handle == packet.cmp.handle && record.length == packet.cmp.length)))

@@ -11,6 +11,7 @@ class adc_sem_request;
   sem_req_t      req;
   cycle_t        req_cycle;
   grant_expect_e outcome;
+  bit            in_window;
   bit            granted;
   cycle_t        cancel_cycle = -1;
 endclass
@@ -75,8 +76,14 @@ class adc_sem_checker;
     return -1;
   endfunction
 
+  // A thread revoked by a flush, ended from the beat of its drop
+  function bit revoked_by_flush(adc_packet packet);
+    return !packet.cmp_seen && packet.expiry_cycle < 0 && (packet.flushed || packet.revoke_seen || model.flush_beat_ids.exists(packet.id));
+  endfunction
+
   function bit ended_at(adc_packet packet, cycle_t cycle);
     cycle_t ended;
+    if (revoked_by_flush(packet)) return 1;
     ended = end_cycle(packet);
     return ended >= 0 && cycle >= ended + 2;
   endfunction
@@ -85,10 +92,10 @@ class adc_sem_checker;
     return packet.expiry_cycle >= 0 && packet.expiry_cycle <= cycle;
   endfunction
 
-  function void log_sem(err_kind_e kind, thread_t thread, sem_t sem, bit optional = 0);
+  function void log_sem(err_kind_e kind, thread_t thread, sem_t sem, bit optional = 0, int group = -1);
     int unsigned aux[$];
     aux.push_back(sem);
-    model.log_event(1 << kind, thread, aux, optional);
+    model.log_event(1 << kind, thread, aux, optional, group);
   endfunction
 
   function bit has_pending(adc_packet packet, cycle_t cycle);
@@ -121,6 +128,12 @@ class adc_sem_checker;
 
       // Checked while the thread still runs, then cancelled by its end
       if (end_cycle(packet) >= 0) entry.cancel_cycle = end_cycle(packet);
+
+      // A flush may have revoked the thread already, and then the request is refused
+      if (model.in_flush_window(packet)) begin
+        entry.in_window = 1;
+        log_sem(ERR_SEM_THREAD, req.thread, req.sem, 1);
+      end
     end
     pending.push_back(entry);
   endfunction
@@ -189,7 +202,9 @@ class adc_sem_checker;
     end
     case (entry.outcome)
       EXPECT_OK:
-        if (gnt.status == GNT_ERR_REQUEST && entry.req.mode == SEM_ORDERED && entry.packet.skip_cycle > entry.req_cycle) begin
+        if (gnt.status == GNT_ERR_THREAD && entry.in_window) begin
+          return;
+        end else if (gnt.status == GNT_ERR_REQUEST && entry.req.mode == SEM_ORDERED && entry.packet.skip_cycle > entry.req_cycle) begin
           int unsigned aux[$];
           aux.push_back(gnt.sem);
           aux.push_back(entry.packet.skip_sem);
@@ -209,6 +224,13 @@ class adc_sem_checker;
     if (entry.packet == null) begin
       error($sformatf("grant GNT_OK to thread %0d seq %0d, which is not running", gnt.thread, gnt.seq));
       return;
+    end
+    // A semaphore still held by a thread of a domain being flushed moves on only by the revoke
+    if (owner[gnt.sem] != null && owner[gnt.sem].release_cycle < 0 && owner[gnt.sem].packet != entry.packet &&
+        model.in_flush_window(owner[gnt.sem].packet)) begin
+      owner[gnt.sem].packet.revoke_seen = 1;
+      owner[gnt.sem].release_cycle = cycle - 1;
+      log_sem(ERR_SEM_REVOKE, owner[gnt.sem].packet.thread, gnt.sem);
     end
     ended = end_cycle(entry.packet);
     if (ended >= 0 && ended + margin < cycle && last_stall < ended)
@@ -241,6 +263,27 @@ class adc_sem_checker;
       log_sem(ERR_SEM_STALE, rel.thread, rel.sem);
       return;
     end
+
+    // Between the start of a flush and the beat of the thread's drop, the message is taken
+    // from a running thread or found stale. A stale release leaves the semaphore to the
+    // revoke, so the two events come together or not at all.
+    if (model.in_flush_window(packet)) begin
+      if (rel.op == SEM_SKIP) begin
+        log_sem(ERR_SEM_STALE, rel.thread, rel.sem, 1);
+      end else if (owner[rel.sem] != null && owner[rel.sem].packet == packet && owner[rel.sem].release_cycle < 0) begin
+        int group;
+        group = model.new_group(null);
+        owner[rel.sem].release_cycle = cycle;
+        log_sem(ERR_SEM_STALE, rel.thread, rel.sem, 1, group);
+        log_sem(ERR_SEM_REVOKE, rel.thread, rel.sem, 1, group);
+        return;
+      end else begin
+        int unsigned aux[$];
+        aux.push_back(rel.sem);
+        model.log_event((1 << ERR_SEM_REQUEST) | (1 << ERR_SEM_STALE), rel.thread, aux);
+        return;
+      end
+    end
     if (rel.op == SEM_SKIP) begin
       if (packet.skip_cycle >= 0 || (packet.pass_cycle >= 0 && packet.pass_cycle < cycle)) return;
       packet.skip_cycle = cycle;
@@ -262,7 +305,12 @@ class adc_sem_checker;
       if (owner[s] != null && owner[s].packet == packet && owner[s].release_cycle < 0) begin
         owner[s].release_cycle = cycle;
         held = 1;
-        auto_release_exact++;
+        if (packet.window_group >= 0) begin
+          log_sem(ERR_SEM_REVOKE, packet.thread, sem_t'(s), 1, packet.window_group);
+          model.group_auto_release[packet.window_group]++;
+        end else begin
+          auto_release_exact++;
+        end
       end
     if (held) packet.held_semaphore = 1;
     foreach (pending[i]) if (pending[i].packet == packet && pending[i].cancel_cycle < 0) pending[i].cancel_cycle = cycle;

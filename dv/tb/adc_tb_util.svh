@@ -137,7 +137,7 @@ task automatic check_registers(bit errors_checked = 1);
   for (int s = 0; s < REC_STATUS_KINDS; s++) reg_expect(REG_CNT_REC + 4 * s, env.model.record_count[s], $sformatf("CNT_REC status %0d", s));
   if (env.model.flush_domain.size() == 0) reg_expect(REG_CNT_RETAG, env.model.retag_count, "CNT_RETAG");
   reg_expect(REG_CNT_SEM_GRANT, env.semchk.grants_ok, "CNT_SEM_GRANT");
-  reg_expect(REG_CNT_SEM_AUTO_RELEASE, env.semchk.auto_release_exact, "CNT_SEM_AUTO_RELEASE");
+  reg_expect(REG_CNT_SEM_AUTO_RELEASE, env.semchk.auto_release_exact + env.model.window_auto_release, "CNT_SEM_AUTO_RELEASE");
 
   for (int k = 0; k < ERR_KINDS; k++) begin
     reg_read(REG_CNT_ERR + 4 * k, data);
