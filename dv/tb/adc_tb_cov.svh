@@ -158,6 +158,30 @@ covergroup cg_ports with function sample(bit both_completions);
   }
 endgroup
 
+// A holder's release or completion against the cycle in which the flush hands its drop to
+// the arbiter (the revoke) and the drop's beat
+localparam int COV_WINDOW_BEFORE = 0;
+localparam int COV_WINDOW_REVOKE = 1;
+localparam int COV_WINDOW_HELD = 2;
+localparam int COV_WINDOW_BEAT = 3;
+
+covergroup cg_flush_window with function sample(bit completion, int place);
+  cp_release: coverpoint place iff (!completion) {
+    bins before_revoke = {COV_WINDOW_BEFORE};
+    bins revoke_cycle = {COV_WINDOW_REVOKE};
+    bins revoke_to_beat = {COV_WINDOW_HELD};
+    bins from_beat = {COV_WINDOW_BEAT};
+  }
+  cp_completion: coverpoint place iff (completion) {
+    bins earlier = {[$ : -3]};
+    bins two_before = {-2};
+    bins one_before = {-1};
+    bins revoke_cycle = {0};
+    bins one_after = {1};
+    bins later = {[2 : $]};
+  }
+endgroup
+
 cg_outcome       cov_outcome = new();
 cg_expiry_race   cov_expiry_race = new();
 cg_timeout_sem   cov_timeout_sem = new();
@@ -171,6 +195,7 @@ cg_reset         cov_reset = new();
 cg_sem_waiters   cov_sem_waiters = new();
 cg_grant         cov_grant = new();
 cg_ports         cov_ports = new();
+cg_flush_window  cov_flush_window = new();
 
 // Sampler state
 cycle_t      cov_expiry_cycle[NUM_THREADS];
@@ -182,6 +207,7 @@ int unsigned cov_inflight;
 cycle_t      cov_release_cycle = -1;
 int unsigned cov_release_domain;
 int unsigned cov_run;
+cycle_t      cov_flush_release[int unsigned];
 
 initial begin
   foreach (cov_expiry_cycle[t]) cov_expiry_cycle[t] = -10;
@@ -324,6 +350,40 @@ function automatic void cov_on_release(release_t first, bit pair);
   cov_releases.sample(pair && first.status == REC_DROP_TIMEOUT, cov_run);
 endfunction
 
+// Flush drop handed to the arbiter, with a completion of its packet taken up to then
+function automatic void cov_on_flush_release(release_t drop);
+  int unsigned id;
+  id = packet_id(drop.handle);
+  cov_flush_release[id] = cycle;
+  if (env.model.by_id.exists(id) && env.model.by_id[id].handshake_cycle >= 0)
+    cov_flush_window.sample(1, int'(env.model.by_id[id].handshake_cycle - cycle));
+endfunction
+
+function automatic adc_packet cov_thread_packet(thread_t thread, seq_t seq);
+  adc_packet packet;
+  packet = env.model.by_thread[thread];
+  if (packet == null || packet.seq != seq || !env.model.flush_domain.exists(packet.domain())) return null;
+  return packet;
+endfunction
+
+// Completion after the flush drop of its packet was handed over
+function automatic void cov_flush_completion(completion_t cmp);
+  adc_packet packet;
+  packet = cov_thread_packet(cmp.thread, cmp.seq);
+  if (packet == null || !cov_flush_release.exists(packet.id) || packet.handshake_cycle != cycle) return;
+  if (cov_flush_release[packet.id] < cycle) cov_flush_window.sample(1, int'(cycle - cov_flush_release[packet.id]));
+endfunction
+
+function automatic void cov_flush_sem_release(sem_rel_t rel);
+  adc_packet packet;
+  packet = cov_thread_packet(rel.thread, rel.seq);
+  if (packet == null || rel.op != SEM_RELEASE || packet.cmp_seen) return;
+  if (packet.flushed) cov_flush_window.sample(0, COV_WINDOW_BEAT);
+  else if (!cov_flush_release.exists(packet.id)) cov_flush_window.sample(0, COV_WINDOW_BEFORE);
+  else if (cov_flush_release[packet.id] == cycle) cov_flush_window.sample(0, COV_WINDOW_REVOKE);
+  else cov_flush_window.sample(0, COV_WINDOW_HELD);
+endfunction
+
 // Reset asserted after initialization. The reset is asynchronous, so the ports and the
 // in-flight count are those of the cycles before it.
 function automatic void cov_on_reset();
@@ -369,6 +429,12 @@ always @(tick) begin
 
     if (`ADC_TB_TRK.rel_valid_o[0] && `ADC_TB_TRK.rel_ready_i)
       cov_on_release(`ADC_TB_TRK.rel_o[0], `ADC_TB_TRK.rel_valid_o[1]);
+    for (int i = 0; i < 2; i++)
+      if (`ADC_TB_TRK.rel_valid_o[i] && `ADC_TB_TRK.rel_ready_i && `ADC_TB_TRK.rel_o[i].status == REC_DROP_FLUSH)
+        cov_on_flush_release(`ADC_TB_TRK.rel_o[i]);
+    if (vif.cmp0_valid && vif.cmp0_ready) cov_flush_completion(vif.cmp0_data);
+    if (vif.cmp1_valid && vif.cmp1_ready) cov_flush_completion(vif.cmp1_data);
+    if (vif.sem_rel_valid && vif.sem_rel_ready) cov_flush_sem_release(vif.sem_rel_data);
 
     if (env.semchk.pending.size() != 0) cov_sample_queues();
     if (vif.sem_gnt_valid && vif.sem_gnt_ready) cov_grant.sample(vif.sem_gnt_data.status);

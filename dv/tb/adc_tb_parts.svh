@@ -46,6 +46,8 @@ task automatic run_part();
     "stamp_guard": test_stamp_guard();
     "sem_four_ends": test_sem_four_ends();
     "errlog_full": test_errlog_full();
+    "flush_release_window": test_flush_release_window();
+    "flush_completion_window": test_flush_completion_window();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_regs

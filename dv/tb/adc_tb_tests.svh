@@ -375,6 +375,7 @@ endfunction
 `include "adc_tb_tests_rel.svh"
 `include "adc_tb_tests_semx.svh"
 `include "adc_tb_tests_regs.svh"
+`include "adc_tb_tests_window.svh"
 
 task automatic run_test();
   case (test_name)

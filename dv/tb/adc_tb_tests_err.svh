@@ -1666,6 +1666,8 @@ task automatic run_error_test(output bit found);
     "expiry_storm": test_expiry_storm();
     "load_balance": test_load_balance();
     "stamp_guard": test_stamp_guard();
+    "flush_release_window": test_flush_release_window();
+    "flush_completion_window": test_flush_completion_window();
     default: run_murphi_test(found);
   endcase
 endtask
