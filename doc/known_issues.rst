@@ -238,19 +238,6 @@ Verification not yet done
        16 of ``IRQ_STATUS`` is taken as set two cycles after the
        overflowing event, one cycle after ``OVERFLOW`` rises, which is
        one of two readings of the interface.
-   * - A release taken shortly before a flush drop leaves cannot be
-       placed against the revoke.
-     - The specification revokes a running entry in the cycle R in
-       which its flush drop is released, which the ports do not show,
-       and the interface gives no cycle from which a revoked thread
-       counts as ended. R comes at least one cycle before the drop's
-       beat, so the model logs an exact ``ERR_SEM_REVOKE`` for every
-       semaphore that the thread still holds, with no release taken, in
-       the cycle of that beat. A release taken between R and the beat
-       is stale in the design, but the model takes it as a release and
-       expects neither the revoke nor ``ERR_SEM_STALE``. No test
-       releases in that window. ``sem_ends`` and ``sem_four_ends`` flush
-       holders that never release, and the parity tests flush no holder.
    * - The grant that follows a thread end has no stated cycle.
      - The semaphore chapter applies an end one cycle after
        ``thread_end_i``, but no document gives the cycle of
@@ -265,6 +252,17 @@ Verification not yet done
        the grant port are likewise checked for order only, because the
        chapter bounds the output buffer but not the cycle of each grant
        once ``sem_gnt_ready_i`` returns.
+   * - A semaphore request or skip taken while a flush may already have
+       revoked its thread is checked loosely.
+     - The interface leaves the outcome free until the beat of the
+       thread's flush drop. For a release the model ties
+       ``ERR_SEM_STALE`` to the revoke of the same semaphore, and for a
+       completion ``ERR_LATE`` to the revokes and to the handle of the
+       drop, but a request there may draw ``ERR_SEM_THREAD`` and a skip
+       ``ERR_SEM_STALE`` without the model tying either to the grant or
+       to the turn. No test makes a request or a skip in that window.
+       The model opens the window when a test injects the fault, since
+       the ports do not show when the flush starts.
    * - The top-level model cannot place a completion against a flush
        revoke.
      - A completion of a running packet in a flushed domain may come

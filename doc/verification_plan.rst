@@ -94,7 +94,16 @@ The semaphore checker judges every request, release and skip against
 its thread's state in the cycle of its handshake, with the thread ended
 from the second cycle after its completion handshake or expiry cycle,
 as the interface document gives it. Each message therefore has one
-expected answer and one expected log entry or none.
+expected answer and one expected log entry or none. The exception is a
+thread of a domain being flushed, whose revoke the ports do not show.
+From the test's fault injection until the beat of the thread's flush
+drop, a release or completion has two allowed outcomes, and the model
+keeps the events of the second (``ERR_SEM_STALE`` with the semaphore's
+``ERR_SEM_REVOKE``, or ``ERR_LATE`` with the thread's revokes) as one
+group. Once the log has been read, a group must have reached it whole
+or not at all, and its events then count as exact. A late completion
+must also have left a flush drop with the dispatched handle and length,
+and an accepted one counts its semaphores as automatic releases.
 
 Every test except ``regs``, the error log tests and the register race
 tests reads the error log while it runs. The
@@ -492,6 +501,23 @@ measures the targets, and the second the errors, semaphores and resets.
      - A domain-table parity error in a domain whose packets have all
        left, and in one not used since reset. The flush finds no head,
        and the dispatch that found the error leaves normally.
+   * - ``flush_release_window``
+     - A holder of a semaphore, with a waiter of another domain behind
+       it, is flushed by a domain-table parity error. A first trial
+       measures the cycles from the trigger to the holder's drop, and
+       the next 13 release the semaphore from ten cycles before that
+       beat to two after it, then once while the record stream is held
+       not ready and the drop waits. A release in or after the beat must
+       be stale and revoked, one before it either applied or stale and
+       revoked, and the test fails unless one release lands in the
+       beat's cycle and the stalled one lands before its beat.
+   * - ``flush_completion_window``
+     - The same trials with a completion in place of the release, which
+       rewrites the handle and length so that the drop shows whose
+       values it carries. A completion in or after the beat must be
+       late, and one before it any of the four outcomes of the
+       interface, with the log, the drop and the automatic release
+       count agreeing.
    * - ``rel_parity_held``
      - A record parity error on a domain's new head, read when the
        late head in front of it leaves, or on a packet further down the
@@ -656,9 +682,13 @@ to a unit.
        passed thread by release, link and insertion. Every grant status.
        An automatic release on completion. A revoke on expiry and on
        flush. A pending request cancelled. A request and a release in
-       one cycle.
+       one cycle. A holder's release before the revoke of a flush, in
+       its cycle, between it and the drop's beat, and after that beat.
    * - Errors
      - A parity error in each RAM. A flush with running entries. A
+       completion of a flushed thread three or more cycles before its
+       revoke, two, one and no cycle before it, one after it and later.
+       A
        quarantined thread rejoining with the drop first, the late
        completion first, and by register release. A full log. More than
        two events in one cycle.
@@ -838,6 +868,16 @@ information. Verilator ignores
    * - Every grant status, completions on both ports in one cycle
      - ``cg_grant``, ``cg_ports``
      - The grant and completion handshakes
+   * - A release or completion of a thread against the revoke of its
+       flush
+     - ``cg_flush_window.cp_release``: before the revoke, in its cycle,
+       between it and the drop's beat, and from the beat;
+       ``cg_flush_window.cp_completion``: three or more cycles before,
+       two, one, none, one after and later
+     - Release and completion handshakes of a thread of a domain that
+       the test has faulted, against the cycle in which the tracker's
+       ``rel_o`` hands its ``REC_DROP_FLUSH`` to the arbiter, which is
+       the revoke cycle of the specification
 
 Two of these are inferred by the testbench rather than read from a
 design signal. The tracker has no port that tells a chained commit, so
