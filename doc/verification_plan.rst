@@ -506,11 +506,14 @@ measures the targets, and the second the errors, semaphores and resets.
        it, is flushed by a domain-table parity error. A first trial
        measures the cycles from the trigger to the holder's drop, and
        the next 13 release the semaphore from ten cycles before that
-       beat to two after it, then once while the record stream is held
-       not ready and the drop waits. A release in or after the beat must
-       be stale and revoked, one before it either applied or stale and
-       revoked, and the test fails unless one release lands in the
-       beat's cycle and the stalled one lands before its beat.
+       beat to two after it. Two more release it while the record
+       stream is held not ready and the drop waits, once after the
+       waiter has taken the semaphore by the revoke and once with no
+       waiter, where only the log tells the outcome. A release in or
+       after the beat must be stale and revoked, one before it either
+       applied or stale and revoked, and the test fails unless one
+       release lands in the beat's cycle and both stalled ones land
+       before their beats.
    * - ``flush_completion_window``
      - The same trials with a completion in place of the release, which
        rewrites the handle and length so that the drop shows whose

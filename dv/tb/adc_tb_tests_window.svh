@@ -37,11 +37,12 @@ task automatic window_counts(output int unsigned counts[4]);
   counts[3] = data;
 endtask
 
-// One flushed holder of a semaphore with a waiter of another domain behind it. The event
-// lands `lead` cycles ahead of the cycle in which the drop's beat is expected, `expected`
-// cycles after the trigger's push. With `stall` the record stream is held not ready from
-// the trigger on, and the event lands while the drop waits in the arbiter.
-task automatic window_trial(window_event_e kind, int lead, int unsigned expected, bit stall, sem_t sem, output window_trial_t result);
+// One flushed holder of a semaphore, with or without a waiter of another domain behind it.
+// The event lands `lead` cycles ahead of the cycle in which the drop's beat is expected,
+// `expected` cycles after the trigger's push. With `stall` the record stream is held not
+// ready from the trigger on, and the event lands while the drop waits in the arbiter.
+task automatic window_trial(window_event_e kind, int lead, int unsigned expected, bit stall, bit with_waiter, sem_t sem,
+                           output window_trial_t result);
   adc_packet holder;
   adc_packet waiter;
   adc_packet trigger;
@@ -59,9 +60,12 @@ task automatic window_trial(window_event_e kind, int lead, int unsigned expected
   semx_single(holder, domain);
   semx_hold(holder, sem, SEM_UNORDERED);
   semx_wait_grant(holder, sem, index);
-  semx_single(waiter);
-  semx_give(waiter, ACT_REQUEST, sem, SEM_UNORDERED, 2);
-  wait_request(waiter, sem);
+  waiter = null;
+  if (with_waiter) begin
+    semx_single(waiter);
+    semx_give(waiter, ACT_REQUEST, sem, SEM_UNORDERED, 2);
+    wait_request(waiter, sem);
+  end
   step(10);
   window_counts(start_counts);
   step(4);
@@ -100,7 +104,7 @@ task automatic window_trial(window_event_e kind, int lead, int unsigned expected
   end
 
   wait_released(holder, 3000);
-  wait_released(waiter, 3000);
+  if (waiter != null) wait_released(waiter, 3000);
   wait_released(trigger, 3000);
   if (kind != WINDOW_COMPLETION && !holder.flushed) adc_tb_report::error($sformatf("%s left without a flush drop", holder.name()));
   result.beat = holder.first_record_cycle;
@@ -131,7 +135,9 @@ endfunction
 
 // The first trial has no event and gives the cycles from the trigger to the holder's
 // drop. The others place the event from ten cycles ahead of that beat to two after it,
-// and once while the stream holds the drop back.
+// then twice while the stream holds the drop back. With the stream held, the waiter is
+// granted after the revoke and before the event, so the model knows that the revoke came
+// first. The last trial has no waiter, which leaves the outcome to the log.
 task automatic window_sweep(window_event_e kind, string label);
   window_trial_t trial;
   int unsigned expected;
@@ -144,22 +150,25 @@ task automatic window_sweep(window_event_e kind, string label);
     semx_watch();
   join_none
 
-  window_trial(WINDOW_NONE, 0, 0, 0, semx_sem(0), trial);
+  window_trial(WINDOW_NONE, 0, 0, 0, 1, semx_sem(0), trial);
   expected = trial.beat - trial.trigger;
   measure($sformatf("%s_trigger_to_beat", label), $sformatf("%0d", expected));
   trials = 1;
   in_beat = 0;
   for (int lead = 10; lead >= -2; lead--) begin
-    window_trial(kind, lead, expected, 0, semx_sem(trials), trial);
+    window_trial(kind, lead, expected, 0, 1, semx_sem(trials), trial);
     measure($sformatf("%s_trial%0d", label, trials), window_line(trial));
     if (trial.handshake == trial.beat) in_beat++;
     trials++;
   end
-  window_trial(kind, 0, expected, 1, semx_sem(trials), trial);
-  measure($sformatf("%s_trial%0d_stalled", label, trials), window_line(trial));
-  if (trial.handshake >= trial.beat)
-    adc_tb_report::error($sformatf("%s: the stalled trial's handshake in cycle %0d is not ahead of the beat in cycle %0d",
-                                   label, trial.handshake, trial.beat));
+  for (int alone = 0; alone < 2; alone++) begin
+    window_trial(kind, 0, expected, 1, !alone, semx_sem(trials), trial);
+    measure($sformatf("%s_trial%0d_stalled%s", label, trials, alone ? "_alone" : ""), window_line(trial));
+    if (trial.handshake >= trial.beat)
+      adc_tb_report::error($sformatf("%s: the stalled trial's handshake in cycle %0d is not ahead of the beat in cycle %0d",
+                                     label, trial.handshake, trial.beat));
+    trials++;
+  end
   if (in_beat == 0) adc_tb_report::error($sformatf("%s: no trial put its handshake in the cycle of the drop's beat", label));
   finish_traffic();
 endtask
