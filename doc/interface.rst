@@ -1114,8 +1114,9 @@ the statement that the order between them is free.
        once. A skip is applied or logged as ``ERR_SEM_STALE``, and a
        request is taken and later cancelled, or gets ``GNT_ERR_THREAD``.
        Once a semaphore that the thread held is granted to another
-       thread without a release, the revoke has been applied, and every
-       later message of the thread is stale.
+       thread without a release, the revoke has been applied. Every
+       later message of the thread is then stale and a later completion
+       is late.
    * - Completion of a running thread whose domain is being flushed
      - A completion with its handshake in the cycle of the beat that
        carries the thread's flush drop, or later, is late. Between the
