@@ -48,6 +48,8 @@ task automatic run_part();
     "errlog_full": test_errlog_full();
     "pair_record_parity": test_pair_record_parity();
     "errlog_mix": test_errlog_mix();
+    "flush_release_window": test_flush_release_window();
+    "flush_completion_window": test_flush_completion_window();
     default: found = 0;
   endcase
 `elsif ADC_TB_PART_regs

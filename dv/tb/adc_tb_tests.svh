@@ -377,6 +377,7 @@ endfunction
 `include "adc_tb_tests_regs.svh"
 `include "adc_tb_tests_grant.svh"
 `include "adc_tb_tests_errwin.svh"
+`include "adc_tb_tests_window.svh"
 
 task automatic run_test();
   case (test_name)
