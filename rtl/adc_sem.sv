@@ -98,8 +98,28 @@ module adc_sem
 
   assign req_match_in = thr_running_i[sem_req_data_i.thread]
       && (thr_stamp_i[sem_req_data_i.thread] == sem_req_data_i.seq[STAMP_W-1:0]);
-  assign rel_match_in = thr_running_i[sem_rel_data_i.thread]
-      && (thr_stamp_i[sem_rel_data_i.thread] == sem_rel_data_i.seq[STAMP_W-1:0]);
+
+  // The release port has a weak driver, so its thread is decoded first and the stamp is read
+  // through the one-hot select. A binary read put the port behind select nets of fan-out above a
+  // thousand.
+  thread_mask_t rel_hot_in;
+  stamp_t       rel_stamp_in;
+  logic         rel_running_in;
+
+  assign rel_hot_in = NUM_THREADS'(1) << sem_rel_data_i.thread;
+
+  always_comb begin
+    rel_stamp_in   = '0;
+    rel_running_in = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (rel_hot_in[t]) begin
+        rel_stamp_in |= thr_stamp_i[t];
+        rel_running_in |= thr_running_i[t];
+      end
+    end
+  end
+
+  assign rel_match_in = rel_running_in && (rel_stamp_in == sem_rel_data_i.seq[STAMP_W-1:0]);
 
   // The thread and semaphore of a message are also kept one-hot, so that the checks and the
   // per-thread updates read them without a decoder behind the register.
@@ -107,6 +127,7 @@ module adc_sem
   logic         [  GROUPS-1:0] req_group_q;
   logic         [NUM_SEMS-1:0] req_sem_hot_q;
   thread_mask_t                rel_hot_q;
+  logic         [NUM_SEMS-1:0] rel_sem_hot_q;
 
   always_ff @(posedge clk_i) begin
     if (sem_req_valid_i && sem_req_ready_o) begin
@@ -119,12 +140,13 @@ module adc_sem
       req_passed_q  <= thr_passed_i[sem_req_data_i.thread];
     end
     if (sem_rel_valid_i && sem_rel_ready_o) begin
-      rel_thread_q <= sem_rel_data_i.thread;
-      rel_hot_q    <= NUM_THREADS'(1) << sem_rel_data_i.thread;
-      rel_sem_q    <= sem_rel_data_i.sem;
-      rel_op_q     <= sem_rel_data_i.op;
-      rel_match_q  <= rel_match_in;
-      rel_passed_q <= thr_passed_i[sem_rel_data_i.thread];
+      rel_thread_q  <= sem_rel_data_i.thread;
+      rel_hot_q     <= rel_hot_in;
+      rel_sem_q     <= sem_rel_data_i.sem;
+      rel_sem_hot_q <= NUM_SEMS'(1) << sem_rel_data_i.sem;
+      rel_op_q      <= sem_rel_data_i.op;
+      rel_match_q   <= rel_match_in;
+      rel_passed_q  <= thr_passed_i[sem_rel_data_i.thread];
     end
   end
 
@@ -155,6 +177,7 @@ module adc_sem
   logic         [NUM_SEMS-1:0] waiting;
   thread_t                     head              [   NUM_SEMS];
   logic         [NUM_SEMS-1:0] parity_fail;
+  logic         [NUM_SEMS-1:0] head_moved;
   thread_mask_t                linked;
   sem_t                        link_sem          [NUM_THREADS];
 
@@ -163,6 +186,7 @@ module adc_sem
   sem_t                        pop_sem;
   logic         [NUM_SEMS-1:0] pop_sem_hot;
   thread_t                     pop_head;
+  thread_mask_t                pop_head_sel;
   logic                        pop_own;
   logic                        unlink_go;
   thread_t                     unlink_thread;
@@ -189,6 +213,7 @@ module adc_sem
       .waiting_o          (waiting),
       .head_o             (head),
       .parity_fail_o      (parity_fail),
+      .head_moved_o       (head_moved),
       .linked_o           (linked),
       .link_sem_o         (link_sem),
       .pop_try_i          (pop_try),
@@ -196,6 +221,7 @@ module adc_sem
       .pop_sem_i          (pop_sem),
       .pop_sem_hot_i      (pop_sem_hot),
       .pop_head_i         (pop_head),
+      .pop_head_sel_i     (pop_head_sel),
       .pop_own_i          (pop_own),
       .unlink_valid_i     (unlink_go),
       .unlink_thread_i    (unlink_thread),
@@ -231,27 +257,39 @@ module adc_sem
 
   // Release and skip check. The skip terms are formed per thread, because every thread's
   // pending state depends on them.
-  thread_t      rel_thread;
-  sem_t         rel_sem;
-  logic         rel_match;
-  logic         rel_holds;
-  logic         rel_free;
-  logic         rel_not_held;
-  logic         rel_stale;
-  logic         skip_go;
-  logic         skip_cancel;
-  thread_mask_t skip_here;
-  thread_mask_t cancel_here;
+  thread_t                     rel_thread;
+  sem_t                        rel_sem;
+  logic                        rel_match;
+  logic                        rel_holds;
+  logic                        rel_free;
+  logic                        rel_not_held;
+  logic                        rel_stale;
+  logic                        rel_sem_fail;
+  logic         [NUM_SEMS-1:0] rel_owner_is;
+  logic                        skip_go;
+  logic                        skip_cancel;
+  thread_mask_t                skip_here;
+  thread_mask_t                cancel_here;
 
   assign rel_thread = rel_thread_q;
   assign rel_sem = rel_sem_q;
   assign rel_match = rel_match_q && !ends_now(rel_thread, end_q);
-  assign rel_holds = owned[rel_sem] && (owner[rel_sem] == rel_thread);
+
+  // The entry is read through the one-hot copy of the semaphore, with the owner compared on every
+  // entry, because a binary select of the entry lay ahead of the error slot and the revoke log.
+  always_comb begin
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      rel_owner_is[s] = owned[s] && (owner[s] == rel_thread);
+    end
+  end
+
+  assign rel_holds = (rel_owner_is & rel_sem_hot_q) != '0;
+  assign rel_sem_fail = (parity_fail & rel_sem_hot_q) != '0;
   assign rel_stale = rel_valid_q && !rel_match;
-  assign rel_free = rel_valid_q && rel_match && (rel_op_q == SEM_RELEASE) && !parity_fail[rel_sem]
+  assign rel_free = rel_valid_q && rel_match && (rel_op_q == SEM_RELEASE) && !rel_sem_fail
       && rel_holds;
-  assign rel_not_held = rel_valid_q && rel_match && (rel_op_q == SEM_RELEASE)
-      && !parity_fail[rel_sem] && !rel_holds;
+  assign rel_not_held = rel_valid_q && rel_match && (rel_op_q == SEM_RELEASE) && !rel_sem_fail
+      && !rel_holds;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -384,7 +422,6 @@ module adc_sem
   // Grant stages
   logic    [NUM_SEMS-1:0] revoke_pend;
   logic                   grant_live;
-  thread_t                grant_head;
   logic                   owed_live;
   thread_t                owed_thread;
   logic                   late_own;
@@ -399,6 +436,7 @@ module adc_sem
       .waiting_i      (waiting),
       .head_i         (head),
       .parity_fail_i  (parity_fail),
+      .head_moved_i   (head_moved),
       .revoke_pend_i  (revoke_pend),
       .queued_i       (queued),
       .owed_i         (owed),
@@ -418,9 +456,9 @@ module adc_sem
       .pop_sem_o      (pop_sem),
       .pop_sem_hot_o  (pop_sem_hot),
       .pop_head_o     (pop_head),
+      .pop_head_sel_o (pop_head_sel),
       .pop_own_o      (pop_own),
       .grant_live_o   (grant_live),
-      .grant_head_o   (grant_head),
       .owed_live_o    (owed_live),
       .owed_thread_o  (owed_thread),
       .late_own_o     (late_own),
@@ -454,7 +492,7 @@ module adc_sem
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      grant_here[t] = grant_live && (grant_head == thread_t'(t));
+      grant_here[t] = grant_live && pop_head_sel[t];
       owed_here[t] = owed_live && (owed_thread == thread_t'(t));
       append_fail_here[t] = append_to_parity && (append_thread == thread_t'(t));
     end
@@ -575,7 +613,7 @@ module adc_sem
       .parity_fail_i       (parity_fail),
       .end_i               (end_q),
       .rel_free_i          (rel_free),
-      .rel_sem_i           (rel_sem),
+      .rel_sem_hot_i       (rel_sem_hot_q),
       .late_own_i          (late_own),
       .late_sem_i          (late_sem),
       .late_thread_i       (late_thread),
@@ -617,6 +655,7 @@ module adc_sem
   `ADC_ASSERT(RequestGroup,
               req_valid_q |-> (req_group_q == (GROUPS'(1) << (req_thread >> GROUP_SHIFT))))
   `ADC_ASSERT(ReleaseHot, rel_valid_q |-> (rel_hot_q == (NUM_THREADS'(1) << rel_thread)))
+  `ADC_ASSERT(ReleaseSemHot, rel_valid_q |-> (rel_sem_hot_q == (NUM_SEMS'(1) << rel_sem)))
   `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped_q[rel_thread]))
 
   `ADC_COVER(SkipCancels, skip_cancel)

@@ -20,6 +20,7 @@ module adc_sem_grant
     input logic    [NUM_SEMS-1:0] waiting_i,
     input thread_t                head_i       [NUM_SEMS],
     input logic    [NUM_SEMS-1:0] parity_fail_i,
+    input logic    [NUM_SEMS-1:0] head_moved_i,
     input logic    [NUM_SEMS-1:0] revoke_pend_i,
 
     // Thread state
@@ -47,11 +48,11 @@ module adc_sem_grant
     output sem_t    pop_sem_o,
     output logic [NUM_SEMS-1:0] pop_sem_hot_o,
     output thread_t pop_head_o,
+    output thread_mask_t pop_head_sel_o,
     output logic    pop_own_o,
 
     // Grants performed
     output logic    grant_live_o,
-    output thread_t grant_head_o,
     output logic    owed_live_o,
     output thread_t owed_thread_o,
 
@@ -77,6 +78,8 @@ module adc_sem_grant
   localparam int unsigned SRC_SEM = 0;
   localparam int unsigned SRC_REJECT = 1;
   localparam int unsigned SRC_OWED = 2;
+  localparam int unsigned LOW_W = THREAD_W / 2;
+  localparam int unsigned HIGH_W = THREAD_W - LOW_W;
 
   logic         [   NUM_SEMS-1:0] sem_cand;
   logic                           sem_valid;
@@ -110,6 +113,10 @@ module adc_sem_grant
   logic         [   NUM_SEMS-1:0] grant_sem_hot_q;
   thread_t                        grant_thread_q;
   thread_t                        grant_head_q;
+  logic         [(1<<HIGH_W)-1:0] grant_head_high_q;
+  logic         [ (1<<LOW_W)-1:0] grant_head_low_q;
+  thread_mask_t                   grant_head_sel;
+  logic                           head_live;
   logic                           grant_pop;
   logic                           grant_live;
   logic                           owed_live;
@@ -205,6 +212,8 @@ module adc_sem_grant
       grant_sem_hot_q <= NUM_SEMS'(1);
       grant_thread_q <= '0;
       grant_head_q   <= '0;
+      grant_head_high_q <= (1 << HIGH_W)'(1);
+      grant_head_low_q <= (1 << LOW_W)'(1);
       parity_seen_q  <= '0;
     end else begin
       owed_cand_q    <= owed_cand_d;
@@ -216,26 +225,35 @@ module adc_sem_grant
       grant_sem_hot_q <= NUM_SEMS'(1) << sem_pick;
       grant_thread_q <= owed_pick;
       grant_head_q   <= sem_head;
+      grant_head_high_q <= (1 << HIGH_W)'(1) << (sem_head >> LOW_W);
+      grant_head_low_q <= (1 << LOW_W)'(1) << sem_head[LOW_W-1:0];
       parity_seen_q  <= parity_fail_i;
     end
   end
 
   // Perform. The head is read at the select, so a queue whose head an unlink removed since then,
   // or an entry failing parity, gives up the slot. A head whose request was cancelled, or whose
-  // thread ends now, is only dropped. The entry is checked through the one-hot copy of the
-  // semaphore, with the head compared on every entry ahead of the select, because a decode of
-  // the semaphore ahead of the pop left no time for the entry writes.
+  // thread ends now, is only dropped.
+  //
+  // No check here compares the registered head. The table flags every entry whose head it
+  // rewrote in the previous cycle, and the pending state is read through a select of the head
+  // built from two registered one-hot halves of its number. The binary head reached the entry
+  // writes through nets of fan-out above a hundred and a 256-way read, which did not fit.
   logic [NUM_SEMS-1:0] pop_entry_ok;
 
   always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      grant_head_sel[t] = grant_head_high_q[t>>LOW_W] && grant_head_low_q[t%(1<<LOW_W)];
+    end
     for (int s = 0; s < NUM_SEMS; s++) begin
-      pop_entry_ok[s] = waiting_i[s] && !parity_fail_i[s] && (head_i[s] == grant_head_q);
+      pop_entry_ok[s] = waiting_i[s] && !parity_fail_i[s] && !head_moved_i[s];
     end
   end
 
+  assign head_live = ((grant_head_sel & queued_i) != '0) && !ends_now(grant_head_q, end_i);
   assign grant_pop = grant_valid_q && grant_source_q[SRC_SEM]
       && ((pop_entry_ok & grant_sem_hot_q) != '0);
-  assign grant_live = grant_pop && queued_i[grant_head_q] && !ends_now(grant_head_q, end_i);
+  assign grant_live = grant_pop && head_live;
   assign owed_live = grant_valid_q && grant_source_q[SRC_OWED] && owed_i[grant_thread_q]
       && !ends_now(
       grant_thread_q, end_i
@@ -247,26 +265,27 @@ module adc_sem_grant
   assign pop_sem_o = grant_sem_q;
   assign pop_sem_hot_o = grant_sem_hot_q;
   assign pop_head_o = grant_head_q;
+  assign pop_head_sel_o = grant_head_sel;
   assign pop_own_o = grant_live;
   assign grant_live_o = grant_live;
-  assign grant_head_o = grant_head_q;
   assign owed_live_o = owed_live;
   assign owed_thread_o = grant_thread_q;
 
+  // The word is chosen by the registered source alone and pushed only if live, to keep the
+  // liveness checks off the buffer's data. The late registers take it in every cycle, and the
+  // log reads them only behind late_valid_q.
+  assign out_push = grant_live || reject_take || owed_live;
+
   always_comb begin
-    out_push = 1'b0;
     out_data = '0;
-    if (grant_live) begin
-      out_push              = 1'b1;
+    if (grant_source_q[SRC_SEM]) begin
       out_data.late_seq     = 1'b1;
       out_data.grant.status = GNT_OK;
       out_data.grant.sem    = grant_sem_q;
       out_data.grant.thread = grant_head_q;
-    end else if (reject_take) begin
-      out_push       = 1'b1;
+    end else if (grant_source_q[SRC_REJECT]) begin
       out_data.grant = reject_head.grant;
-    end else if (owed_live) begin
-      out_push              = 1'b1;
+    end else begin
       out_data.late_seq     = 1'b1;
       out_data.grant.status = pend_parity_i[grant_thread_q] ? GNT_ERR_PARITY : GNT_ERR_REQUEST;
       out_data.grant.sem    = pend_sem_i[grant_thread_q];
@@ -431,6 +450,24 @@ module adc_sem_grant
   `ADC_ASSERT(OneSource, grant_valid_q |-> $onehot(grant_source_q))
   `ADC_NEVER(RejectFromEmpty, reject_take && reject_empty)
   `ADC_NEVER(GrantOfOwned, grant_pop && owned_i[grant_sem_q])
+  `ADC_ASSERT(HeadSelect, grant_head_sel == (NUM_THREADS'(1) << grant_head_q))
+
+`ifndef SYNTHESIS
+  // The moved flag of the selected entry says exactly whether its head differs from the one
+  // read at the select, and the select of the head reads the same liveness as the number.
+  logic [NUM_SEMS-1:0] head_kept;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      head_kept[s] = head_i[s] == grant_head_q;
+    end
+  end
+
+  `ADC_ASSERT(
+      HeadMovedExact,
+      (grant_valid_q && grant_source_q[SRC_SEM] && ((waiting_i & grant_sem_hot_q) != '0)) |-> (((head_moved_i & grant_sem_hot_q) != '0) == ((head_kept & grant_sem_hot_q) == '0)))
+  `ADC_ASSERT(HeadLiveRead, head_live == (queued_i[grant_head_q] && !ends_now(grant_head_q, end_i)))
+`endif
   `ADC_NEVER(RejectOverflow, reject_push_i && (reject_count_o == ERR_COUNT_W'(ERR_GRANTS)))
   `ADC_NEVER(LateSeqMissing, !out_empty && seq_bypass && !late_valid_q)
   `ADC_NEVER(SeqWrittenAtGrant,

@@ -23,7 +23,7 @@ module adc_sem_log
 
     // Release of a held semaphore
     input logic rel_free_i,
-    input sem_t rel_sem_i,
+    input logic [NUM_SEMS-1:0] rel_sem_hot_i,
 
     // Grant performed in the previous cycle, and whether its sequence number failed parity now
     input logic    late_own_i,
@@ -192,7 +192,7 @@ module adc_sem_log
   assign auto_add = count_sum[LEVELS][0];
 
   assign free_o = (end_free | seq_free | (held_q ? (NUM_SEMS'(1) << held_sem_q) : '0)
-      | (rel_free_i ? (NUM_SEMS'(1) << rel_sem_i) : '0)) & ~parity_fail_i;
+      | (rel_free_i ? rel_sem_hot_i : '0)) & ~parity_fail_i;
 
   // One parity or revoke entry per cycle, lowest semaphore first, parity before revoke. It uses
   // slot 1 in a cycle without a release or skip error, because the request path is too late to

@@ -20,18 +20,21 @@ module adc_sem_table
     output logic    [NUM_SEMS-1:0] waiting_o,
     output thread_t                head_o       [NUM_SEMS],
     output logic    [NUM_SEMS-1:0] parity_fail_o,
+    output logic    [NUM_SEMS-1:0] head_moved_o,
 
     // Node view
     output thread_mask_t linked_o,
     output sem_t         link_sem_o[NUM_THREADS],
 
     // Pop of a queue head, taking the semaphore or only dropping a cancelled node. The head is
-    // the one read at the grant select, which the grant stage has checked against the entry.
+    // the one read at the grant select, which the grant stage has checked against the entry's
+    // moved flag, and comes both as a number and as a one-hot select.
     input logic    pop_try_i,
     input logic    pop_valid_i,
     input sem_t    pop_sem_i,
     input logic [NUM_SEMS-1:0] pop_sem_hot_i,
     input thread_t pop_head_i,
+    input thread_mask_t pop_head_sel_i,
     input logic    pop_own_i,
 
     // Unlink of a cancelled node, given only while the node is linked to that semaphore
@@ -70,23 +73,27 @@ module adc_sem_table
     logic    parity;
   } entry_t;
 
-  entry_t                      entry_q     [   NUM_SEMS];
-  entry_t                      entry_d     [   NUM_SEMS];
+  entry_t                      entry_q      [   NUM_SEMS];
+  entry_t                      entry_d      [   NUM_SEMS];
   thread_mask_t                linked_q;
   thread_mask_t                linked_d;
-  sem_t                        link_sem_q  [NUM_THREADS];
-  sem_t                        link_sem_d  [NUM_THREADS];
-  thread_t                     next_q      [NUM_THREADS];
-  thread_t                     next_d      [NUM_THREADS];
-  thread_t                     prev_q      [NUM_THREADS];
-  thread_t                     prev_d      [NUM_THREADS];
+  sem_t                        link_sem_q   [NUM_THREADS];
+  sem_t                        link_sem_d   [NUM_THREADS];
+  thread_t                     next_q       [NUM_THREADS];
+  thread_t                     next_d       [NUM_THREADS];
+  thread_t                     prev_q       [NUM_THREADS];
+  thread_t                     prev_d       [NUM_THREADS];
 
   logic         [NUM_SEMS-1:0] parity_fail;
+  logic         [NUM_SEMS-1:0] single;
+  logic         [NUM_SEMS-1:0] head_moved_q;
+  logic         [NUM_SEMS-1:0] head_moved_d;
 
   // Parity of every entry
   always_comb begin
     for (int s = 0; s < NUM_SEMS; s++) begin
       parity_fail[s] = ^entry_q[s];
+      single[s]      = entry_q[s].head == entry_q[s].tail;
     end
   end
 
@@ -102,25 +109,27 @@ module adc_sem_table
     end
   end
 
-  // Pop
+  // Pop. The head of a popped entry is the one read at the select, because its moved flag is
+  // clear, so the last node is found from the entry alone. The successor is read through the
+  // one-hot select of the head.
   thread_t pop_head;
   logic    pop_last;
   thread_t pop_next;
   logic    pop_next_parity;
 
   assign pop_head = pop_head_i;
+  assign pop_last = (single & pop_sem_hot_i) != '0;
 
-  // The entry is read through the one-hot copy of the semaphore, with the tail compared on every
-  // entry ahead of the select.
   always_comb begin
-    pop_last = 1'b0;
-    for (int s = 0; s < NUM_SEMS; s++) begin
-      pop_last |= pop_sem_hot_i[s] && (entry_q[s].tail == pop_head);
+    pop_next        = '0;
+    pop_next_parity = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pop_head_sel_i[t]) begin
+        pop_next |= next_q[t];
+        pop_next_parity |= next_parity[t];
+      end
     end
   end
-
-  assign pop_next = next_q[pop_head];
-  assign pop_next_parity = next_parity[pop_head];
 
   // Unlink
   logic    unlink_go;
@@ -168,10 +177,10 @@ module adc_sem_table
   assign unlink_is_tail = (unlink_at_tail & unlink_sem_hot_i) != '0;
 
   // Append, on the queue as it is after this cycle's pop. The pop is taken from the grant stage's
-  // attempt and the head compare alone, because an append is only done on a waiting entry that
+  // attempt and the moved flag alone, because an append is only done on a waiting entry that
   // passes parity, where the pop's other conditions hold. This keeps the parity check of the popped
   // entry off the pointer writes. The entry is selected by the one-hot copy of the semaphore, and
-  // the single-node compare is made on every entry ahead of the select.
+  // the single-node flag is formed on every entry ahead of the select.
   logic    append_waiting;
   thread_t append_tail;
   logic    append_single;
@@ -184,7 +193,7 @@ module adc_sem_table
       if (append_sem_hot_i[s]) begin
         append_waiting |= entry_q[s].waiting;
         append_tail |= entry_q[s].tail;
-        append_single |= (entry_q[s].head == pop_head) && (entry_q[s].tail == pop_head);
+        append_single |= single[s] && !head_moved_q[s];
       end
     end
     if (pop_try_i && ((pop_sem_hot_i & append_sem_hot_i) != '0) && append_single) begin
@@ -287,7 +296,7 @@ module adc_sem_table
     prev_d     = prev_q;
 
     if (pop_valid_i) begin
-      linked_d[pop_head] = 1'b0;
+      linked_d &= ~pop_head_sel_i;
     end
 
     if (unlink_go) begin
@@ -316,19 +325,31 @@ module adc_sem_table
     end
   end
 
+  // Entries whose head is rewritten in this cycle, for the grant stage's check of the head it
+  // read at the select
+  always_comb begin
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      head_moved_d[s] = clear_hot_i[s] || (pop_valid_i && pop_sem_hot_i[s])
+          || (unlink_sem_hot_i[s] && unlink_valid_i && !parity_fail[s] && unlink_at_head[s])
+          || (append_valid_i && append_sem_hot_i[s] && !entry_q[s].waiting);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q    <= '{default: '0};
-      linked_q   <= '0;
-      link_sem_q <= '{default: '0};
-      next_q     <= '{default: '0};
-      prev_q     <= '{default: '0};
+      head_moved_q <= '0;
+      entry_q      <= '{default: '0};
+      linked_q     <= '0;
+      link_sem_q   <= '{default: '0};
+      next_q       <= '{default: '0};
+      prev_q       <= '{default: '0};
     end else begin
-      entry_q    <= entry_d;
-      linked_q   <= linked_d;
-      link_sem_q <= link_sem_d;
-      next_q     <= next_d;
-      prev_q     <= prev_d;
+      head_moved_q <= head_moved_d;
+      entry_q      <= entry_d;
+      linked_q     <= linked_d;
+      link_sem_q   <= link_sem_d;
+      next_q       <= next_d;
+      prev_q       <= prev_d;
     end
   end
 
@@ -343,6 +364,7 @@ module adc_sem_table
   end
 
   assign parity_fail_o = parity_fail;
+  assign head_moved_o  = head_moved_q;
   assign linked_o      = linked_q;
   assign link_sem_o    = link_sem_q;
 
@@ -350,6 +372,7 @@ module adc_sem_table
   `ADC_NEVER(PopBadEntry, pop_valid_i && (!entry_q[pop_sem_i].waiting || parity_fail[pop_sem_i]))
   `ADC_NEVER(PopNotHead, pop_valid_i && (entry_q[pop_sem_i].head != pop_head_i))
   `ADC_NEVER(PopWithoutTry, pop_valid_i && !pop_try_i)
+  `ADC_ASSERT(PopHeadSelect, pop_try_i |-> (pop_head_sel_i == (NUM_THREADS'(1) << pop_head_i)))
   `ADC_ASSERT(UnlinkNodeLinked, unlink_valid_i |-> linked_q[unlink_thread_i])
   `ADC_ASSERT(UnlinkNodeSem, unlink_valid_i |-> (link_sem_q[unlink_thread_i] == unlink_sem_i))
   `ADC_NEVER(PopOwned, pop_valid_i && pop_own_i && entry_q[pop_sem_i].owned)
