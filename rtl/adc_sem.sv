@@ -299,8 +299,20 @@ module adc_sem
     end
   end
 
+  // The cancel that takes error slot 1 is formed from the release's own thread, with its end
+  // checked by compare rather than through the per-thread end mask. The OR over cancel_here put
+  // the end decode and a 256-wide OR ahead of the revoke log.
+  thread_mask_t skip_waiting;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      skip_waiting[t] = !skipped_q[t] && ((pend_q[t] == PEND_WAIT) || (pend_q[t] == PEND_READY));
+    end
+  end
+
   assign skip_go = |skip_here;
-  assign skip_cancel = |cancel_here;
+  assign skip_cancel = rel_valid_q && rel_match && (rel_op_q == SEM_SKIP) && !rel_passed_q
+      && ((rel_hot_q & skip_waiting) != '0);
 
   // Request check. The thread checks are made per thread and only their OR is global. The
   // semaphore checks are the only global terms of a thread's next state, and they start at the
@@ -656,6 +668,7 @@ module adc_sem
               req_valid_q |-> (req_group_q == (GROUPS'(1) << (req_thread >> GROUP_SHIFT))))
   `ADC_ASSERT(ReleaseHot, rel_valid_q |-> (rel_hot_q == (NUM_THREADS'(1) << rel_thread)))
   `ADC_ASSERT(ReleaseSemHot, rel_valid_q |-> (rel_sem_hot_q == (NUM_SEMS'(1) << rel_sem)))
+  `ADC_ASSERT(SkipCancelSame, skip_cancel == (cancel_here != '0))
   `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped_q[rel_thread]))
 
   `ADC_COVER(SkipCancels, skip_cancel)
