@@ -324,11 +324,25 @@ the slot is given up. An owed grant whose thread ends before it
 is performed is dropped the same way.
 
 The select also registers the semaphore one-hot, and the perform stage
-checks the entry through that copy. The head is compared with the one
-read at the selection on every entry, and the tail with *h* likewise,
-ahead of the one-hot select. The table takes the same copy for the pop,
-so no semaphore decode lies between the select registers and the entry
-writes.
+checks the entry through that copy. The table takes the same copy for
+the pop, so no semaphore decode lies between the select registers and
+the entry writes.
+
+The perform stage never compares *h* with the table. Instead the table
+keeps a moved flag per entry, set for one cycle after a cycle in which
+it rewrote the entry's head (a pop, an unlink at the head, an append to
+an empty queue or the reset after a parity failure). A selected entry
+that is still waiting and has the flag clear has the head read at the
+selection, so *h* is the tail exactly when the entry's own head and
+tail are equal. The assertion ``HeadMovedExact`` checks this against
+the compare it replaces. The select also registers *h* as two one-hot
+halves of its number (16 bits each at full size), and their AND gives
+a one-hot select of *h* over the threads. The perform stage reads
+``next[h]`` and whether *h* is still queued and not ending through that
+select, and the table clears the node's linked flag with it, so the
+binary head register only feeds the owner write, the sequence RAM and
+the output buffer. With the binary head behind every check, synthesis
+had built nets of fan-out 140 in front of a 256-way read.
 
 Issued grants go into a four-entry output buffer. A grant is selected
 only while the buffer holds two entries or fewer, so the perform stage
@@ -356,6 +370,13 @@ is freed at the end of that cycle and can be selected for a grant in
 cycle *c* + 2. Releasing a semaphore never passes the turn, whether it
 was granted in ordered or unordered mode.
 
+The stamp and running flag of a release's thread are read in the
+handshake cycle through a one-hot decode of the thread, so the weak
+driver of the input port only drives the decoder. The semaphore is
+registered one-hot beside its number, and the owner and parity checks
+of cycle *c* + 1 are made on every entry ahead of the one-hot select,
+as for requests.
+
 Skips
 ~~~~~
 
@@ -366,6 +387,11 @@ in cycle *c* + 2, and the thread's ``skipped`` flag is set at the end of
 cycle *c* + 1. The flag covers the cycles before the tracker's
 ``thr_passed_i`` follows, so a later ordered request of the thread is
 rejected either way. The ``sem`` field of a skip is not used.
+The error of a skip that cancels a waiting request competes with the
+revoke log for error slot 1, so the cancel for that slot is formed
+from the release's own thread and end compare, apart from the
+per-thread cancel flags (the assertion ``SkipCancelSame`` keeps them
+equal).
 
 A skip from a thread that has already passed changes nothing and is not
 logged.
@@ -1294,3 +1320,77 @@ tracker. The last column is the unit alone after the join moved into a
 module of its own, with the same registers. There the worst path runs
 from the join picker into the pending states, and the release check
 has 303.2 ps, a swing of 307 ps on logic that neither change touched.
+
+A sixth round started from the full synthesis of both builds under the
+tightened constraints. The pop path from the grant head register into
+the table entries had +38.4 ps in the ingress build and -108.7 ps in
+the synthesis before, behind nets of fan-out 140 from the binary head.
+In the egress build the revoke log missed by 35.8 ps from the release's
+semaphore register, through a binary select of the entry for the owner
+and parity checks, and the release check register missed by 16.6 ps
+from the input port. The changes are described under Grants, Releases
+and Skips:
+
+* The perform stage checks the popped entry through the table's moved
+  flags and reads the head's successor and pending state through the
+  one-hot select of the head, so no compare or binary read of the head
+  register lies ahead of the entry writes.
+* The output buffer's word is chosen by the registered source and
+  pushed only if the grant is live.
+* The release reads the thread state through a decode of the port's
+  thread, and checks the owner and parity of its semaphore through a
+  one-hot copy.
+* The cancel of a skip that takes error slot 1 is formed from the
+  release's own thread.
+
+None of these moves an event at the ports. The unit testbench, the
+semaphore, parity and ordering tests of both builds and the two formal
+tasks of the unit pass, and each of the 46 top-level tests run (the
+semaphore, parity and ordering tests with smoke, random, throughput,
+latency and backpressure) printed the same port digest as before the
+round. The table gives the worst slack of
+each group at the slow corner in the full synthesis of the egress
+build, run before the last change, where "over" means that the group
+left the 500 worst endpoints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Path group
+     - Before
+     - After
+   * - Table entries
+     - 55.8 ps
+     - over 66.0 ps
+   * - Revoke log (release's semaphore register before, thread ends
+       after)
+     - -35.8 ps
+     - -47.2 ps
+   * - Release check register from the input port
+     - -16.6 ps
+     - over 66.0 ps
+   * - Pending states from the join picker (untouched)
+     - 54.2 ps
+     - -16.5 ps
+   * - Worst slack of the design
+     - -221.9 ps
+     - -132.2 ps
+
+The revoke log path that appeared runs from the thread ends through the
+end mask and the 256-wide OR of the skip cancels into error slot 1, and
+from there through a chain of gates that synthesis built across the
+revoke flags. The last change takes the end mask and the OR off it and
+was not synthesized in the full design. The join picker's path into the
+pending states was not changed.
+
+The full synthesis of the ingress build was started at the time of the
+last change and most likely does not contain it. There the table
+entries, the grant head registers and the release check register are
+not among the 500 worst endpoints (more than 138.2 ps), against 38.4 ps
+for the table entries before. The worst semaphore endpoints are the
+pending states from the join picker (51.2 ps, 79.6 ps before), the join
+picker's own mask (54.9 ps) and the grant output buffer (62.8 ps), which
+is written behind the parity trees of the table through the pop check.
+The revoke log has 100.7 ps. The worst path of the design is in the
+tracker, at -11.6 ps against -78.3 ps before.
