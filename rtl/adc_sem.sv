@@ -88,36 +88,54 @@ module adc_sem
   end
 
   // Thread state of the handshake cycle, so that no check starts from an input port
-  logic req_match_in;
-  logic req_match_q;
-  logic req_turn_q;
-  logic req_passed_q;
-  logic rel_match_in;
-  logic rel_match_q;
-  logic rel_passed_q;
+  logic         req_match_in;
+  logic         req_match_q;
+  logic         req_turn_q;
+  logic         req_passed_q;
+  logic         rel_match_in;
+  logic         rel_match_q;
+  logic         rel_passed_q;
 
-  assign req_match_in = thr_running_i[sem_req_data_i.thread]
-      && (thr_stamp_i[sem_req_data_i.thread] == sem_req_data_i.seq[STAMP_W-1:0]);
-
-  // The release port has a weak driver, so its thread is decoded first and the stamp is read
-  // through the one-hot select. A binary read put the port behind select nets of fan-out above a
-  // thousand.
+  // The message ports have weak drivers, so their thread is decoded first and the thread state
+  // is read through the one-hot select. A binary read put the port behind select nets of
+  // fan-out above a thousand.
+  thread_mask_t req_hot_in;
+  stamp_t       req_stamp_in;
+  logic         req_running_in;
+  logic         req_turn_in;
+  logic         req_passed_in;
   thread_mask_t rel_hot_in;
   stamp_t       rel_stamp_in;
   logic         rel_running_in;
+  logic         rel_passed_in;
 
+  assign req_hot_in = NUM_THREADS'(1) << sem_req_data_i.thread;
   assign rel_hot_in = NUM_THREADS'(1) << sem_rel_data_i.thread;
 
   always_comb begin
+    req_stamp_in   = '0;
+    req_running_in = 1'b0;
+    req_turn_in    = 1'b0;
+    req_passed_in  = 1'b0;
     rel_stamp_in   = '0;
     rel_running_in = 1'b0;
+    rel_passed_in  = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
+      if (req_hot_in[t]) begin
+        req_stamp_in |= thr_stamp_i[t];
+        req_running_in |= thr_running_i[t];
+        req_turn_in |= thr_turn_i[t];
+        req_passed_in |= thr_passed_i[t];
+      end
       if (rel_hot_in[t]) begin
         rel_stamp_in |= thr_stamp_i[t];
         rel_running_in |= thr_running_i[t];
+        rel_passed_in |= thr_passed_i[t];
       end
     end
   end
+
+  assign req_match_in = req_running_in && (req_stamp_in == sem_req_data_i.seq[STAMP_W-1:0]);
 
   assign rel_match_in = rel_running_in && (rel_stamp_in == sem_rel_data_i.seq[STAMP_W-1:0]);
 
@@ -132,12 +150,12 @@ module adc_sem
   always_ff @(posedge clk_i) begin
     if (sem_req_valid_i && sem_req_ready_o) begin
       req_q         <= sem_req_data_i;
-      req_hot_q     <= NUM_THREADS'(1) << sem_req_data_i.thread;
+      req_hot_q     <= req_hot_in;
       req_group_q   <= GROUPS'(1) << (sem_req_data_i.thread >> GROUP_SHIFT);
       req_sem_hot_q <= NUM_SEMS'(1) << sem_req_data_i.sem;
       req_match_q   <= req_match_in;
-      req_turn_q    <= thr_turn_i[sem_req_data_i.thread];
-      req_passed_q  <= thr_passed_i[sem_req_data_i.thread];
+      req_turn_q    <= req_turn_in;
+      req_passed_q  <= req_passed_in;
     end
     if (sem_rel_valid_i && sem_rel_ready_o) begin
       rel_thread_q  <= sem_rel_data_i.thread;
@@ -146,7 +164,7 @@ module adc_sem
       rel_sem_hot_q <= NUM_SEMS'(1) << sem_rel_data_i.sem;
       rel_op_q      <= sem_rel_data_i.op;
       rel_match_q   <= rel_match_in;
-      rel_passed_q  <= thr_passed_i[sem_rel_data_i.thread];
+      rel_passed_q  <= rel_passed_in;
     end
   end
 
