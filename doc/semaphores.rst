@@ -370,9 +370,10 @@ is freed at the end of that cycle and can be selected for a grant in
 cycle *c* + 2. Releasing a semaphore never passes the turn, whether it
 was granted in ordered or unordered mode.
 
-The stamp and running flag of a release's thread are read in the
-handshake cycle through a one-hot decode of the thread, so the weak
-driver of the input port only drives the decoder. The semaphore is
+The thread state of a request or release (running flag, stamp, turn
+and passed flags) is read in the handshake cycle through a one-hot
+decode of the message's thread, so the weak driver of the input port
+only drives the decoder. The semaphore is
 registered one-hot beside its number, and the owner and parity checks
 of cycle *c* + 1 are made on every entry ahead of the one-hot select,
 as for requests.
@@ -1337,9 +1338,9 @@ and Skips:
   register lies ahead of the entry writes.
 * The output buffer's word is chosen by the registered source and
   pushed only if the grant is live.
-* The release reads the thread state through a decode of the port's
-  thread, and checks the owner and parity of its semaphore through a
-  one-hot copy.
+* Requests and releases read the thread state through a decode of the
+  port's thread, and a release checks the owner and parity of its
+  semaphore through a one-hot copy.
 * The cancel of a skip that takes error slot 1 is formed from the
   release's own thread.
 
@@ -1394,3 +1395,12 @@ picker's own mask (54.9 ps) and the grant output buffer (62.8 ps), which
 is written behind the parity trees of the table through the pop check.
 The revoke log has 100.7 ps. The worst path of the design is in the
 tracker, at -11.6 ps against -78.3 ps before.
+
+A full synthesis of both builds with the other units' changes, on the
+RTL before the skip cancel and request port changes, showed the request
+check register from the input port at -134.3 ps (ingress) and
+-100.4 ps (egress), the pending states from the table at -31.1 ps and
+from the join picker at -1.8 ps (ingress), the grant head halves from
+the semaphore picker's taken flag at 47.5 ps and the table entries at
+42.4 ps. The request port now takes the same decode as the release
+port. Neither build was synthesized again after that change.
