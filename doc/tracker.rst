@@ -387,7 +387,12 @@ compare the completion's stamp one cycle early. When L2 writes the
 completion's thread in the C0 cycle, the compare takes the stamp of the
 link instead of the table's, which is what C1 would read. A completion
 for the port's own thread whose stamp matches sets one bit of a hit
-register with one bit per thread of the port (128). In C1 the state is
+register with one bit per thread of the port (128). Every thread of the
+port compares its own stamp with the completion's and ANDs the result
+with its own bit of the decoded thread, and the match flag is the OR of
+the hit bits. Reading the entry's stamp through the port's thread and
+fanning a single match out to all 128 bits did not fit behind the input
+delay of the port. In C1 the state is
 then read through that vector, so each entry finds out with one gate
 whether it is accepted or late, and the accept of the port is an OR of
 these bits. We do this because a decoder of the binary thread and a

@@ -55,22 +55,28 @@ module adc_trk_cmp
 
   // Stamp compare, one cycle early
   // The link in L2 is the only writer of a stamp, and C1 sees its write, so the compare takes
-  // the link's stamp when it writes this thread.
+  // the link's stamp when it writes this thread. Every thread compares its own stamp with the
+  // port and ANDs its own decode, because a read of the table through the port's thread and
+  // a single result fanned out to the port's threads do not fit behind the input delay.
   logic                    on_port;
-  logic                    stamp_match;
+  logic                    take;
+  logic                    link_equal;
+  logic [PORT_THREADS-1:0] port_decode;
+  logic [PORT_THREADS-1:0] link_decode;
+  logic [PORT_THREADS-1:0] stamp_equal_d;
   logic [PORT_THREADS-1:0] hit_d;
 
-  assign on_port = int'(data_i.thread[THREAD_W-1]) == PORT;
+  assign on_port    = int'(data_i.thread[THREAD_W-1]) == PORT;
+  assign take       = valid_i && ready_o && on_port;
+  assign link_equal = link_i.stamp == data_i.seq[STAMP_W-1:0];
 
   always_comb begin
-    if (link_i.valid && (link_i.thread == data_i.thread)) begin
-      stamp_match = link_i.stamp == data_i.seq[STAMP_W-1:0];
-    end else begin
-      stamp_match = table_i[data_i.thread].stamp == data_i.seq[STAMP_W-1:0];
-    end
     for (int j = 0; j < PORT_THREADS; j++) begin
-      hit_d[j] = valid_i && ready_o && on_port && stamp_match &&
-          (data_i.thread[PORT_THREAD_W-1:0] == PORT_THREAD_W'(j));
+      port_decode[j] = data_i.thread[PORT_THREAD_W-1:0] == PORT_THREAD_W'(j);
+      link_decode[j] = link_i.valid && (link_i.thread == THREAD_W'(BASE + j));
+      stamp_equal_d[j] = link_decode[j] ? link_equal :
+          (table_i[BASE+j].stamp == data_i.seq[STAMP_W-1:0]);
+      hit_d[j] = take && port_decode[j] && stamp_equal_d[j];
     end
   end
 
@@ -83,7 +89,7 @@ module adc_trk_cmp
       hit_q    <= '0;
     end else begin
       valid_q <= valid_i && ready_o;
-      match_q <= valid_i && ready_o && on_port && stamp_match;
+      match_q <= hit_d != '0;
       hit_q   <= hit_d;
       if (valid_i && ready_o) begin
         data_q   <= data_i;
