@@ -163,13 +163,16 @@ module adc_trk_dom
 
   // Newest tail of the linking domain. A write leaves the registered port one cycle after
   // its decision, so the two writes that the read of the previous cycle missed are forwarded.
-  // Each of the four sources is checked against the table before the choice, so that the
-  // stall does not wait for the choice and a second lookup.
-  tail_entry_t source_tail     [4];
-  logic        source_in_domain[4];
-  logic        source_tail_flag[4];
-  logic        source_turn     [4];
-  logic        source_flight   [4];
+  // Each source is checked against the table before the choice, so that the stall does not
+  // wait for the choice and a second lookup. The bank sources are checked in both banks and
+  // the bank is picked after the lookup, which keeps the bank select off the lookup's address.
+  localparam int unsigned SOURCES = 7;
+
+  tail_entry_t source_tail     [SOURCES];
+  logic        source_in_domain[SOURCES];
+  logic        source_tail_flag[SOURCES];
+  logic        source_turn     [SOURCES];
+  logic        source_flight   [SOURCES];
   logic        flight_domain;
   logic        tail_flag;
   logic        tail_turn;
@@ -180,12 +183,15 @@ module adc_trk_dom
   assign flight_domain  = l2_valid_q && (l2_q.domain == l1_q.domain);
 
   assign source_tail[0] = buf_entry_q;
-  assign source_tail[1] = write_data[l1_bank];
-  assign source_tail[2] = fwd_entry_q[l1_bank];
-  assign source_tail[3] = tail_entry_t'(bank_rdata[l1_bank]);
+  assign source_tail[1] = write_data[0];
+  assign source_tail[2] = write_data[1];
+  assign source_tail[3] = fwd_entry_q[0];
+  assign source_tail[4] = fwd_entry_q[1];
+  assign source_tail[5] = tail_entry_t'(bank_rdata[0]);
+  assign source_tail[6] = tail_entry_t'(bank_rdata[1]);
 
   always_comb begin
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < SOURCES; k++) begin
       source_flight[k] = source_tail[k].valid && flight_domain &&
           (source_tail[k].tail == l2_q.thread);
       source_in_domain[k] = (source_tail[k].valid && in_domain_mask[source_tail[k].tail]) ||
@@ -200,13 +206,13 @@ module adc_trk_dom
     if (buf_valid_q && (buf_domain_q == l1_q.domain)) begin
       source = 0;
     end else if (write_en[l1_bank] && (write_addr[l1_bank] == l1_index)) begin
-      source = 1;
+      source = 1 + int'(l1_bank);
     end else if (fwd_valid_q[l1_bank] && (fwd_index_q[l1_bank] == l1_index)) begin
-      source = 2;
+      source = 3 + int'(l1_bank);
     end else begin
-      source = 3;
+      source = 5 + int'(l1_bank);
     end
-    tail_from_ram  = source == 3;
+    tail_from_ram  = source >= 5;
     tail           = source_tail[source].tail;
     tail_in_domain = source_in_domain[source];
     tail_flag      = source_tail_flag[source];
@@ -280,15 +286,21 @@ module adc_trk_dom
   assign context_wdata_o.handle = l2_q.handle;
 
   // Bank read ports
+  // A stalled L1 reads its own bank again and a free L1 takes the next link, so the stall
+  // is the last select and the link's side is decided from flops and the request alone.
+  logic       link_bank_re   [2];
+  bank_addr_t link_bank_raddr[2];
+
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      bank_re[b]    = 1'b0;
-      bank_raddr[b] = l1_index;
-      if (link_fire && (int'(link_i.domain[0]) == b)) begin
-        bank_re[b]    = 1'b1;
-        bank_raddr[b] = link_i.domain[DOMAIN_W-1:1];
-      end else if (l1_stall && (int'(l1_bank) == b)) begin
-        bank_re[b] = 1'b1;
+      link_bank_re[b] = link_valid_i && init_done && !force_drain && (int'(link_i.domain[0]) == b);
+      link_bank_raddr[b] = link_bank_re[b] ? link_i.domain[DOMAIN_W-1:1] : l1_index;
+      if (l1_stall) begin
+        bank_re[b]    = int'(l1_bank) == b;
+        bank_raddr[b] = l1_index;
+      end else begin
+        bank_re[b]    = link_bank_re[b];
+        bank_raddr[b] = link_bank_raddr[b];
       end
     end
   end
@@ -453,6 +465,9 @@ module adc_trk_dom
     `ADC_ASSERT(WriteEnableKept, write_en[b] == ref_we_q[b])
     `ADC_ASSERT(WriteAddressKept, write_addr[b] == ref_addr_q[b])
     `ADC_ASSERT(WriteDataKept, write_data[b] == ref_data_q[b])
+    `ADC_ASSERT(ReadAsLinkOrStall,
+                bank_re[b] == ((link_fire && (int'(link_i.domain[0]) == b)) ||
+                               (l1_stall && (int'(l1_bank) == b))))
   end
 `endif
 
