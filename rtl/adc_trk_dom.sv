@@ -166,6 +166,8 @@ module adc_trk_dom
   // Each source is checked against the table before the choice, so that the stall does not
   // wait for the choice and a second lookup. The bank sources are checked in both banks and
   // the bank is picked after the lookup, which keeps the bank select off the lookup's address.
+  // The link's write in the port is taken apart from the other writers' and needs no lookup,
+  // as its tail is the thread in L2 (see below).
   localparam int unsigned SOURCES = 7;
 
   tail_entry_t source_tail     [SOURCES];
@@ -183,8 +185,8 @@ module adc_trk_dom
   assign flight_domain  = l2_valid_q && (l2_q.domain == l1_q.domain);
 
   assign source_tail[0] = buf_entry_q;
-  assign source_tail[1] = write_data[0];
-  assign source_tail[2] = write_data[1];
+  assign source_tail[1] = other_data_q[0];
+  assign source_tail[2] = other_data_q[1];
   assign source_tail[3] = fwd_entry_q[0];
   assign source_tail[4] = fwd_entry_q[1];
   assign source_tail[5] = tail_entry_t'(bank_rdata[0]);
@@ -203,21 +205,35 @@ module adc_trk_dom
 
   always_comb begin
     int unsigned source;
+    logic        link_source;
+    link_source = 1'b0;
     if (buf_valid_q && (buf_domain_q == l1_q.domain)) begin
       source = 0;
-    end else if (write_en[l1_bank] && (write_addr[l1_bank] == l1_index)) begin
+    end else if (flight_domain) begin
+      source      = 0;
+      link_source = 1'b1;
+    end else if (!l2_write[l1_bank] && other_we_q[l1_bank] &&
+                 (other_addr_q[l1_bank] == l1_index)) begin
       source = 1 + int'(l1_bank);
     end else if (fwd_valid_q[l1_bank] && (fwd_index_q[l1_bank] == l1_index)) begin
       source = 3 + int'(l1_bank);
     end else begin
       source = 5 + int'(l1_bank);
     end
-    tail_from_ram  = source >= 5;
-    tail           = source_tail[source].tail;
-    tail_in_domain = source_in_domain[source];
-    tail_flag      = source_tail_flag[source];
-    tail_turn      = source_turn[source];
-    tail_flight    = source_flight[source];
+    tail_from_ram = !link_source && (source >= 5);
+    if (link_source) begin
+      tail           = l2_q.thread;
+      tail_in_domain = 1'b1;
+      tail_flag      = 1'b1;
+      tail_turn      = 1'b0;
+      tail_flight    = 1'b1;
+    end else begin
+      tail           = source_tail[source].tail;
+      tail_in_domain = source_in_domain[source];
+      tail_flag      = source_tail_flag[source];
+      tail_turn      = source_turn[source];
+      tail_flight    = source_flight[source];
+    end
   end
 
   assign parity_bad = tail_from_ram && bank_perr[l1_bank];
@@ -460,6 +476,27 @@ module adc_trk_dom
       ref_data_q <= ref_data;
     end
   end
+
+  // Tail chosen through the merged write port
+  thread_t ref_tail;
+  logic    ref_from_ram;
+
+  always_comb begin
+    ref_from_ram = 1'b0;
+    if (buf_valid_q && (buf_domain_q == l1_q.domain)) begin
+      ref_tail = buf_entry_q.tail;
+    end else if (write_en[l1_bank] && (write_addr[l1_bank] == l1_index)) begin
+      ref_tail = write_data[l1_bank].tail;
+    end else if (fwd_valid_q[l1_bank] && (fwd_index_q[l1_bank] == l1_index)) begin
+      ref_tail = fwd_entry_q[l1_bank].tail;
+    end else begin
+      ref_tail     = source_tail[5+int'(l1_bank)].tail;
+      ref_from_ram = 1'b1;
+    end
+  end
+
+  `ADC_ASSERT(TailAsWritePort,
+              !l1_valid_q || ((tail == ref_tail) && (tail_from_ram == ref_from_ram)))
 
   for (genvar b = 0; b < 2; b++) begin : g_write_check
     `ADC_ASSERT(WriteEnableKept, write_en[b] == ref_we_q[b])
