@@ -237,12 +237,15 @@ off the choice of the source, L1 checks the tail of each of the four
 places in parallel and then picks the result of the newest one. The
 three places that exist once per bank are checked in both banks, and
 the bank of the linking domain only picks among the results, so the
-bank select does not sit ahead of the 256-entry lookup. The bank read
+bank select does not sit ahead of the 256-entry lookup. The write
+decided in the previous cycle is split by its writer. When it is the
+link now in L2, the domains of L1 and L2 are equal and the tail is the
+thread in L2, whose check is known without a lookup (see below), so
+only the other writers' registered write is looked up. The bank read
 port takes the stall as its last select. A stalled L1 reads its own
 entry again and a free L1 passes the next request's read, which is
-prepared from the request and from flops. The
-tail is valid when the thread is linked, belongs to the domain and has
-the tail flag. A tail that is not linked in the domain has left it, so
+prepared from the request and from flops. The tail is valid when the
+thread is linked, belongs to the domain and has the tail flag. A tail that is not linked in the domain has left it, so
 the new entry becomes the head of an empty domain. A tail that is
 linked in the domain but lacks the tail flag can only come from
 corruption. L1 then raises ``ERR_TAIL`` and asks for a flush, as it does
