@@ -235,8 +235,17 @@ port and links behind it in cycle 13.
 The tail found is checked against the thread table. To keep the lookup
 off the choice of the source, L1 checks the tail of each of the four
 places in parallel and then picks the result of the newest one. The
-tail is valid when the thread is linked, belongs to the domain and has
-the tail flag. A tail that is not linked in the domain has left it, so
+three places that exist once per bank are checked in both banks, and
+the bank of the linking domain only picks among the results, so the
+bank select does not sit ahead of the 256-entry lookup. The write
+decided in the previous cycle is split by its writer. When it is the
+link now in L2, the domains of L1 and L2 are equal and the tail is the
+thread in L2, whose check is known without a lookup (see below), so
+only the other writers' registered write is looked up. The bank read
+port takes the stall as its last select. A stalled L1 reads its own
+entry again and a free L1 passes the next request's read, which is
+prepared from the request and from flops. The tail is valid when the
+thread is linked, belongs to the domain and has the tail flag. A tail that is not linked in the domain has left it, so
 the new entry becomes the head of an empty domain. A tail that is
 linked in the domain but lacks the tail flag can only come from
 corruption. L1 then raises ``ERR_TAIL`` and asks for a flush, as it does
@@ -387,7 +396,12 @@ compare the completion's stamp one cycle early. When L2 writes the
 completion's thread in the C0 cycle, the compare takes the stamp of the
 link instead of the table's, which is what C1 would read. A completion
 for the port's own thread whose stamp matches sets one bit of a hit
-register with one bit per thread of the port (128). In C1 the state is
+register with one bit per thread of the port (128). Every thread of the
+port compares its own stamp with the completion's and ANDs the result
+with its own bit of the decoded thread, and the match flag is the OR of
+the hit bits. Reading the entry's stamp through the port's thread and
+fanning a single match out to all 128 bits did not fit behind the input
+delay of the port. In C1 the state is
 then read through that vector, so each entry finds out with one gate
 whether it is accepted or late, and the accept of the port is an OR of
 these bits. We do this because a decoder of the binary thread and a
