@@ -63,17 +63,29 @@ module adc_dsp
       .free_count_o   (free_count_o)
   );
 
-  // Sequence numbers and the stamp-span guard
-  seq_t               seq_d;
-  seq_t               seq_q;
-  logic [EPOCH_W-1:0] seq_epoch;
-  logic [EPOCH_W-1:0] retired_epoch;
-  logic               epoch_blocked;
+  // Bit e is set when the sequence number opens an epoch and e is the epoch it would retire
+  function automatic logic [EPOCHS-1:0] epoch_guard(stamp_t stamp);
+    logic [EPOCH_W-1:0] retired;
+    retired = stamp[STAMP_W-1:EPOCH_LSB] + EPOCH_W'(EPOCHS / 2);
+    return (stamp[EPOCH_LSB-1:0] == '0) ? (EPOCHS'(1) << retired) : '0;
+  endfunction
 
-  assign seq_epoch     = seq_q[STAMP_W-1:EPOCH_LSB];
-  assign retired_epoch = seq_epoch + EPOCH_W'(EPOCHS / 2);
-  assign epoch_blocked = (seq_q[EPOCH_LSB-1:0] == '0) && epoch_live_i[retired_epoch];
-  assign seq_d         = issue ? seq_q + 1'b1 : seq_q;
+  // Sequence numbers and the stamp-span guard. The next number and its guard are kept in
+  // registers of their own, so that issue only selects between flops. The next number is
+  // refilled from seq_q + 2 rather than from itself, because synthesis turns a select between
+  // a register and its increment back into an adder with issue on the carry.
+  seq_t              seq_d;
+  seq_t              seq_q;
+  seq_t              seq_next_d;
+  seq_t              seq_next_q;
+  logic [EPOCHS-1:0] guard_d;
+  logic [EPOCHS-1:0] guard_q;
+  logic              epoch_blocked;
+
+  assign epoch_blocked = |(guard_q & epoch_live_i);
+  assign seq_d         = issue ? seq_next_q : seq_q;
+  assign seq_next_d    = issue ? seq_q + SEQ_W'(2) : seq_next_q;
+  assign guard_d       = issue ? epoch_guard(seq_next_q[STAMP_W-1:0]) : guard_q;
 
   // Dispatch buffer pointers and fill counts
   dispatch_t                   buf_q      [BUF_DEPTH];
@@ -101,15 +113,34 @@ module adc_dsp
   assign link_fire = link_valid_o && link_ready_i;
   assign dsp_fire  = dsp_valid_o && dsp_ready_i;
 
+  // The handshakes arrive late (link_fire after the tracker's domain lookup), so both
+  // neighbours of every count are formed from the flops and the handshakes only select. The
+  // select is written as AND-OR to keep synthesis from folding it back into an adder.
+  function automatic logic [BUF_COUNT_W-1:0] count_step(logic [BUF_COUNT_W-1:0] count, logic up,
+                                                        logic down);
+    logic [BUF_COUNT_W-1:0] above;
+    logic [BUF_COUNT_W-1:0] below;
+    above = count + 1'b1;
+    below = count - 1'b1;
+    return ({BUF_COUNT_W{up && !down}} & above) | ({BUF_COUNT_W{down && !up}} & below) |
+        ({BUF_COUNT_W{up == down}} & count);
+  endfunction
+
+  function automatic logic [BUF_PTR_W-1:0] ptr_step(logic [BUF_PTR_W-1:0] ptr, logic advance);
+    logic [BUF_PTR_W-1:0] ahead;
+    ahead = ptr + 1'b1;
+    return ({BUF_PTR_W{advance}} & ahead) | ({BUF_PTR_W{!advance}} & ptr);
+  endfunction
+
   always_comb begin
-    wr_ptr_d   = wr_ptr_q + BUF_PTR_W'(issue);
-    send_ptr_d = send_ptr_q + BUF_PTR_W'(link_fire);
-    link_ptr_d = link_ptr_q + BUF_PTR_W'(linked_valid_i);
-    rd_ptr_d   = rd_ptr_q + BUF_PTR_W'(dsp_fire);
-    unsent_d   = unsent_q + BUF_COUNT_W'(issue) - BUF_COUNT_W'(link_fire);
-    unlinked_d = unlinked_q + BUF_COUNT_W'(link_fire) - BUF_COUNT_W'(linked_valid_i);
-    linked_d   = linked_q + BUF_COUNT_W'(linked_valid_i) - BUF_COUNT_W'(dsp_fire);
-    used_d     = used_q + BUF_COUNT_W'(issue) - BUF_COUNT_W'(dsp_fire);
+    wr_ptr_d   = ptr_step(wr_ptr_q, issue);
+    send_ptr_d = ptr_step(send_ptr_q, link_fire);
+    link_ptr_d = ptr_step(link_ptr_q, linked_valid_i);
+    rd_ptr_d   = ptr_step(rd_ptr_q, dsp_fire);
+    unsent_d   = count_step(unsent_q, issue, link_fire);
+    unlinked_d = count_step(unlinked_q, link_fire, linked_valid_i);
+    linked_d   = count_step(linked_q, linked_valid_i, dsp_fire);
+    used_d     = count_step(used_q, issue, dsp_fire);
   end
 
   // Intake, closed in the first cycle after reset
@@ -123,6 +154,8 @@ module adc_dsp
     if (!rst_ni) begin
       open_q     <= 1'b0;
       seq_q      <= '0;
+      seq_next_q <= SEQ_W'(1);
+      guard_q    <= epoch_guard('0);
       wr_ptr_q   <= '0;
       send_ptr_q <= '0;
       link_ptr_q <= '0;
@@ -134,6 +167,8 @@ module adc_dsp
     end else begin
       open_q     <= 1'b1;
       seq_q      <= seq_d;
+      seq_next_q <= seq_next_d;
+      guard_q    <= guard_d;
       wr_ptr_q   <= wr_ptr_d;
       send_ptr_q <= send_ptr_d;
       link_ptr_q <= link_ptr_d;
@@ -189,6 +224,8 @@ module adc_dsp
   `ADC_NEVER(LinkedWithoutRequest, linked_valid_i && unlinked_q == '0)
   `ADC_ASSERT(LinkedInOrder, linked_valid_i |-> linked_thread_i == buf_q[link_ptr_q].thread)
   `ADC_NEVER(EpochOverrun, issue && epoch_blocked)
+  `ADC_ASSERT(SeqNextAhead, seq_next_q == seq_q + 1'b1)
+  `ADC_ASSERT(GuardMatchesSeq, guard_q == epoch_guard(seq_q[STAMP_W-1:0]))
   `ADC_COVER(EpochStall, desc_valid_i && epoch_blocked)
   `ADC_COVER(CreditStall, desc_valid_i && !credit)
 

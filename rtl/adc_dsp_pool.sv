@@ -135,18 +135,40 @@ module adc_dsp_pool
   assign level_d    = levels_of(eligible_d);
   assign after_d    = take_i ? pick_after_q : after_q;
 
-  // Round-robin among the cores at the top level. The cores after the grant come out of the
-  // same search, so the next pointer needs no search of its own.
-  task automatic round_robin(input core_mask_t top, input core_mask_t after,
+  // Round-robin among the cores of one level. The cores after the grant come out of the same
+  // search, so the next pointer needs no search of its own.
+  task automatic round_robin(input core_mask_t cores, input core_mask_t after,
                              output core_mask_t grant, output core_mask_t grant_after);
     core_mask_t masked;
     core_mask_t masked_below;
-    core_mask_t top_below;
-    masked       = top & after;
+    core_mask_t cores_below;
+    masked       = cores & after;
     masked_below = any_below(masked);
-    top_below    = any_below(top);
-    grant        = (|masked) ? (masked & ~masked_below) : (top & ~top_below);
-    grant_after  = (|masked) ? masked_below : top_below;
+    cores_below  = any_below(cores);
+    grant        = (|masked) ? (masked & ~masked_below) : (cores & ~cores_below);
+    grant_after  = (|masked) ? masked_below : cores_below;
+  endtask
+
+  // Round-robin at every level at once, then the result of the highest non-empty level. A
+  // search over the top level alone would have to wait for the reductions that find it.
+  task automatic pick_top(input level_mask_t level, input core_mask_t after,
+                          output core_mask_t grant, output core_mask_t grant_after);
+    core_mask_t [LEVELS-1:0] level_grant;
+    core_mask_t [LEVELS-1:0] level_after;
+    logic       [  LEVELS:0] filled;
+    grant       = '0;
+    grant_after = '0;
+    filled      = '0;
+    for (int index = 0; index < int'(LEVELS); index++) begin
+      round_robin(level[index], after, level_grant[index], level_after[index]);
+      filled[index] = |level[index];
+    end
+    for (int index = 0; index < int'(LEVELS); index++) begin
+      if (filled[index] && !filled[index+1]) begin
+        grant |= level_grant[index];
+        grant_after |= level_after[index];
+      end
+    end
   endtask
 
   // Next offer if this one is not taken
@@ -155,7 +177,7 @@ module adc_dsp_pool
   thread_mask_t kept_thread;
 
   always_comb begin
-    round_robin(top_cores(level_q), after_q, kept_grant, kept_after);
+    pick_top(level_q, after_q, kept_grant, kept_after);
   end
 
   assign kept_thread = thread_of(kept_grant, eligible_q);
@@ -177,7 +199,7 @@ module adc_dsp_pool
   end
 
   always_comb begin
-    round_robin(top_cores(taken_level), pick_after_q, taken_grant, taken_after);
+    pick_top(taken_level, pick_after_q, taken_grant, taken_after);
   end
 
   assign taken_eligible = eligible_q & ~pick_thread_q;
@@ -262,6 +284,18 @@ module adc_dsp_pool
       if (pick_core_d[core]) pick_count = count;
     end
   end
+
+  // The same pick searched over the top level alone
+  core_mask_t search_grant;
+  core_mask_t search_after;
+
+  always_comb begin
+    if (take_i) begin
+      round_robin(top_cores(taken_level), pick_after_q, search_grant, search_after);
+    end else begin
+      round_robin(top_cores(level_q), after_q, search_grant, search_after);
+    end
+  end
 `endif
 
   // Offer and pool
@@ -276,6 +310,7 @@ module adc_dsp_pool
   `ADC_ASSERT(LevelsMatchEligible, level_q == levels_of(eligible_q))
   `ADC_NEVER(PickNotAtMaximum, pick_valid_d && pick_count != most_count)
   `ADC_NEVER(PickMissed, !pick_valid_d && most_count != 0)
+  `ADC_ASSERT(PickMatchesTopSearch, {pick_core_d, pick_after_d} == {search_grant, search_after})
   `ADC_COVER(OfferLapsed, pick_valid_q && !offer_valid_o)
   `ADC_COVER(TakenCoreStillTop, take_i && (pick_core_d == pick_core_q))
 
