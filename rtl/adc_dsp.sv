@@ -91,8 +91,8 @@ module adc_dsp
   dispatch_t                   buf_q      [BUF_DEPTH];
   logic      [  BUF_PTR_W-1:0] wr_ptr_d;
   logic      [  BUF_PTR_W-1:0] wr_ptr_q;
-  logic      [  BUF_PTR_W-1:0] send_ptr_d;
-  logic      [  BUF_PTR_W-1:0] send_ptr_q;
+  logic      [  BUF_DEPTH-1:0] send_sel_d;
+  logic      [  BUF_DEPTH-1:0] send_sel_q;
   logic      [  BUF_PTR_W-1:0] link_ptr_d;
   logic      [  BUF_PTR_W-1:0] link_ptr_q;
   logic      [  BUF_PTR_W-1:0] rd_ptr_d;
@@ -101,11 +101,14 @@ module adc_dsp
   logic      [BUF_COUNT_W-1:0] unsent_q;
   logic      [BUF_COUNT_W-1:0] unlinked_d;
   logic      [BUF_COUNT_W-1:0] unlinked_q;
+  logic      [BUF_COUNT_W-1:0] unsent;
+  logic      [BUF_COUNT_W-1:0] unlinked;
   logic      [BUF_COUNT_W-1:0] linked_d;
   logic      [BUF_COUNT_W-1:0] linked_q;
   logic      [BUF_COUNT_W-1:0] used_d;
   logic      [BUF_COUNT_W-1:0] used_q;
   logic                        link_fire;
+  logic                        sent_q;
   logic                        dsp_fire;
   logic                        credit;
 
@@ -113,9 +116,9 @@ module adc_dsp
   assign link_fire = link_valid_o && link_ready_i;
   assign dsp_fire  = dsp_valid_o && dsp_ready_i;
 
-  // The handshakes arrive late (link_fire after the tracker's domain lookup), so both
-  // neighbours of every count are formed from the flops and the handshakes only select. The
-  // select is written as AND-OR to keep synthesis from folding it back into an adder.
+  // The handshakes arrive late, so both neighbours of every count are formed from the flops
+  // and the handshakes only select. The select is written as AND-OR to keep synthesis from
+  // folding it back into an adder.
   function automatic logic [BUF_COUNT_W-1:0] count_step(logic [BUF_COUNT_W-1:0] count, logic up,
                                                         logic down);
     logic [BUF_COUNT_W-1:0] above;
@@ -132,13 +135,19 @@ module adc_dsp
     return ({BUF_PTR_W{advance}} & ahead) | ({BUF_PTR_W{!advance}} & ptr);
   endfunction
 
+  // link_fire comes at the end of the tracker's domain lookup and only sets sent_q and
+  // rotates the one-hot send select. The two counts take it a cycle later, so unsent_q and
+  // unlinked_q lag by the last cycle's link_fire and are corrected here.
+  assign unsent   = unsent_q - BUF_COUNT_W'(sent_q);
+  assign unlinked = unlinked_q + BUF_COUNT_W'(sent_q);
+
   always_comb begin
     wr_ptr_d   = ptr_step(wr_ptr_q, issue);
-    send_ptr_d = ptr_step(send_ptr_q, link_fire);
+    send_sel_d = link_fire ? {send_sel_q[BUF_DEPTH-2:0], send_sel_q[BUF_DEPTH-1]} : send_sel_q;
     link_ptr_d = ptr_step(link_ptr_q, linked_valid_i);
     rd_ptr_d   = ptr_step(rd_ptr_q, dsp_fire);
-    unsent_d   = count_step(unsent_q, issue, link_fire);
-    unlinked_d = count_step(unlinked_q, link_fire, linked_valid_i);
+    unsent_d   = count_step(unsent_q, issue, sent_q);
+    unlinked_d = count_step(unlinked_q, sent_q, linked_valid_i);
     linked_d   = count_step(linked_q, linked_valid_i, dsp_fire);
     used_d     = count_step(used_q, issue, dsp_fire);
   end
@@ -157,11 +166,12 @@ module adc_dsp
       seq_next_q <= SEQ_W'(1);
       guard_q    <= epoch_guard('0);
       wr_ptr_q   <= '0;
-      send_ptr_q <= '0;
+      send_sel_q <= BUF_DEPTH'(1);
       link_ptr_q <= '0;
       rd_ptr_q   <= '0;
       unsent_q   <= '0;
       unlinked_q <= '0;
+      sent_q     <= 1'b0;
       linked_q   <= '0;
       used_q     <= '0;
     end else begin
@@ -170,19 +180,21 @@ module adc_dsp
       seq_next_q <= seq_next_d;
       guard_q    <= guard_d;
       wr_ptr_q   <= wr_ptr_d;
-      send_ptr_q <= send_ptr_d;
+      send_sel_q <= send_sel_d;
       link_ptr_q <= link_ptr_d;
       rd_ptr_q   <= rd_ptr_d;
       unsent_q   <= unsent_d;
       unlinked_q <= unlinked_d;
+      sent_q     <= link_fire;
       linked_q   <= linked_d;
       used_q     <= used_d;
     end
   end
 
-  // Buffer payload
+  // Buffer payload. The free entry at wr_ptr_q is written in every cycle with credit, and
+  // issue only advances the pointer. This keeps issue off the enables of the whole buffer.
   always_ff @(posedge clk_i) begin
-    if (issue) begin
+    if (credit) begin
       buf_q[wr_ptr_q] <= '{thread: offer_thread, cls: desc_class_i, seq: seq_q, desc: desc_i};
     end
   end
@@ -190,8 +202,14 @@ module adc_dsp
   // Link request
   dispatch_t send_entry;
 
-  assign send_entry = buf_q[send_ptr_q];
-  assign link_valid_o = (unsent_q != '0);
+  always_comb begin
+    send_entry = '0;
+    for (int entry = 0; entry < int'(BUF_DEPTH); entry++) begin
+      send_entry |= send_sel_q[entry] ? buf_q[entry] : '0;
+    end
+  end
+
+  assign link_valid_o = (unsent != '0);
   assign link_o = '{
           thread: send_entry.thread,
           domain: send_entry.desc.domain,
@@ -220,8 +238,9 @@ module adc_dsp
 
   // Buffer and link order
   `ADC_NEVER(BufferOverrun, used_q > BUF_COUNT_W'(BUF_DEPTH))
-  `ADC_ASSERT(BufferCountsAgree, used_q == unsent_q + unlinked_q + linked_q)
-  `ADC_NEVER(LinkedWithoutRequest, linked_valid_i && unlinked_q == '0)
+  `ADC_ASSERT(BufferCountsAgree, used_q == unsent + unlinked + linked_q)
+  `ADC_NEVER(LinkedWithoutRequest, linked_valid_i && unlinked == '0)
+  `ADC_ASSERT(SendSelectOneHot, $onehot(send_sel_q))
   `ADC_ASSERT(LinkedInOrder, linked_valid_i |-> linked_thread_i == buf_q[link_ptr_q].thread)
   `ADC_NEVER(EpochOverrun, issue && epoch_blocked)
   `ADC_ASSERT(SeqNextAhead, seq_next_q == seq_q + 1'b1)
