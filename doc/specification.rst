@@ -195,6 +195,21 @@ after that core. Back-to-back dispatches therefore account for each
 other exactly and never pick the same thread, while the loop from the
 registers through the round-robin and back stays short.
 
+Each choice runs the round-robin on every level mask at once and keeps
+the result of the highest non-empty level. The levels are nested, so
+that result is the round-robin among the cores with the most eligible
+threads, and the search does not wait for the reductions that find the
+top level.
+
+Issued dispatches wait in an eight-entry buffer until the tracker has
+linked them and the dispatch bus has taken them. The next sequence
+number and the epoch guard that belongs to it are held in registers of
+their own, so the descriptor handshake only selects between register
+values. The link handshake comes late in the cycle, at the end of the
+tracker's domain lookup. It rotates a one-hot select of the entry to
+send and is registered, and the buffer counts take it one cycle later.
+None of this changes the timing at the dispatcher's ports.
+
 A user sees the following rule. For a dispatch in cycle t, each core
 counts its threads that were eligible at the start of cycle t - 1, less
 the thread dispatched in cycle t - 1, if there was one. The dispatcher
