@@ -92,13 +92,14 @@ module adc_dsp_pool
     return threads;
   endfunction
 
-  function automatic thread_mask_t thread_of(core_mask_t core, thread_mask_t eligible);
-    thread_mask_t thread;
+  // The lowest eligible thread of every core
+  function automatic thread_mask_t first_slots(thread_mask_t eligible);
+    thread_mask_t first;
     for (int index = 0; index < int'(NUM_CORES); index++) begin
-      thread[index*THREADS_PER_CORE+:THREADS_PER_CORE] = core[index] ?
-          first_slot(eligible[index*THREADS_PER_CORE+:THREADS_PER_CORE]) : '0;
+      first[index*THREADS_PER_CORE+:THREADS_PER_CORE] =
+          first_slot(eligible[index*THREADS_PER_CORE+:THREADS_PER_CORE]);
     end
-    return thread;
+    return first;
   endfunction
 
   // Pool, eligible set and levels
@@ -113,11 +114,14 @@ module adc_dsp_pool
   core_mask_t   after_d;
   core_mask_t   after_q;
 
-  // Offer for this cycle, with its core and the cores after it
+  // Offer for this cycle, with its core and the cores after it. The thread is not registered
+  // as such. We keep the lowest eligible thread of every core, chosen from the same set as
+  // the core, and the core selects among them, so the round-robin ends at pick_core_q.
   logic         pick_valid_d;
   logic         pick_valid_q;
-  thread_mask_t pick_thread_d;
-  thread_mask_t pick_thread_q;
+  thread_mask_t pick_first_d;
+  thread_mask_t pick_first_q;
+  thread_mask_t pick_thread;
   core_mask_t   pick_core_d;
   core_mask_t   pick_core_q;
   core_mask_t   pick_after_d;
@@ -126,7 +130,7 @@ module adc_dsp_pool
   always_comb begin
     free_d = free_q;
     if (take_i) begin
-      free_d = free_d & ~pick_thread_q;
+      free_d = free_d & ~pick_thread;
     end
     free_d = free_d | free_set_i;
   end
@@ -172,22 +176,18 @@ module adc_dsp_pool
   endtask
 
   // Next offer if this one is not taken
-  core_mask_t   kept_grant;
-  core_mask_t   kept_after;
-  thread_mask_t kept_thread;
+  core_mask_t kept_grant;
+  core_mask_t kept_after;
 
   always_comb begin
     pick_top(level_q, after_q, kept_grant, kept_after);
   end
-
-  assign kept_thread = thread_of(kept_grant, eligible_q);
 
   // Next offer if this one is taken
   level_mask_t  taken_level;
   thread_mask_t taken_eligible;
   core_mask_t   taken_grant;
   core_mask_t   taken_after;
-  thread_mask_t taken_thread;
 
   always_comb begin
     for (int index = 0; index < int'(LEVELS); index++) begin
@@ -202,11 +202,10 @@ module adc_dsp_pool
     pick_top(taken_level, pick_after_q, taken_grant, taken_after);
   end
 
-  assign taken_eligible = eligible_q & ~pick_thread_q;
-  assign taken_thread   = thread_of(taken_grant, taken_eligible);
+  assign taken_eligible = eligible_q & ~pick_thread;
 
   assign pick_valid_d   = take_i ? (|taken_level[0]) : (|level_q[0]);
-  assign pick_thread_d  = take_i ? taken_thread : kept_thread;
+  assign pick_first_d   = take_i ? first_slots(taken_eligible) : first_slots(eligible_q);
   assign pick_core_d    = take_i ? taken_grant : kept_grant;
   assign pick_after_d   = take_i ? taken_after : kept_after;
 
@@ -214,37 +213,39 @@ module adc_dsp_pool
   // if it is enabled.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q        <= '1;
-      eligible_q    <= '1;
-      level_q       <= '1;
-      after_q       <= '1;
-      pick_valid_q  <= 1'b0;
-      pick_thread_q <= '0;
-      pick_core_q   <= '0;
-      pick_after_q  <= '1;
+      free_q       <= '1;
+      eligible_q   <= '1;
+      level_q      <= '1;
+      after_q      <= '1;
+      pick_valid_q <= 1'b0;
+      pick_first_q <= '0;
+      pick_core_q  <= '0;
+      pick_after_q <= '1;
     end else begin
-      free_q        <= free_d;
-      eligible_q    <= eligible_d;
-      level_q       <= level_d;
-      after_q       <= after_d;
-      pick_valid_q  <= pick_valid_d;
-      pick_thread_q <= pick_thread_d;
-      pick_core_q   <= pick_core_d;
-      pick_after_q  <= pick_after_d;
+      free_q       <= free_d;
+      eligible_q   <= eligible_d;
+      level_q      <= level_d;
+      after_q      <= after_d;
+      pick_valid_q <= pick_valid_d;
+      pick_first_q <= pick_first_d;
+      pick_core_q  <= pick_core_d;
+      pick_after_q <= pick_after_d;
     end
   end
+
+  assign pick_thread = pick_first_q & threads_in(pick_core_q);
 
   // The offer lapses when its thread was disabled meanwhile
   always_comb begin
     offer_thread_o = '0;
     for (int thread = 0; thread < int'(NUM_THREADS); thread++) begin
-      if (pick_thread_q[thread]) begin
+      if (pick_thread[thread]) begin
         offer_thread_o |= THREAD_W'(thread);
       end
     end
   end
 
-  assign offer_valid_o = pick_valid_q && (|(pick_thread_q & eligible_q));
+  assign offer_valid_o = pick_valid_q && (|(pick_thread & eligible_q));
 
   // Free threads, one cycle behind the pool
   logic [THREAD_W:0] free_count_d;
@@ -285,6 +286,13 @@ module adc_dsp_pool
     end
   end
 
+  function automatic bit first_per_core(thread_mask_t threads);
+    for (int core = 0; core < int'(NUM_CORES); core++) begin
+      if ($countones(threads[core*THREADS_PER_CORE+:THREADS_PER_CORE]) > 1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // The same pick searched over the top level alone
   core_mask_t search_grant;
   core_mask_t search_after;
@@ -301,10 +309,10 @@ module adc_dsp_pool
   // Offer and pool
   `ADC_ASSERT(TakeKnown, !$isunknown(take_i))
   `ADC_NEVER(TakeWithoutOffer, take_i && !offer_valid_o)
-  `ADC_ASSERT(OfferOneThread, pick_valid_q |-> $onehot(pick_thread_q) && $onehot(pick_core_q))
+  `ADC_ASSERT(OfferOneThread, pick_valid_q |-> $onehot(pick_thread) && $onehot(pick_core_q))
   `ADC_ASSERT(AfterAbovePick, pick_valid_q |-> pick_after_q == ~((pick_core_q << 1) - 1'b1))
-  `ADC_NEVER(OfferOutsideCore, (pick_thread_q & ~threads_in(pick_core_q)) != '0)
-  `ADC_NEVER(OfferNotFree, pick_valid_q && ((pick_thread_q & ~free_q) != '0))
+  `ADC_ASSERT(FirstOnePerCore, first_per_core(pick_first_q))
+  `ADC_NEVER(OfferNotFree, pick_valid_q && ((pick_thread & ~free_q) != '0))
   `ADC_NEVER(EligibleNotFree, (eligible_q & ~free_q) != '0)
   `ADC_NEVER(FreeSetOfFreeThread, (free_set_i & free_q) != '0)
   `ADC_ASSERT(LevelsMatchEligible, level_q == levels_of(eligible_q))
