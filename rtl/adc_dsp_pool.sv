@@ -29,26 +29,6 @@ module adc_dsp_pool
   typedef logic [THREADS_PER_CORE-1:0] slot_mask_t;
   typedef logic [LEVELS-1:0][NUM_CORES-1:0] level_mask_t;
 
-  // Bit i is set when any core below i is set. We build it from groups of eight cores, because
-  // in the full design synthesis turned a prefix over all cores into a chain of AND gates as
-  // long as the vector.
-  function automatic core_mask_t any_below(core_mask_t cores);
-    logic       [GROUPS*GROUP-1:0] padded;
-    logic       [      GROUPS-1:0] group_any;
-    logic       [       GROUP-1:0] members;
-    core_mask_t                    below;
-    padded = (GROUPS * GROUP)'(cores);
-    for (int group = 0; group < int'(GROUPS); group++) begin
-      group_any[group] = |padded[group*GROUP+:GROUP];
-    end
-    for (int core = 0; core < int'(NUM_CORES); core++) begin
-      members = padded[(core/GROUP)*GROUP+:GROUP];
-      below[core] = (|(members & ((GROUP'(1) << (core % GROUP)) - 1'b1))) ||
-          (|(group_any & ((GROUPS'(1) << (core / GROUP)) - 1'b1)));
-    end
-    return below;
-  endfunction
-
   function automatic slot_mask_t first_slot(slot_mask_t slots);
     slot_mask_t first;
     for (int slot = 0; slot < int'(THREADS_PER_CORE); slot++) begin
@@ -139,72 +119,165 @@ module adc_dsp_pool
   assign level_d    = levels_of(eligible_d);
   assign after_d    = take_i ? pick_after_q : after_q;
 
-  // Round-robin among the cores of one level. The cores after the grant come out of the same
-  // search, so the next pointer needs no search of its own.
-  task automatic round_robin(input core_mask_t cores, input core_mask_t after,
-                             output core_mask_t grant, output core_mask_t grant_after);
-    core_mask_t masked;
-    core_mask_t masked_below;
-    core_mask_t cores_below;
-    masked       = cores & after;
-    masked_below = any_below(masked);
-    cores_below  = any_below(cores);
-    grant        = (|masked) ? (masked & ~masked_below) : (cores & ~cores_below);
-    grant_after  = (|masked) ? masked_below : cores_below;
-  endtask
+  // Copies of the offered core per level
+  core_mask_t pick_core_copy [LEVELS];
+  core_mask_t pick_after_copy[LEVELS];
 
-  // Round-robin at every level at once, then the result of the highest non-empty level. A
-  // search over the top level alone would have to wait for the reductions that find it.
-  task automatic pick_top(input level_mask_t level, input core_mask_t after,
-                          output core_mask_t grant, output core_mask_t grant_after);
-    core_mask_t [LEVELS-1:0] level_grant;
-    core_mask_t [LEVELS-1:0] level_after;
-    logic       [  LEVELS:0] filled;
-    grant       = '0;
-    grant_after = '0;
-    filled      = '0;
-    for (int index = 0; index < int'(LEVELS); index++) begin
-      round_robin(level[index], after, level_grant[index], level_after[index]);
-      filled[index] = |level[index];
-    end
-    for (int index = 0; index < int'(LEVELS); index++) begin
-      if (filled[index] && !filled[index+1]) begin
-        grant |= level_grant[index];
-        grant_after |= level_after[index];
+  // The taken case reads the offered core at every level, so every level gets its own copy.
+  // dont_touch stops synthesis from merging the copies back into one register.
+  for (genvar level = 0; level < int'(LEVELS); level++) begin : g_copy
+    (* dont_touch = "true" *)core_mask_t pick_core_copy_q;
+    (* dont_touch = "true" *)core_mask_t pick_after_copy_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pick_core_copy_q  <= '0;
+        pick_after_copy_q <= '1;
+      end else begin
+        pick_core_copy_q  <= pick_core_d;
+        pick_after_copy_q <= pick_after_d;
       end
     end
-  endtask
 
-  // Next offer if this one is not taken
+    assign pick_core_copy[level]  = pick_core_copy_q;
+    assign pick_after_copy[level] = pick_after_copy_q;
+
+    `ADC_ASSERT(PickCopyMatches,
+                {pick_core_copy_q, pick_after_copy_q} == {pick_core_q, pick_after_q})
+  end
+
+  // Levels once the offer is taken
+  level_mask_t taken_level;
+
+  always_comb begin
+    for (int index = 0; index < int'(LEVELS); index++) begin
+      taken_level[index] = level_q[index] & ~pick_core_copy[index];
+      if (index + 1 < int'(LEVELS)) begin
+        taken_level[index] |= level_q[index+1] & pick_core_copy[index];
+      end
+    end
+  end
+
+  // Round-robin at every level of both cases
+  core_mask_t level_grant [2][LEVELS];
+  core_mask_t level_after [2][LEVELS];
+  logic       level_filled[2][LEVELS];
+
+  // Every search gets its own group flags, marked keep. When the searches shared them,
+  // synthesis chained the group ORs of all of them into one long AND chain.
+  for (genvar taken = 0; taken < 2; taken++) begin : g_case
+    for (genvar level = 0; level < int'(LEVELS); level++) begin : g_level
+      logic [1:0][GROUPS*GROUP-1:0] search;
+      (* keep *) logic [1:0][GROUPS-1:0] group_any;
+      (* keep *) logic [1:0][GROUPS-1:0] group_below;
+      (* keep *) logic [1:0] search_any;
+      logic [1:0][GROUPS*GROUP-1:0] below;
+
+      // All cores of the level, then those after the pointer
+      if (taken == 0) begin : g_kept
+        assign search[0] = (GROUPS * GROUP)'(level_q[level]);
+        assign search[1] = (GROUPS * GROUP)'(level_q[level] & after_q);
+      end else begin : g_taken
+        assign search[0] = (GROUPS * GROUP)'(taken_level[level]);
+        assign search[1] = (GROUPS * GROUP)'(taken_level[level] & pick_after_copy[level]);
+      end
+
+      // Group flags and the groups below each group
+      always_comb begin
+        for (int vector = 0; vector < 2; vector++) begin
+          for (int group = 0; group < int'(GROUPS); group++) begin
+            group_any[vector][group] = |search[vector][group*GROUP+:GROUP];
+          end
+          for (int group = 0; group < int'(GROUPS); group++) begin
+            group_below[vector][group] = |(group_any[vector] & ((GROUPS'(1) << group) - 1'b1));
+          end
+          search_any[vector] = |group_any[vector];
+        end
+      end
+
+      // Cores below each core
+      always_comb begin
+        for (int vector = 0; vector < 2; vector++) begin
+          for (int core = 0; core < int'(GROUPS * GROUP); core++) begin
+            below[vector][core] = group_below[vector][core/GROUP] ||
+                (|(search[vector][(core/GROUP)*GROUP+:GROUP] &
+                   ((GROUP'(1) << (core % GROUP)) - 1'b1)));
+          end
+        end
+      end
+
+      // Grant and the cores after it
+      always_comb begin
+        if (search_any[1]) begin
+          level_grant[taken][level] = core_mask_t'(search[1] & ~below[1]);
+          level_after[taken][level] = core_mask_t'(below[1]);
+        end else begin
+          level_grant[taken][level] = core_mask_t'(search[0] & ~below[0]);
+          level_after[taken][level] = core_mask_t'(below[0]);
+        end
+      end
+
+      assign level_filled[taken][level] = search_any[0];
+    end
+  end
+
+  // Non-empty levels, registered for the kept case. The taken case takes its own from the
+  // group flags above.
+  logic [LEVELS-1:0] filled_d;
+  logic [LEVELS-1:0] filled_q;
+  logic [  LEVELS:0] kept_filled;
+  logic [  LEVELS:0] taken_filled;
+
+  always_comb begin
+    for (int index = 0; index < int'(LEVELS); index++) begin
+      filled_d[index] = |level_d[index];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q <= '1;
+    end else begin
+      filled_q <= filled_d;
+    end
+  end
+
+  always_comb begin
+    kept_filled  = {1'b0, filled_q};
+    taken_filled = '0;
+    for (int index = 0; index < int'(LEVELS); index++) begin
+      taken_filled[index] = level_filled[1][index];
+    end
+  end
+
+  // Result of the highest non-empty level
   core_mask_t kept_grant;
   core_mask_t kept_after;
+  core_mask_t taken_grant;
+  core_mask_t taken_after;
 
   always_comb begin
-    pick_top(level_q, after_q, kept_grant, kept_after);
-  end
-
-  // Next offer if this one is taken
-  level_mask_t  taken_level;
-  thread_mask_t taken_eligible;
-  core_mask_t   taken_grant;
-  core_mask_t   taken_after;
-
-  always_comb begin
+    kept_grant  = '0;
+    kept_after  = '0;
+    taken_grant = '0;
+    taken_after = '0;
     for (int index = 0; index < int'(LEVELS); index++) begin
-      taken_level[index] = level_q[index] & ~pick_core_q;
-      if (index + 1 < int'(LEVELS)) begin
-        taken_level[index] |= level_q[index+1] & pick_core_q;
+      if (kept_filled[index] && !kept_filled[index+1]) begin
+        kept_grant |= level_grant[0][index];
+        kept_after |= level_after[0][index];
+      end
+      if (taken_filled[index] && !taken_filled[index+1]) begin
+        taken_grant |= level_grant[1][index];
+        taken_after |= level_after[1][index];
       end
     end
   end
 
-  always_comb begin
-    pick_top(taken_level, pick_after_q, taken_grant, taken_after);
-  end
+  thread_mask_t taken_eligible;
 
   assign taken_eligible = eligible_q & ~pick_thread;
 
-  assign pick_valid_d   = take_i ? (|taken_level[0]) : (|level_q[0]);
+  assign pick_valid_d   = take_i ? taken_filled[0] : kept_filled[0];
   assign pick_first_d   = take_i ? first_slots(taken_eligible) : first_slots(eligible_q);
   assign pick_core_d    = take_i ? taken_grant : kept_grant;
   assign pick_after_d   = take_i ? taken_after : kept_after;
@@ -286,12 +359,36 @@ module adc_dsp_pool
     end
   end
 
+  function automatic logic [LEVELS-1:0] filled_of(level_mask_t level);
+    logic [LEVELS-1:0] filled;
+    for (int index = 0; index < int'(LEVELS); index++) filled[index] = (level[index] != '0);
+    return filled;
+  endfunction
+
   function automatic bit first_per_core(thread_mask_t threads);
     for (int core = 0; core < int'(NUM_CORES); core++) begin
       if ($countones(threads[core*THREADS_PER_CORE+:THREADS_PER_CORE]) > 1) return 1'b0;
     end
     return 1'b1;
   endfunction
+
+  // Round-robin over one level with a plain scan, for the check below
+  task automatic round_robin(input core_mask_t cores, input core_mask_t after,
+                             output core_mask_t grant, output core_mask_t grant_after);
+    core_mask_t masked;
+    core_mask_t source;
+    logic       seen;
+    masked      = cores & after;
+    source      = (masked != '0) ? masked : cores;
+    grant       = '0;
+    grant_after = '0;
+    seen        = 1'b0;
+    for (int core = 0; core < int'(NUM_CORES); core++) begin
+      grant_after[core] = seen;
+      if (source[core] && !seen) grant[core] = 1'b1;
+      seen |= source[core];
+    end
+  endtask
 
   // The same pick searched over the top level alone
   core_mask_t search_grant;
@@ -316,6 +413,7 @@ module adc_dsp_pool
   `ADC_NEVER(EligibleNotFree, (eligible_q & ~free_q) != '0)
   `ADC_NEVER(FreeSetOfFreeThread, (free_set_i & free_q) != '0)
   `ADC_ASSERT(LevelsMatchEligible, level_q == levels_of(eligible_q))
+  `ADC_ASSERT(FilledMatchesLevels, filled_q == filled_of(level_q))
   `ADC_NEVER(PickNotAtMaximum, pick_valid_d && pick_count != most_count)
   `ADC_NEVER(PickMissed, !pick_valid_d && most_count != 0)
   `ADC_ASSERT(PickMatchesTopSearch, {pick_core_d, pick_after_d} == {search_grant, search_after})
