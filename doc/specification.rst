@@ -201,6 +201,18 @@ that result is the round-robin among the cores with the most eligible
 threads, and the search does not wait for the reductions that find the
 top level.
 
+The round-robin finds the cores below each core from groups of eight:
+a flag per group that any of its cores is set, the groups below each
+group, and the cores below within the group. Each of the sixteen
+searches (four levels, two choices, all cores and the cores after the
+pointer) has its own group flags, which synthesis must keep, so it
+cannot share them between searches and build one long chain across
+all of them. Which levels are non-empty is registered
+for the "kept" choice, so its level select comes from flip-flops. The
+"taken" choice takes it from its own group flags. The offered core and
+the cores after it are copied once per level, and the "taken" choice
+at level k reads copy k, which keeps the fan-out of each register low.
+
 Issued dispatches wait in an eight-entry buffer until the tracker has
 linked them and the dispatch bus has taken them. The next sequence
 number and the epoch guard that belongs to it are held in registers of
