@@ -195,6 +195,33 @@ after that core. Back-to-back dispatches therefore account for each
 other exactly and never pick the same thread, while the loop from the
 registers through the round-robin and back stays short.
 
+Each choice runs the round-robin on every level mask at once and keeps
+the result of the highest non-empty level. The levels are nested, so
+that result is the round-robin among the cores with the most eligible
+threads, and the search does not wait for the reductions that find the
+top level.
+
+The round-robin finds the cores below each core from groups of eight:
+a flag per group that any of its cores is set, the groups below each
+group, and the cores below within the group. Each of the sixteen
+searches (four levels, two choices, all cores and the cores after the
+pointer) has its own group flags, which synthesis must keep, so it
+cannot share them between searches and build one long chain across
+all of them. Which levels are non-empty is registered
+for the "kept" choice, so its level select comes from flip-flops. The
+"taken" choice takes it from its own group flags. The offered core and
+the cores after it are copied once per level, and the "taken" choice
+at level k reads copy k, which keeps the fan-out of each register low.
+
+Issued dispatches wait in an eight-entry buffer until the tracker has
+linked them and the dispatch bus has taken them. The next sequence
+number and the epoch guard that belongs to it are held in registers of
+their own, so the descriptor handshake only selects between register
+values. The link handshake comes late in the cycle, at the end of the
+tracker's domain lookup. It rotates a one-hot select of the entry to
+send and is registered, and the buffer counts take it one cycle later.
+None of this changes the timing at the dispatcher's ports.
+
 A user sees the following rule. For a dispatch in cycle t, each core
 counts its threads that were eligible at the start of cycle t - 1, less
 the thread dispatched in cycle t - 1, if there was one. The dispatcher
