@@ -42,26 +42,19 @@ module adc_err_wdog
   typedef logic [LANES-1:0] lane_mask_t;
   typedef logic [GROUPS-1:0] group_mask_t;
 
+  // Every bit looks at all lower bits at once, so the pick is a tree and never a chain
   function automatic lane_mask_t first_lane(lane_mask_t request);
     lane_mask_t onehot;
-    logic       found;
-    onehot = '0;
-    found  = 1'b0;
     for (int i = 0; i < LANES; i++) begin
-      onehot[i] = request[i] & ~found;
-      found     = found | request[i];
+      onehot[i] = request[i] & ~|(request & lane_mask_t'((1 << i) - 1));
     end
     return onehot;
   endfunction
 
   function automatic group_mask_t first_group(group_mask_t request);
     group_mask_t onehot;
-    logic        found;
-    onehot = '0;
-    found  = 1'b0;
     for (int i = 0; i < GROUPS; i++) begin
-      onehot[i] = request[i] & ~found;
-      found     = found | request[i];
+      onehot[i] = request[i] & ~|(request & group_mask_t'((1 << i) - 1));
     end
     return onehot;
   endfunction
@@ -86,12 +79,13 @@ module adc_err_wdog
   thread_mask_t               reached;
   thread_mask_t               stale;
   thread_mask_t               hit;
-  thread_mask_t               candidates;
   thread_mask_t               issue_mask;
   group_mask_t                group_any;
   group_mask_t                group_pick;
-  lane_mask_t                 lane_request;
-  lane_mask_t                 lane_pick;
+  lane_mask_t                 lane_pick     [     GROUPS];
+  logic         [ LANE_W-1:0] group_lane    [     GROUPS];
+  stamp_t                     group_stamp   [     GROUPS];
+  group_mask_t                group_cancel;
   logic         [GROUP_W-1:0] group_index;
   logic         [ LANE_W-1:0] lane_index;
   logic         [  AGE_W-1:0] stale_epoch;
@@ -136,54 +130,62 @@ module adc_err_wdog
   end
 
   // Lowest due thread, in groups of 16
+  //
+  // Every group picks its own lowest lane, with that lane's index and stamp, in parallel with the
+  // pick of the group. The group pick then only selects among finished results, which keeps the
+  // two priority chains side by side rather than one after the other.
   always_comb begin
-    candidates = due_q;
-
     for (int g = 0; g < GROUPS; g++) begin
-      group_any[g] = |candidates[g*LANES+:LANES];
-    end
-    group_pick   = first_group(group_any);
-
-    lane_request = '0;
-    group_index  = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      if (group_pick[g]) begin
-        lane_request = lane_request | candidates[g*LANES+:LANES];
-        group_index  = group_index | GROUP_W'(g);
+      group_any[g]   = |due_q[g*LANES+:LANES];
+      lane_pick[g]   = first_lane(due_q[g*LANES+:LANES]);
+      group_lane[g]  = '0;
+      group_stamp[g] = '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_pick[g][l]) begin
+          group_lane[g] = group_lane[g] | LANE_W'(l);
+        end
+        group_stamp[g] = group_stamp[g] | (stamp_q[g*LANES+l] & {STAMP_W{lane_pick[g][l]}});
       end
     end
-    lane_pick  = first_lane(lane_request);
+    group_pick  = first_group(group_any);
 
-    lane_index = '0;
-    for (int l = 0; l < LANES; l++) begin
-      if (lane_pick[l]) begin
-        lane_index = lane_index | LANE_W'(l);
+    group_index = '0;
+    lane_index  = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (group_pick[g]) begin
+        group_index = group_index | GROUP_W'(g);
+        lane_index  = lane_index | group_lane[g];
       end
     end
 
     issue_mask = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      issue_mask[t] = group_pick[t/LANES] & lane_pick[t%LANES];
+      issue_mask[t] = group_pick[t/LANES] & lane_pick[t/LANES][t%LANES];
     end
   end
 
   // The pick works on registered flags only. A thread that ends or is dispatched again in this
   // cycle is cancelled after the pick by an index compare, which keeps the ports off the pick
-  // path at the cost of one idle cycle when that happens.
+  // path at the cost of one idle cycle when that happens. Every group compares its own candidate,
+  // so the compare does not wait for the group pick and its encoded index.
   always_comb begin
-    cancel = dispatch_fire_i && (dispatch_thread_i == {group_index, lane_index});
-    for (int s = 0; s < END_SLOTS; s++) begin
-      cancel |= thread_end_i[s].valid && (thread_end_i[s].thread == {group_index, lane_index});
+    for (int g = 0; g < GROUPS; g++) begin
+      group_cancel[g] = dispatch_fire_i && (dispatch_thread_i == {GROUP_W'(g), group_lane[g]});
+      for (int s = 0; s < END_SLOTS; s++) begin
+        group_cancel[g] |= thread_end_i[s].valid
+            && (thread_end_i[s].thread == {GROUP_W'(g), group_lane[g]});
+      end
     end
+    cancel = |(group_pick & group_cancel);
   end
 
   // Expiry output
   always_comb begin
-    expire_valid_d  = (|group_any) && !cancel;
+    expire_valid_d  = |(group_pick & ~group_cancel);
     expire_thread_d = {group_index, lane_index};
     expire_stamp_d  = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      expire_stamp_d = expire_stamp_d | (stamp_q[t] & {STAMP_W{issue_mask[t]}});
+    for (int g = 0; g < GROUPS; g++) begin
+      expire_stamp_d = expire_stamp_d | (group_stamp[g] & {STAMP_W{group_pick[g]}});
     end
   end
 
@@ -241,7 +243,11 @@ module adc_err_wdog
   `ADC_NEVER(wdog_aged_unarmed, |(aged_q & ~armed_q))
   `ADC_ASSERT(wdog_one_pick, $onehot0(issue_mask))
   `ADC_ASSERT(wdog_pick_matches, expire_valid_d == ((issue_mask != '0) && !cancel))
+  `ADC_ASSERT(wdog_cancel_of_pick, cancel == |(issue_mask & (end_mask | dispatch_mask)))
   `ADC_ASSERT(wdog_pick_armed, (issue_mask & ~armed_q) == '0)
+  `ADC_ASSERT(wdog_pick_lowest, (due_q != '0) |-> issue_mask == (due_q & ~(due_q - 1'b1)))
+  `ADC_ASSERT(wdog_stamp_of_pick,
+              (issue_mask != '0) |-> expire_stamp_d == stamp_q[{group_index, lane_index}])
   `ADC_ASSERT(wdog_expire_disarmed,
               expire_valid_o |-> !armed_q[expire_thread_o] && !due_q[expire_thread_o])
 
