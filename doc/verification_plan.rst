@@ -241,9 +241,9 @@ units and get the most tests.
    * - ``tb_regs``
      - ``PREADY`` in reset and the first cycle after it, reset values,
        zero wait states, access types, W1C, interrupt, ``PSLVERR``,
-       counters and a counter write in the cycle it increments, outputs,
-       reset in mid-traffic. The register list is also checked against
-       the C register header.
+       counters and a counter write in the cycle it increments, carries
+       into every byte of every counter, outputs, reset in mid-traffic.
+       The register list is also checked against the C register header.
    * - ``tb_dsp``
      - Core balancing and thread choice against an independent model,
        one dispatch per cycle, pool exhaustion, random backpressure, the

@@ -191,7 +191,7 @@ module adc_regs
   logic    [  WORD_SLOTS-1:0] thread_sel_d;
   logic    [  WORD_SLOTS-1:0] thread_sel_q;
   logic    [   CNT_SLOTS-1:0] counter_sel_d;
-  logic    [   CNT_SLOTS-1:0] counter_sel_q;
+  logic    [   CNT_SLOTS-1:0] counter_write_q;
   logic    [WORD_INDEX_W-1:0] word_index;
   logic    [  CNT_SLOT_W-1:0] slot_index;
   logic                       log_pop_q;
@@ -226,6 +226,8 @@ module adc_regs
   logic    [       INC_W-1:0] inc_q           [   CNT_SLOTS];
   word_t                      count_q         [   CNT_SLOTS];
   word_t                      count_d         [   CNT_SLOTS];
+  logic    [             8:0] count_low       [   CNT_SLOTS];
+  logic    [      STRB_W-1:1] count_carry     [   CNT_SLOTS];
 
   // Access timing
   //
@@ -366,12 +368,27 @@ module adc_regs
   end
 
   // Counter updates
+  //
+  // The increment is built per byte from the flops alone. The low byte adds the event count and
+  // every upper byte either holds or takes its own value plus one, chosen by the low byte's carry
+  // and the all-ones flags of the bytes between. This keeps a 32-bit carry chain out of the cycle.
+  // A write is chosen last and drops the increment, so bytes it does not strobe keep their old
+  // value.
   always_comb begin
     for (int s = 0; s < CNT_SLOTS; s++) begin
-      if (write && counter_sel_q[s]) begin
+      count_low[s]      = {1'b0, count_q[s][7:0]} + 9'(inc_q[s]);
+      count_carry[s][1] = count_low[s][8];
+      for (int b = 2; b < STRB_W; b++) begin
+        count_carry[s][b] = count_carry[s][b-1] && (&count_q[s][8*(b-1)+:8]);
+      end
+
+      count_d[s][7:0] = count_low[s][7:0];
+      for (int b = 1; b < STRB_W; b++) begin
+        count_d[s][8*b+:8] = count_carry[s][b] ? count_q[s][8*b+:8] + 8'd1 : count_q[s][8*b+:8];
+      end
+
+      if (counter_write_q[s]) begin
         count_d[s] = merge_bytes(count_q[s], apb_pwdata_i, apb_pstrb_i);
-      end else begin
-        count_d[s] = count_q[s] + WORD_W'(inc_q[s]);
       end
     end
   end
@@ -395,7 +412,7 @@ module adc_regs
       qrel_thread_q   <= '0;
       sel_q           <= '0;
       thread_sel_q    <= '0;
-      counter_sel_q   <= '0;
+      counter_write_q <= '0;
       log_pop_q       <= 1'b0;
     end else begin
       ready_q         <= ready_d;
@@ -414,7 +431,7 @@ module adc_regs
       qrel_thread_q   <= qrel_thread_d;
       sel_q           <= capture ? sel_d : '0;
       thread_sel_q    <= capture ? thread_sel_d : '0;
-      counter_sel_q   <= capture ? counter_sel_d : '0;
+      counter_write_q <= (capture && apb_pwrite_i) ? counter_sel_d : '0;
       log_pop_q       <= log_pop_d;
     end
   end
@@ -490,14 +507,17 @@ module adc_regs
   `ADC_NEVER(a_ready_outside_access, apb_pready_o && !(apb_psel_i && apb_penable_i))
   `ADC_NEVER(a_write_outside_access, write && !(apb_psel_i && apb_penable_i && apb_pwrite_i))
   `ADC_ASSERT(a_decode_held, ready_q |-> sel_q == sel_d)
-  `ADC_ASSERT(a_slot_held,
-              ready_q |-> thread_sel_q == thread_sel_d && counter_sel_q == counter_sel_d)
+  `ADC_ASSERT(
+      a_slot_held,
+      ready_q |-> thread_sel_q == thread_sel_d && counter_write_q == (write_q ? counter_sel_d : '0))
+  `ADC_NEVER(a_counter_write_alone, (counter_write_q != '0) && !write)
   `ADC_ASSERT(a_pop_next_cycle, log_pop_d |=> log_pop_o && !log_pop_d)
   `ADC_NEVER(a_pop_with_capture, log_pop_d && capture)
   `ADC_KNOWN(a_prdata_known, apb_pready_o, {apb_prdata_o, apb_pslverr_o})
   `ADC_ASSERT(a_irq_level, irq_o == |(irq_status_q & irq_enable_q))
 
-  `ADC_COVER(c_write_with_increment, write && counter_sel_q != '0 && (inc_q[slot_index] != '0))
+  `ADC_COVER(c_write_with_increment, counter_write_q != '0 && (inc_q[slot_index] != '0))
+  `ADC_COVER(c_counter_carry_out, count_carry[SLOT_DISPATCH][STRB_W-1])
   `ADC_COVER(c_clear_with_set, write && sel_q[SEL_IRQ_STATUS] && (irq_set_q != '0))
   `ADC_COVER(c_read_after_pop, log_pop_o && capture)
   `ADC_COVER(c_slverr, apb_pslverr_o)

@@ -45,6 +45,7 @@ module tb_regs;
     T_PSLVERR,
     T_COUNTERS,
     T_COUNTER_WRITE,
+    T_COUNTER_CARRY,
     T_OUTPUTS,
     T_MID_RESET,
     T_COUNT
@@ -63,6 +64,7 @@ module tb_regs;
       "pslverr",
       "counters",
       "counter_write",
+      "counter_carry",
       "outputs",
       "mid_reset"
   };
@@ -607,6 +609,37 @@ module tb_regs;
     event_percent = 0;
     check(T_COUNTER_WRITE, collisions != 0, "no write met an increment");
     $display("tb_regs: %0d counter writes met an increment", collisions);
+
+    // Carries out of every byte of every counter
+    current_test  = T_COUNTER_CARRY;
+    event_percent = 80;
+    begin
+      logic [31:0] carry_start[7] = '{
+          32'h0000_00fc,
+          32'h0000_fffc,
+          32'h00ff_fffc,
+          32'hffff_fffc,
+          32'h00ff_00fc,
+          32'hff00_fffc,
+          32'h7fff_fffc
+      };
+      logic [3:1] carried;
+      carried = '0;
+      for (int i = 0; i < REG_COUNTERS; i++) begin
+        foreach (carry_start[p]) begin
+          reg_write(regs[IDX_COUNTERS+i].offset, carry_start[p]);
+          repeat (10) begin
+            reg_read(regs[IDX_COUNTERS+i].offset, data, err);
+            for (int b = 1; b < 4; b++) begin
+              if (data[8*b+:8] != carry_start[p][8*b+:8]) carried[b] = 1'b1;
+            end
+          end
+        end
+      end
+      check(T_COUNTER_CARRY, carried == '1, $sformatf("carries seen into bytes %b", carried));
+    end
+    event_percent = 0;
+    run_cycles(3);
 
     // Reset in the middle of traffic and of an access
     current_test  = T_MID_RESET;
