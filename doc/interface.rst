@@ -626,6 +626,13 @@ access phase and takes effect at the end of that cycle. The write-only
 registers (``QUAR_RELEASE`` and ``ERRLOG_POP``) act on any write,
 whatever the strobes.
 
+A read returns the register as it stands in the setup phase, and
+``apb_prdata_o`` holds that value in the access phase. A read whose
+setup phase directly follows the access phase of a write already
+returns the written value. A counter read with its setup phase in cycle S therefore includes the
+events up to cycle S - 2, and an event in cycle S - 1 shows from the
+next read on.
+
 Registers
 ---------
 
