@@ -41,21 +41,25 @@ Missed targets
        small RTL changes elsewhere, so a margin of a few tens of
        picoseconds is not stable. No path was fixed by relaxing the
        clock.
-   * - The dispatcher's pool misses 2.08 ns at the slow corner in the
-       ingress build by 83.4 ps.
+   * - The dispatcher's pool misses 2.08 ns at the slow corner by
+       93.0 ps in the egress build and by 131.2 ps in the ingress
+       build.
      - The next offer is searched in one cycle from registers: a
        round-robin over 64 cores at each of the four levels, with the
        offered core left out for the case that it is taken. The
-       endpoints are ``u_dsp.u_pool.pick_core_q`` and ``pick_after_q``
-       (24 below zero, worst -83.4 ps, from ``pick_core_q`` and
-       ``level_q``). The RTL builds each search from groups of eight
-       cores, but synthesis turned the search into a chain of about 30
-       gates and drove the selects of the levels with single cells of
-       fan-out 31 to 58. In the egress build of the same search with
-       the thread still registered, the pool passed with +55.5 ps.
-       Summaries per group of eight cores in registers would bound the
-       depth, but the summary of the cores after the offer depends on
-       the offer itself, so that structure is not yet found.
+       endpoints are ``u_dsp.u_pool.pick_core_q``, ``pick_after_q``
+       and their per-level copies (82 below zero in egress, 50 in
+       ingress), and every failing path starts at ``level_q`` or
+       ``after_q``. Each search now has its own group flags, so no
+       chain runs across searches, but within one search synthesis
+       still builds the groups below each group as a chain of about six
+       ORs, and the within-group prefix of the cores after the grant as
+       a chain of up to seven. The flag that the cores after the
+       pointer are empty then selects 128 bits with two cells of
+       fan-out 72 and 39. The unit alone passes with +207.3 ps. A
+       registered summary of the cores after the pointer at each level
+       would remove the select, but it depends on the offer of the
+       same cycle, so that structure is not yet found.
 
 Failing tests
 -------------
