@@ -511,9 +511,15 @@ a release whose record fails its parity check is withheld. The arbiter
 therefore builds each next state it may need (from the queue alone, with
 the first release, with both) from its registers and from each offered
 release on its own, and the valid only picks among them at the end. For
-the same reason the output records are loaded whenever the output
-register is free, also when there is nothing to send, and the upper
-record of a one-record beat is cleared at the output. The two queue
+the same reason the output records are packed in every cycle, also when
+there is nothing to send, and the upper record of a one-record beat is
+cleared at the output. The output beat is kept in two register pairs.
+One takes the packed records in every cycle, and the other takes the
+beat as shown in that cycle. A flop that takes "output register free"
+(``m_enq_tready_i`` high or no valid beat) selects the first pair in
+the next cycle and the second otherwise. The port's ready, which
+arrives late, then drives that flop and the few control flops, and no
+enable of the wide data. The two queue
 entries at the write pointer are written in every cycle in which the
 arbiter is ready, because they are always free then, and the valid
 only moves the write pointer. The data lines carry no meaning while

@@ -95,9 +95,14 @@ module adc_enq
   logic                 out_valid_q;
   logic                 out_valid_d;
   logic                 out_load;
-  record_t              out_lo_q;
+  logic                 out_take_q;
+  record_t              out_lo_new_q;
+  record_t              out_lo_old_q;
+  record_t              out_lo;
   record_t              out_lo_d;
-  record_t              out_hi_q;
+  record_t              out_hi_new_q;
+  record_t              out_hi_old_q;
+  record_t              out_hi;
   record_t              out_hi_d;
   logic                 out_pair_q;
   logic                 out_pair_d;
@@ -263,6 +268,7 @@ module adc_enq
       rel_ready_q <= 1'b0;
       out_valid_q <= 1'b0;
       out_pair_q  <= 1'b0;
+      out_take_q  <= 1'b0;
     end else begin
       read_ptr_q  <= read_ptr_d;
       write_ptr_q <= write_ptr_d;
@@ -270,6 +276,7 @@ module adc_enq
       cursor_q    <= cursor_d;
       rel_ready_q <= rel_ready_d;
       out_valid_q <= out_valid_d;
+      out_take_q  <= out_free;
       if (out_load) begin
         out_pair_q <= out_pair_d;
       end
@@ -282,28 +289,32 @@ module adc_enq
         store_q[i] <= store_wdata[i];
       end
     end
-    // The records load whenever the beat is free, with or without a head, to keep the late
-    // valid off their enables. They matter only while the beat is valid.
-    if (out_free) begin
-      out_lo_q <= out_lo_d;
-      out_hi_q <= out_hi_d;
-    end
+    // The records are loaded in every cycle into both candidates, and the port's late ready
+    // reaches only the select flop. The new pair takes the packed records and the old pair
+    // keeps the beat as it is shown now, so the beat is the new pair after a free cycle.
+    out_lo_new_q <= out_lo_d;
+    out_hi_new_q <= out_hi_d;
+    out_lo_old_q <= out_lo;
+    out_hi_old_q <= out_hi;
   end
+
+  assign out_lo         = out_take_q ? out_lo_new_q : out_lo_old_q;
+  assign out_hi         = out_take_q ? out_hi_new_q : out_hi_old_q;
 
   // Outputs
   assign rel_ready_o    = rel_ready_q;
   assign m_enq_tvalid_o = out_valid_q;
   // The upper record is cleared here rather than at load, as a beat of one record
   // leaves whatever the register took in its upper half.
-  assign m_enq_tdata_o  = {out_hi_q & {RECORD_W{out_pair_q}}, out_lo_q};
+  assign m_enq_tdata_o  = {out_hi & {RECORD_W{out_pair_q}}, out_lo};
   assign m_enq_tkeep_o  = {{RECORD_BYTES{out_pair_q}}, {RECORD_BYTES{1'b1}}};
   assign beat_fire      = out_valid_q && m_enq_tready_i;
 
   // Record counters
   always_comb begin
     for (int s = 0; s < REC_STATUS_KINDS; s++) begin
-      rec_count_o[s] = 2'(beat_fire && (out_lo_q.status == rec_status_e'(s)))
-                     + 2'(beat_fire && out_pair_q && (out_hi_q.status == rec_status_e'(s)));
+      rec_count_o[s] = 2'(beat_fire && (out_lo.status == rec_status_e'(s)))
+                     + 2'(beat_fire && out_pair_q && (out_hi.status == rec_status_e'(s)));
     end
   end
 
