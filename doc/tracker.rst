@@ -841,12 +841,16 @@ Inserter and compare port
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The inserter takes one packet at a time and holds domain B from I0 until
-the write in I1, which is two cycles unless I1 waits. B is kept in two
+the write in I1, which is two cycles unless I1 waits. B is kept in four
 registers. One feeds the compare port, which has a comparator for every
-thread, and the other only the hold and the writes. The commit compares
-the hold with the domains of all its candidates late in its cycle, and
-the second register keeps that compare away from the buffer tree of
-the first.
+thread. The hold, the written notice and the side write each have a
+register of their own. The commit and the release engine compare the
+hold with the domains of all their candidates late in their cycle, and
+the separate register keeps that compare away from the comparators of
+the compare port and of the pick, which compares the written notice
+with the domain of every thread. The three copies are marked to be kept
+by synthesis, which would otherwise merge equal registers, and an
+assertion checks that they agree.
 
 The inserter accepts a new packet only while idle, because the commit
 that hands it over is decided late in its cycle. Two insertions are

@@ -45,7 +45,10 @@ module adc_trk_rtg
   state_e       state_d;
   thread_t      thread_q;
   domain_t      domain_q;
-  domain_t      hold_domain_q;
+  // Synthesis would merge these equal registers without the attribute.
+  (* dont_touch = "true" *)domain_t      hold_domain_q;
+  (* dont_touch = "true" *)domain_t      written_domain_q;
+  (* dont_touch = "true" *)domain_t      side_domain_q;
   stamp_t       stamp_q;
   logic         pred_found_q;
   thread_t      pred_q;
@@ -131,11 +134,11 @@ module adc_trk_rtg
   always_comb begin
     side_o             = '0;
     side_o.valid       = write_done && needs_side;
-    side_o.domain      = hold_domain_q;
+    side_o.domain      = side_domain_q;
     side_o.entry.valid = 1'b1;
     side_o.entry.tail  = thread_q;
     written_o.valid    = write_done;
-    written_o.domain   = hold_domain_q;
+    written_o.domain   = written_domain_q;
   end
 
   // Ready from the state alone, because the commit that starts an insertion comes late in its
@@ -146,8 +149,9 @@ module adc_trk_rtg
   assign found_o = head_found_q;
   assign found_thread_o = head_q;
   assign hold_o.valid = (state_q == INSERT_MATCH) || (state_q == INSERT_WRITE);
-  // The hold and the write use their own copy of the domain, loaded only for insertions, so
-  // that the commit's domain compares do not wait for the buffers of the compare port.
+  // The hold, the written notice and the side write each use their own copy of the domain,
+  // loaded only for insertions. The commit's domain compares then wait neither for the buffers
+  // of the compare port nor for the pick's compare per thread.
   assign hold_o.domain = hold_domain_q;
 
   always_comb begin
@@ -169,24 +173,28 @@ module adc_trk_rtg
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= IDLE;
-      thread_q      <= '0;
-      domain_q      <= '0;
-      hold_domain_q <= '0;
-      stamp_q       <= '0;
-      pred_found_q  <= 1'b0;
-      pred_q        <= '0;
-      pred_hot_q    <= '0;
-      head_found_q  <= 1'b0;
-      head_q        <= '0;
-      head_hot_q    <= '0;
+      state_q          <= IDLE;
+      thread_q         <= '0;
+      domain_q         <= '0;
+      hold_domain_q    <= '0;
+      written_domain_q <= '0;
+      side_domain_q    <= '0;
+      stamp_q          <= '0;
+      pred_found_q     <= 1'b0;
+      pred_q           <= '0;
+      pred_hot_q       <= '0;
+      head_found_q     <= 1'b0;
+      head_q           <= '0;
+      head_hot_q       <= '0;
     end else begin
       state_q <= state_d;
       if (start_i && ready_o) begin
-        thread_q      <= start_thread_i;
-        domain_q      <= start_domain_i;
-        hold_domain_q <= start_domain_i;
-        stamp_q       <= start_stamp_i;
+        thread_q         <= start_thread_i;
+        domain_q         <= start_domain_i;
+        hold_domain_q    <= start_domain_i;
+        written_domain_q <= start_domain_i;
+        side_domain_q    <= start_domain_i;
+        stamp_q          <= start_stamp_i;
       end else if (find_ready_o) begin
         domain_q <= find_domain_i;
       end
@@ -203,6 +211,8 @@ module adc_trk_rtg
 
   `ADC_NEVER(StartWhileBusy, start_i && !ready_o)
   `ADC_NEVER(HoldCopyDiffers, hold_o.valid && (hold_domain_q != domain_q))
+  `ADC_NEVER(DomainCopiesDiffer,
+             (written_domain_q != hold_domain_q) || (side_domain_q != hold_domain_q))
   `ADC_ASSERT(OnePredecessor, (state_q == INSERT_MATCH) |-> $onehot0(pred_match))
   `ADC_ASSERT(OneHead, ((state_q == INSERT_MATCH) || (state_q == FIND_MATCH)) |-> $onehot0
                        (head_match))
