@@ -147,24 +147,40 @@ module adc_sem
   thread_mask_t                rel_hot_q;
   logic         [NUM_SEMS-1:0] rel_sem_hot_q;
 
+  // Copies of the port threads for the owner compares, one per half of the semaphores. Each
+  // original fed 64 compares and the other thread reads, and its slew lay ahead of the release
+  // error slot and the revoke log.
+  (* dont_touch = "true" *)
+  thread_t                     req_owner_low_q;
+  (* dont_touch = "true" *)
+  thread_t                     req_owner_high_q;
+  (* dont_touch = "true" *)
+  thread_t                     rel_owner_low_q;
+  (* dont_touch = "true" *)
+  thread_t                     rel_owner_high_q;
+
   always_ff @(posedge clk_i) begin
     if (sem_req_valid_i && sem_req_ready_o) begin
-      req_q         <= sem_req_data_i;
-      req_hot_q     <= req_hot_in;
-      req_group_q   <= GROUPS'(1) << (sem_req_data_i.thread >> GROUP_SHIFT);
-      req_sem_hot_q <= NUM_SEMS'(1) << sem_req_data_i.sem;
-      req_match_q   <= req_match_in;
-      req_turn_q    <= req_turn_in;
-      req_passed_q  <= req_passed_in;
+      req_q            <= sem_req_data_i;
+      req_owner_low_q  <= sem_req_data_i.thread;
+      req_owner_high_q <= sem_req_data_i.thread;
+      req_hot_q        <= req_hot_in;
+      req_group_q      <= GROUPS'(1) << (sem_req_data_i.thread >> GROUP_SHIFT);
+      req_sem_hot_q    <= NUM_SEMS'(1) << sem_req_data_i.sem;
+      req_match_q      <= req_match_in;
+      req_turn_q       <= req_turn_in;
+      req_passed_q     <= req_passed_in;
     end
     if (sem_rel_valid_i && sem_rel_ready_o) begin
-      rel_thread_q  <= sem_rel_data_i.thread;
-      rel_hot_q     <= rel_hot_in;
-      rel_sem_q     <= sem_rel_data_i.sem;
-      rel_sem_hot_q <= NUM_SEMS'(1) << sem_rel_data_i.sem;
-      rel_op_q      <= sem_rel_data_i.op;
-      rel_match_q   <= rel_match_in;
-      rel_passed_q  <= rel_passed_in;
+      rel_thread_q     <= sem_rel_data_i.thread;
+      rel_owner_low_q  <= sem_rel_data_i.thread;
+      rel_owner_high_q <= sem_rel_data_i.thread;
+      rel_hot_q        <= rel_hot_in;
+      rel_sem_q        <= sem_rel_data_i.sem;
+      rel_sem_hot_q    <= NUM_SEMS'(1) << sem_rel_data_i.sem;
+      rel_op_q         <= sem_rel_data_i.op;
+      rel_match_q      <= rel_match_in;
+      rel_passed_q     <= rel_passed_in;
     end
   end
 
@@ -297,7 +313,8 @@ module adc_sem
   // entry, because a binary select of the entry lay ahead of the error slot and the revoke log.
   always_comb begin
     for (int s = 0; s < NUM_SEMS; s++) begin
-      rel_owner_is[s] = owned[s] && (owner[s] == rel_thread);
+      rel_owner_is[s] = owned[s]
+          && (owner[s] == ((s < NUM_SEMS / 2) ? rel_owner_low_q : rel_owner_high_q));
     end
   end
 
@@ -367,7 +384,8 @@ module adc_sem
           && !(req_ordered && (req_passed_q || skipped_q[t] || skip_here[t]));
     end
     for (int s = 0; s < NUM_SEMS; s++) begin
-      req_owner_is[s] = owned[s] && (owner[s] == req_thread);
+      req_owner_is[s] = owned[s]
+          && (owner[s] == ((s < NUM_SEMS / 2) ? req_owner_low_q : req_owner_high_q));
     end
   end
 
@@ -520,6 +538,22 @@ module adc_sem
   assign join_fail_to = join_fail ? join_group : '0;
   assign join_lost_to = req_append ? join_group : '0;
 
+  // The request and join updates are selected from early terms only, and their late outcome
+  // enters each thread's next state in its last mux. Behind the case statement the group
+  // gates had nine levels of logic to every state flop.
+  thread_mask_t req_sel;
+  thread_mask_t join_sel;
+  pend_e        req_clear_pend[NUM_THREADS];
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      req_sel[t] = req_free[t] && !append_fail_here[t] && !parity_hit[t];
+      join_sel[t] = (pend_q[t] == PEND_READY) && join_here[t] && !cancel_here[t]
+          && !append_fail_here[t] && !parity_hit[t];
+      req_clear_pend[t] = !req_may_join ? PEND_WAIT : (linked[t] ? PEND_READY : PEND_QUEUED);
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       grant_here[t] = grant_live && pop_head_sel[t];
@@ -542,17 +576,6 @@ module adc_sem
           if (req_free[t]) begin
             pend_sem_d[t]    = req_sem;
             pend_parity_d[t] = 1'b1;
-            if (req_fail_to[t>>GROUP_SHIFT]) begin
-              pend_d[t] = PEND_OWED;
-            end else if (req_held_to[t>>GROUP_SHIFT]) begin
-              pend_d[t] = PEND_NONE;
-            end else if (!req_may_join) begin
-              pend_d[t] = PEND_WAIT;
-            end else if (linked[t]) begin
-              pend_d[t] = PEND_READY;
-            end else begin
-              pend_d[t] = PEND_QUEUED;
-            end
           end
         end
         PEND_WAIT: begin
@@ -567,11 +590,6 @@ module adc_sem
           if (cancel_here[t]) begin
             pend_d[t]        = PEND_OWED;
             pend_parity_d[t] = 1'b0;
-          end else if (join_here[t] && join_fail_to[t>>GROUP_SHIFT]) begin
-            pend_d[t]        = PEND_OWED;
-            pend_parity_d[t] = 1'b1;
-          end else if (join_here[t] && !join_lost_to[t>>GROUP_SHIFT]) begin
-            pend_d[t] = PEND_QUEUED;
           end
         end
         PEND_QUEUED: begin
@@ -595,6 +613,17 @@ module adc_sem
       if (ending[t]) begin
         pend_d[t]    = PEND_NONE;
         skipped_d[t] = 1'b0;
+      end
+
+      // Late outcomes last
+      if (req_sel[t]) begin
+        pend_d[t] = req_fail_to[t>>GROUP_SHIFT] ? PEND_OWED
+            : req_held_to[t>>GROUP_SHIFT] ? PEND_NONE : req_clear_pend[t];
+      end
+      if (join_sel[t]) begin
+        pend_d[t] = join_fail_to[t>>GROUP_SHIFT] ? PEND_OWED
+            : join_lost_to[t>>GROUP_SHIFT] ? PEND_READY : PEND_QUEUED;
+        pend_parity_d[t] = pend_parity_q[t] || join_fail_to[t>>GROUP_SHIFT];
       end
     end
   end
@@ -687,6 +716,12 @@ module adc_sem
   `ADC_ASSERT(ReleaseHot, rel_valid_q |-> (rel_hot_q == (NUM_THREADS'(1) << rel_thread)))
   `ADC_ASSERT(ReleaseSemHot, rel_valid_q |-> (rel_sem_hot_q == (NUM_SEMS'(1) << rel_sem)))
   `ADC_ASSERT(SkipCancelSame, skip_cancel == (cancel_here != '0))
+  `ADC_ASSERT(OneJoinSelect, $onehot0(join_sel))
+  `ADC_ASSERT(RequestOwnerCopies,
+              req_valid_q |-> ((req_owner_low_q == req_thread) && (req_owner_high_q == req_thread)))
+  `ADC_ASSERT(ReleaseOwnerCopies,
+              rel_valid_q |-> ((rel_owner_low_q == rel_thread) && (rel_owner_high_q == rel_thread)))
+  `ADC_NEVER(RequestAndJoin, (req_sel & join_sel) != '0)
   `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped_q[rel_thread]))
 
   `ADC_COVER(SkipCancels, skip_cancel)
