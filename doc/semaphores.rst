@@ -238,6 +238,17 @@ is given by the top three bits of its number, so the full size has eight
 groups of 32 threads and the reduced size eight groups of four. A build
 with fewer than eight threads has one group per thread.
 
+Which thread takes the request's or the join's update is decided from
+early terms only (the thread's own state, its one-hot select, its end,
+cancel and parity events), and the group gates enter its next state in
+the last multiplexer, after every other update has been applied. For
+example, a thread that is ready and joins in this cycle becomes owed if
+its group's join-fail gate is set, stays ready if the join lost the
+append slot, and is queued otherwise. The owner compares of a request
+and of a release use two copies of the port's thread register, one for
+each half of the semaphores, which synthesis keeps apart from the
+original and an assertion keeps equal to it.
+
 If the request is accepted, the thread's slot records the semaphore, its
 sequence number is written to the sequence RAM, and one
 of three things happens in cycle *c* + 1:
@@ -1404,3 +1415,72 @@ from the join picker at -1.8 ps (ingress), the grant head halves from
 the semaphore picker's taken flag at 47.5 ps and the table entries at
 42.4 ps. The request port now takes the same decode as the release
 port. Neither build was synthesized again after that change.
+
+A seventh round took the pending states and the revoke log. A synthesis
+of the unit alone on the RTL with the skip cancel and the request port
+decode confirmed the skip cancel change: the revoke log no longer starts
+at the thread ends and has 198.9 ps, from the release's thread register,
+whose 98 loads (most of them the 64 owner compares) gave it 382 ps of
+slew. The worst path of that run went from the join picker through the
+join's group gate into the pending states. Two changes followed, which
+are described under Requests:
+
+* The request and join outcomes enter a thread's next state in its last
+  multiplexer, selected by early terms only.
+* The owner compares of a request and of a release read two kept copies
+  of the port's thread register.
+
+Neither change moves an event at the ports. The unit testbench on both
+simulators, the two formal tasks of the unit and the four mutants of the
+unit pass, and each of the 46 top-level tests run (the semaphore, parity
+and ordering tests with smoke, random, throughput, latency and
+backpressure) printed the same port digest as main. The table gives the
+worst slack of each group in the unit alone at the slow corner, before
+the round, after the first change and after both, where "over" means
+that the group left the 500 worst endpoints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Path group
+     - Before
+     - Outcomes last
+     - With copies
+   * - Pending states from the join picker
+     - 114.1 ps
+     - 237.1 ps
+     - over 178.8 ps
+   * - Pending states from the table
+     - 196.4 ps
+     - 219.6 ps
+     - 123.3 ps
+   * - Pending states from the thread ends
+     - 148.6 ps
+     - 200.8 ps
+     - over 178.8 ps
+   * - Revoke log
+     - 198.9 ps
+     - 152.8 ps
+     - over 178.8 ps
+   * - Grant head halves (untouched)
+     - 207.8 ps
+     - 123.4 ps
+     - 172.8 ps
+   * - Grant output buffer (untouched)
+     - over 256.9 ps
+     - 258.2 ps
+     - -95.4 ps
+   * - Worst slack of the unit
+     - 114.1 ps
+     - 123.4 ps
+     - -95.4 ps
+
+The grant output buffer failed in the last run behind the table's
+parity trees, the pop check and its push enable, which drives every bit
+of the buffer's four words (nets of fan-out 113, 51 and 49). Neither
+change touched that logic, and it had 258.2 ps one run earlier, but a
+late enable on every data flop of the buffer is a structure that
+depends on how synthesis buffers it. It needs the buffer's word to be
+written whatever the push, with only the pointers behind the enable.
+Neither build was synthesized in full after this round.
