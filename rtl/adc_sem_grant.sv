@@ -388,23 +388,39 @@ module adc_sem_grant
   assign seq_pop    = out_pop && out_head.late_seq && !seq_empty;
   assign seq_out    = seq_bypass ? seq_in : seq_head;
 
-  adc_fifo #(
-      .WIDTH($bits(out_grant_t)),
-      .DEPTH(OUT_GRANTS)
-  ) u_out_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (out_push),
-      .data_i (out_data),
-      .pop_i  (out_pop),
-      // The select stage keeps one place free, so the full flag is not needed.
-      /* verilator lint_off PINCONNECTEMPTY */
-      .full_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .data_o (out_head),
-      .empty_o(out_empty),
-      .count_o(out_count)
-  );
+  // Output buffer. The word is written into the free place at the write pointer in every
+  // cycle unless the buffer is full, and the late push only moves the pointer and the count.
+  // A push enable on every data flop lay behind the parity trees and the pop check.
+  localparam int unsigned OUT_PTR_W = $clog2(OUT_GRANTS);
+
+  out_grant_t                   out_mem_q    [OUT_GRANTS];
+  logic       [  OUT_PTR_W-1:0] out_wr_ptr_q;
+  logic       [  OUT_PTR_W-1:0] out_rd_ptr_q;
+  logic       [OUT_COUNT_W-1:0] out_count_q;
+  logic                         out_full;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_wr_ptr_q <= '0;
+      out_rd_ptr_q <= '0;
+      out_count_q  <= '0;
+    end else begin
+      out_wr_ptr_q <= out_wr_ptr_q + OUT_PTR_W'(out_push);
+      out_rd_ptr_q <= out_rd_ptr_q + OUT_PTR_W'(out_pop);
+      out_count_q  <= out_count_q + OUT_COUNT_W'(out_push) - OUT_COUNT_W'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!out_full) begin
+      out_mem_q[out_wr_ptr_q] <= out_data;
+    end
+  end
+
+  assign out_head  = out_mem_q[out_rd_ptr_q];
+  assign out_full  = out_count_q == OUT_COUNT_W'(OUT_GRANTS);
+  assign out_empty = out_count_q == '0;
+  assign out_count = out_count_q;
 
   adc_fifo #(
       .WIDTH($bits(seq_read_t)),
@@ -469,6 +485,8 @@ module adc_sem_grant
   `ADC_ASSERT(HeadLiveRead, head_live == (queued_i[grant_head_q] && !ends_now(grant_head_q, end_i)))
 `endif
   `ADC_NEVER(RejectOverflow, reject_push_i && (reject_count_o == ERR_COUNT_W'(ERR_GRANTS)))
+  `ADC_NEVER(OutPushFull, out_push && out_full)
+  `ADC_NEVER(OutPopEmpty, out_pop && out_empty)
   `ADC_NEVER(LateSeqMissing, !out_empty && seq_bypass && !late_valid_q)
   `ADC_NEVER(SeqWrittenAtGrant,
              seq_write_i && (grant_live || owed_live) && (seq_read_thread == seq_thread_i))
