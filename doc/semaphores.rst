@@ -360,7 +360,11 @@ only while the buffer holds two entries or fewer, so the perform stage
 always finds room whatever ``sem_gnt_ready_i`` does. A grant selected in
 cycle *g* is performed in *g* + 1 and visible on ``sem_gnt_valid_o``
 from cycle *g* + 2 at the earliest. A grant on the port is held until
-``sem_gnt_ready_i`` takes it.
+``sem_gnt_ready_i`` takes it. The buffer writes the perform stage's word
+into the free place at its write pointer in every cycle in which it is
+not full, and the push, which comes late behind the pop check, only
+moves the pointer and the count. While the buffer is empty its head
+therefore changes with ``sem_gnt_valid_o`` low, which the port allows.
 
 The grant carries the sequence number of its request. An error grant of
 a rejected request keeps it in the error grant buffer. For a grant from
@@ -1416,71 +1420,80 @@ the semaphore picker's taken flag at 47.5 ps and the table entries at
 42.4 ps. The request port now takes the same decode as the release
 port. Neither build was synthesized again after that change.
 
-A seventh round took the pending states and the revoke log. A synthesis
-of the unit alone on the RTL with the skip cancel and the request port
-decode confirmed the skip cancel change: the revoke log no longer starts
-at the thread ends and has 198.9 ps, from the release's thread register,
-whose 98 loads (most of them the 64 owner compares) gave it 382 ps of
-slew. The worst path of that run went from the join picker through the
-join's group gate into the pending states. Two changes followed, which
-are described under Requests:
+A seventh round took the pending states, the revoke log and the grant
+output buffer. A synthesis of the unit alone on the RTL with the skip
+cancel and the request port decode confirmed the skip cancel change: the
+revoke log no longer starts at the thread ends and has 198.9 ps, from
+the release's thread register, whose 98 loads (most of them the 64
+owner compares) gave it 382 ps of slew. The worst path of that run went
+from the join picker through the join's group gate into the pending
+states. Three changes followed:
 
 * The request and join outcomes enter a thread's next state in its last
-  multiplexer, selected by early terms only.
+  multiplexer, selected by early terms only (see Requests).
 * The owner compares of a request and of a release read two kept copies
-  of the port's thread register.
+  of the port's thread register (see Requests).
+* The grant output buffer writes its word whatever the push, and only
+  its pointers and count follow the push (see Grants).
 
-Neither change moves an event at the ports. The unit testbench on both
+None of them moves an event at the ports. The unit testbench on both
 simulators, the two formal tasks of the unit and the four mutants of the
 unit pass, and each of the 46 top-level tests run (the semaphore, parity
 and ordering tests with smoke, random, throughput, latency and
 backpressure) printed the same port digest as main. The table gives the
 worst slack of each group in the unit alone at the slow corner, before
-the round, after the first change and after both, where "over" means
-that the group left the 500 worst endpoints.
+the round and after each change, where "over" means that the group left
+the 500 worst endpoints.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 32 17 17 17 17
 
    * - Path group
      - Before
      - Outcomes last
-     - With copies
+     - Thread copies
+     - Buffer write
    * - Pending states from the join picker
      - 114.1 ps
      - 237.1 ps
      - over 178.8 ps
+     - over 283.1 ps
    * - Pending states from the table
      - 196.4 ps
      - 219.6 ps
      - 123.3 ps
+     - 221.4 ps
    * - Pending states from the thread ends
      - 148.6 ps
      - 200.8 ps
      - over 178.8 ps
+     - 164.2 ps
    * - Revoke log
      - 198.9 ps
      - 152.8 ps
      - over 178.8 ps
+     - 272.2 ps
+   * - Grant output buffer
+     - over 256.9 ps
+     - 258.2 ps
+     - -95.4 ps
+     - over 283.1 ps
    * - Grant head halves (untouched)
      - 207.8 ps
      - 123.4 ps
      - 172.8 ps
-   * - Grant output buffer (untouched)
-     - over 256.9 ps
-     - 258.2 ps
-     - -95.4 ps
+     - 113.7 ps
    * - Worst slack of the unit
      - 114.1 ps
      - 123.4 ps
      - -95.4 ps
+     - 113.7 ps
 
-The grant output buffer failed in the last run behind the table's
-parity trees, the pop check and its push enable, which drives every bit
-of the buffer's four words (nets of fan-out 113, 51 and 49). Neither
-change touched that logic, and it had 258.2 ps one run earlier, but a
-late enable on every data flop of the buffer is a structure that
-depends on how synthesis buffers it. It needs the buffer's word to be
-written whatever the push, with only the pointers behind the enable.
-Neither build was synthesized in full after this round.
+The output buffer failed in the third run behind the table's parity
+trees, the pop check and its push enable, which then drove every bit of
+the buffer's four words (nets of fan-out 113, 51 and 49), and it had
+258.2 ps one run earlier with the same logic. The grant head halves,
+fed from the semaphore picker's taken flag, moved between 113.7 ps and
+207.8 ps with no change to their logic and were not rebuilt. Neither
+build was synthesized in full after this round.
