@@ -1495,5 +1495,14 @@ trees, the pop check and its push enable, which then drove every bit of
 the buffer's four words (nets of fan-out 113, 51 and 49), and it had
 258.2 ps one run earlier with the same logic. The grant head halves,
 fed from the semaphore picker's taken flag, moved between 113.7 ps and
-207.8 ps with no change to their logic and were not rebuilt. Neither
-build was synthesized in full after this round.
+207.8 ps with no change to their logic and were not rebuilt.
+
+A full synthesis of the egress build after the round has three
+semaphore groups among the 500 worst endpoints (the last of which has
+84.6 ps): the pending states from the join picker at 65.0 ps, the
+table entries at 79.1 ps and the pending parity flags from the join
+picker at 81.2 ps. The revoke log, the output buffer and the grant head
+halves are not among them. In the previous full synthesis of this build
+the pending states had -16.5 ps and the revoke log -47.2 ps. The
+worst path of that synthesis is in the tracker, at -23.5 ps. The
+ingress build was not synthesized in full after the round.
