@@ -22,8 +22,8 @@ module adc_dsp_pool
   `include "adc_assert.svh"
 
   localparam int unsigned LEVELS = THREADS_PER_CORE;
-  localparam int unsigned GROUP = 8;
-  localparam int unsigned GROUPS = (NUM_CORES + GROUP - 1) / GROUP;
+  localparam int unsigned SPAN = 2 * NUM_CORES;
+  localparam int unsigned STAGES = $clog2(SPAN);
 
   typedef logic [NUM_CORES-1:0] core_mask_t;
   typedef logic [THREADS_PER_CORE-1:0] slot_mask_t;
@@ -159,70 +159,60 @@ module adc_dsp_pool
   end
 
   // Round-robin at every level of both cases
-  core_mask_t level_grant [2][LEVELS];
-  core_mask_t level_after [2][LEVELS];
-  logic       level_filled[2][LEVELS];
+  core_mask_t level_grant[2][LEVELS];
+  core_mask_t level_after[2][LEVELS];
 
-  // Every search gets its own group flags, marked keep. When the searches shared them,
-  // synthesis chained the group ORs of all of them into one long AND chain.
+  // Every search is a round-robin over a doubled vector: the cores after the pointer in the low
+  // half, all cores of the level in the high half, so the first set bit is the grant. Every
+  // stage of the prefix OR is marked keep, because without it synthesis turned the prefix into
+  // long OR chains.
   for (genvar taken = 0; taken < 2; taken++) begin : g_case
     for (genvar level = 0; level < int'(LEVELS); level++) begin : g_level
-      logic [1:0][GROUPS*GROUP-1:0] search;
-      (* keep *) logic [1:0][GROUPS-1:0] group_any;
-      (* keep *) logic [1:0][GROUPS-1:0] group_below;
-      (* keep *) logic [1:0] search_any;
-      logic [1:0][GROUPS*GROUP-1:0] below;
+      core_mask_t search_all;
+      core_mask_t search_after;
+      logic [SPAN-1:0] search;
+      (* keep *) logic [STAGES:0][SPAN-1:0] prefix;
+      logic low_any;
+      logic [SPAN-1:0] first;
+      core_mask_t high_after;
 
       // All cores of the level, then those after the pointer
       if (taken == 0) begin : g_kept
-        assign search[0] = (GROUPS * GROUP)'(level_q[level]);
-        assign search[1] = (GROUPS * GROUP)'(level_q[level] & after_q);
+        assign search_all   = level_q[level];
+        assign search_after = level_q[level] & after_q;
       end else begin : g_taken
-        assign search[0] = (GROUPS * GROUP)'(taken_level[level]);
-        assign search[1] = (GROUPS * GROUP)'(taken_level[level] & pick_after_copy[level]);
+        assign search_all   = taken_level[level];
+        assign search_after = taken_level[level] & pick_after_copy[level];
       end
 
-      // Group flags and the groups below each group
-      always_comb begin
-        for (int vector = 0; vector < 2; vector++) begin
-          for (int group = 0; group < int'(GROUPS); group++) begin
-            group_any[vector][group] = |search[vector][group*GROUP+:GROUP];
-          end
-          for (int group = 0; group < int'(GROUPS); group++) begin
-            group_below[vector][group] = |(group_any[vector] & ((GROUPS'(1) << group) - 1'b1));
-          end
-          search_any[vector] = |group_any[vector];
-        end
-      end
+      assign search = {search_all, search_after};
 
-      // Cores below each core
-      always_comb begin
-        for (int vector = 0; vector < 2; vector++) begin
-          for (int core = 0; core < int'(GROUPS * GROUP); core++) begin
-            below[vector][core] = group_below[vector][core/GROUP] ||
-                (|(search[vector][(core/GROUP)*GROUP+:GROUP] &
-                   ((GROUP'(1) << (core % GROUP)) - 1'b1)));
-          end
-        end
+      // Kogge-Stone prefix OR
+      assign prefix[0] = search;
+      for (genvar stage = 0; stage < int'(STAGES); stage++) begin : g_stage
+        assign prefix[stage+1] = prefix[stage] | (prefix[stage] << (2 ** stage));
       end
 
       // Grant and the cores after it
+      assign low_any = prefix[STAGES][NUM_CORES-1];
+      assign first = search & ~(prefix[STAGES] << 1);
+      assign level_grant[taken][level] = first[NUM_CORES-1:0] | first[SPAN-1:NUM_CORES];
+
       always_comb begin
-        if (search_any[1]) begin
-          level_grant[taken][level] = core_mask_t'(search[1] & ~below[1]);
-          level_after[taken][level] = core_mask_t'(below[1]);
-        end else begin
-          level_grant[taken][level] = core_mask_t'(search[0] & ~below[0]);
-          level_after[taken][level] = core_mask_t'(below[0]);
+        for (int core = 0; core < int'(NUM_CORES); core++) begin
+          high_after[core] = prefix[STAGES][NUM_CORES+core-1] && !low_any;
         end
       end
 
-      assign level_filled[taken][level] = search_any[0];
+      assign level_after[taken][level] = core_mask_t'(prefix[STAGES][NUM_CORES-1:0] << 1) |
+          high_after;
+
+      `ADC_ASSERT(GrantOneHot, $onehot0(level_grant[taken][level]))
     end
   end
 
-  // Non-empty levels, registered for the kept case. The taken case takes its own from the
-  // group flags above.
+  // Non-empty levels, registered for the kept case. The taken case reduces its levels directly,
+  // which is shallower than waiting for the top bit of the prefix.
   logic [LEVELS-1:0] filled_d;
   logic [LEVELS-1:0] filled_q;
   logic [  LEVELS:0] kept_filled;
@@ -246,7 +236,7 @@ module adc_dsp_pool
     kept_filled  = {1'b0, filled_q};
     taken_filled = '0;
     for (int index = 0; index < int'(LEVELS); index++) begin
-      taken_filled[index] = level_filled[1][index];
+      taken_filled[index] = |taken_level[index];
     end
   end
 
