@@ -201,17 +201,27 @@ that result is the round-robin among the cores with the most eligible
 threads, and the search does not wait for the reductions that find the
 top level.
 
-The round-robin finds the cores below each core from groups of eight:
-a flag per group that any of its cores is set, the groups below each
-group, and the cores below within the group. Each of the sixteen
-searches (four levels, two choices, all cores and the cores after the
-pointer) has its own group flags, which synthesis must keep, so it
-cannot share them between searches and build one long chain across
-all of them. Which levels are non-empty is registered
-for the "kept" choice, so its level select comes from flip-flops. The
-"taken" choice takes it from its own group flags. The offered core and
-the cores after it are copied once per level, and the "taken" choice
-at level k reads copy k, which keeps the fan-out of each register low.
+Each round-robin search works on a vector of twice the core count: the
+cores of the level that lie after the pointer in the low half, and all
+cores of the level in the high half. The first set bit of this vector is
+the grant, so no flag has to choose between the two halves. For example,
+with cores 3 and 9 at the level and the pointer after core 5, the low
+half holds core 9 and the high half cores 3 and 9, and the grant is
+core 9. With the pointer after core 9 the low half is empty and the
+grant is core 3. The first set bit comes from a prefix OR over the
+vector, built as seven stages of two-input ORs (a Kogge-Stone prefix for
+128 bits). Each stage is marked to be kept, so synthesis can neither
+fold it into a chain nor share it between the eight searches (four
+levels, two choices). The cores after the grant are the prefix of the
+low half, or the prefix of the high half when the low half is empty.
+The prefix bit at the top of the low half tells which one applies.
+
+Which levels are non-empty is registered for the "kept" choice, so its
+level select comes from flip-flops. The "taken" choice reduces each of
+its levels directly, which is shallower than the last bit of the
+prefix. The offered core and the cores after it are copied once per
+level, and the "taken" choice at level k reads copy k, which keeps the
+fan-out of each register low.
 
 Issued dispatches wait in an eight-entry buffer until the tracker has
 linked them and the dispatch bus has taken them. The next sequence
