@@ -41,25 +41,22 @@ Missed targets
        small RTL changes elsewhere, so a margin of a few tens of
        picoseconds is not stable. No path was fixed by relaxing the
        clock.
-   * - The dispatcher's pool misses 2.08 ns at the slow corner by
-       93.0 ps in the egress build and by 131.2 ps in the ingress
-       build.
-     - The next offer is searched in one cycle from registers: a
-       round-robin over 64 cores at each of the four levels, with the
-       offered core left out for the case that it is taken. The
-       endpoints are ``u_dsp.u_pool.pick_core_q``, ``pick_after_q``
-       and their per-level copies (82 below zero in egress, 50 in
-       ingress), and every failing path starts at ``level_q`` or
-       ``after_q``. Each search now has its own group flags, so no
-       chain runs across searches, but within one search synthesis
-       still builds the groups below each group as a chain of about six
-       ORs, and the within-group prefix of the cores after the grant as
-       a chain of up to seven. The flag that the cores after the
-       pointer are empty then selects 128 bits with two cells of
-       fan-out 72 and 39. The unit alone passes with +207.3 ps. A
-       registered summary of the cores after the pointer at each level
-       would remove the select, but it depends on the offer of the
-       same cycle, so that structure is not yet found.
+   * - The dispatcher's pool is not yet measured in the egress build
+       since its round-robin was rebuilt. Before, it missed 2.08 ns at
+       the slow corner by 93.0 ps in egress and by 131.2 ps in ingress.
+     - Each level search is now a round-robin over a doubled vector
+       with a kept seven-stage prefix OR, and the "taken" choice
+       reduces its levels directly instead of waiting for the prefix.
+       In the ingress build no endpoint of the dispatcher is among the
+       500 worst at the slow corner, which end at +117.2 ps, so every
+       path of the pool has at least that margin (the worst path of the
+       build is in the tracker, at -37.4 ps). In the unit synthesis the
+       pool's paths between registers are not among the 500 worst
+       either, which end at +673.7 ps, and its
+       worst path runs from the unit's ports through the pool update
+       to the registered non-empty levels (``filled_q``, +262.1 ps).
+       The pool's logic is the same in both builds, so the egress build
+       is expected to pass as well, but this has not been run.
 
 Failing tests
 -------------
