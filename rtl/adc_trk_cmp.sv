@@ -50,6 +50,8 @@ module adc_trk_cmp
   domain_t                        domain_q;
   logic                           match_q;
   logic        [PORT_THREADS-1:0] hit_q;
+  logic        [PORT_THREADS-1:0] hit_raw_q;
+  logic                           take_q;
 
   assign ready_o = accept_i;
 
@@ -57,12 +59,16 @@ module adc_trk_cmp
   // The link in L2 is the only writer of a stamp, and C1 sees its write, so the compare takes
   // the link's stamp when it writes this thread. Every thread compares its own stamp with the
   // port and ANDs its own decode, because a read of the table through the port's thread and
-  // a single result fanned out to the port's threads do not fit behind the input delay.
+  // a single result fanned out to the port's threads do not fit behind the input delay. The
+  // compares are kept, since synthesis otherwise folds them back into one compare behind a
+  // read of the table, and the handshake is registered apart from the hit vector, so that it
+  // fans out from a flop.
   logic                    on_port;
   logic                    take;
   logic                    link_equal;
   logic [PORT_THREADS-1:0] port_decode;
   logic [PORT_THREADS-1:0] link_decode;
+  (* keep *)
   logic [PORT_THREADS-1:0] stamp_equal_d;
   logic [PORT_THREADS-1:0] hit_d;
 
@@ -76,27 +82,31 @@ module adc_trk_cmp
       link_decode[j] = link_i.valid && (link_i.thread == THREAD_W'(BASE + j));
       stamp_equal_d[j] = link_decode[j] ? link_equal :
           (table_i[BASE+j].stamp == data_i.seq[STAMP_W-1:0]);
-      hit_d[j] = take && port_decode[j] && stamp_equal_d[j];
+      hit_d[j] = port_decode[j] && stamp_equal_d[j];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q  <= 1'b0;
-      data_q   <= '0;
+      valid_q <= 1'b0;
+      data_q <= '0;
       domain_q <= '0;
-      match_q  <= 1'b0;
-      hit_q    <= '0;
+      match_q <= 1'b0;
+      take_q <= 1'b0;
+      hit_raw_q <= '0;
     end else begin
       valid_q <= valid_i && ready_o;
-      match_q <= hit_d != '0;
-      hit_q   <= hit_d;
+      match_q <= take && (hit_d != '0);
+      take_q <= take;
+      hit_raw_q <= hit_d;
       if (valid_i && ready_o) begin
         data_q   <= data_i;
         domain_q <= table_i[data_i.thread].domain;
       end
     end
   end
+
+  assign hit_q = hit_raw_q & {PORT_THREADS{take_q}};
 
   // Classification
   // The thread's state is read through the one-hot hit vector, so that each entry decides
