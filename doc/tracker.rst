@@ -401,7 +401,11 @@ port compares its own stamp with the completion's and ANDs the result
 with its own bit of the decoded thread, and the match flag is the OR of
 the hit bits. Reading the entry's stamp through the port's thread and
 fanning a single match out to all 128 bits did not fit behind the input
-delay of the port. In C1 the state is
+delay of the port. The per-thread compares are kept as they are
+written, because synthesis otherwise folds them back into one compare
+behind a read of the table. The register holds the decode and compare
+alone, and a flop of the handshake beside it gates the vector in C1, so
+the handshake fans out from a flop. In C1 the state is
 then read through that vector, so each entry finds out with one gate
 whether it is accepted or late, and the accept of the port is an OR of
 these bits. We do this because a decoder of the binary thread and a
