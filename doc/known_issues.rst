@@ -14,49 +14,50 @@ Missed targets
 
    * - Issue
      - Reason
-   * - The egress build misses 2.08 ns at the slow corner by 108.7 ps.
-     - ``make synth`` on the current RTL meets setup and hold at both
-       corners in the ingress build (slow corner +31.4 ps) and setup at
-       the fast corner and hold in the egress build. In egress, two
-       path groups fail at the slow corner. The semaphore grant stage's
-       registered grant head drives the table's pop of the granted
-       entry (``u_sem.u_table.entry_q``, 24 endpoints, -108.7 ps): the
-       head register has a fan-out of 30, and synthesis built nets of
-       fan-out 143 and 140 behind it. This path had three rounds (the
-       grant stage's one-hot semaphore, the queue heads carried up the
-       grant picker, the previous cycle's parity result in the pick),
-       and its logic is unchanged since the two previous syntheses, in
-       which it passed (the worst egress endpoint was +22.8 ps and
-       -14.9 ps elsewhere). The second is a register counter's
-       increment after the APB access register (``u_regs.count_q``, one
-       endpoint, -22.1 ps), which synthesis built as a ripple carry. It
-       had two rounds (write selects decoded in the setup phase, then
-       the write direction captured there) and passed in the two
-       previous syntheses. The paths of the last rounds pass: the
-       record RAM's read through the release commit into the thread
-       table at +91.5 ps (it was -8.8 ps in ingress), and the semaphore
-       unlink, the semaphore log's error slot and the domain table's
-       write address are not among the 500 worst endpoints of either
-       build. Syntheses move single path groups by 100 ps and more after
-       small RTL changes elsewhere, so a margin of a few tens of
-       picoseconds is not stable. No path was fixed by relaxing the
-       clock.
-   * - The dispatcher's pool is not yet measured in the egress build
-       since its round-robin was rebuilt. Before, it missed 2.08 ns at
-       the slow corner by 93.0 ps in egress and by 131.2 ps in ingress.
-     - Each level search is now a round-robin over a doubled vector
-       with a kept seven-stage prefix OR, and the "taken" choice
-       reduces its levels directly instead of waiting for the prefix.
-       In the ingress build no endpoint of the dispatcher is among the
-       500 worst at the slow corner, which end at +117.2 ps, so every
-       path of the pool has at least that margin (the worst path of the
-       build is in the tracker, at -37.4 ps). In the unit synthesis the
-       pool's paths between registers are not among the 500 worst
-       either, which end at +673.7 ps, and its
-       worst path runs from the unit's ports through the pool update
-       to the registered non-empty levels (``filled_q``, +262.1 ps).
-       The pool's logic is the same in both builds, so the egress build
-       is expected to pass as well, but this has not been run.
+   * - Both builds miss 2.08 ns at the slow corner under the complete
+       constraint file: ingress by 110.7 ps, egress by 40.1 ps.
+     - ``make synth`` on the current RTL, with ``syn/adc.sdc`` now
+       holding a setup uncertainty of 50 ps, a hold uncertainty of
+       10 ps, a driving cell on every data input and a load on every
+       output. Setup at the fast corner passes (+856.1 ps ingress,
+       +816.3 ps egress). Hold before layout is -2.9 ps (ingress) and
+       -3.7 ps (egress), on flop-to-macro write data paths that the
+       layout repairs, see ``tools/README.rst``. The failing groups are
+       the release engine's candidate pick (``u_trk.u_rel.u_cand``
+       ``pick_above_q`` and ``pick_q`` from ``direct_q``, -108.7 ps
+       and -42.6 ps, 151 endpoints, ingress; ``pick_q`` from
+       ``chain_q``, -40.1 ps, 37 endpoints, egress), where the
+       candidate register drives nets of fan-out 103, 69 and 46; and
+       the semaphore unit's per-thread state from the table
+       (``u_sem.pend_q`` and ``pend_parity_q`` from
+       ``u_sem.u_table.entry_q``, -110.7 ps and -55.2 ps, 349
+       endpoints, ingress), where the entry's parity tree and a group
+       gate of fan-out 63 sit before the update. In the same run the
+       egress build has that semaphore group at +18.4 ps, and no other
+       group of either build is within 50 ps of the clock (the 500th
+       endpoint has +75.1 ps in ingress and +160.8 ps in egress). The
+       candidate pick had rounds in earlier versions (one-hot
+       candidate copies, registered successors, the mask pick in groups
+       of 16) and none in the last. The semaphore group got worse in
+       the full ingress build over the last two rounds of the unit:
+       +53.8 ps in a synthesis without them, -31.1 ps after the first
+       (thread state read through the decoded port thread) and
+       -110.7 ps after the second (next-state choice from early terms
+       with the group gates at the last mux, kept copies of the port's
+       thread for the owner compares), while the unit alone passes at
+       +221.4 ps. The paths of the last rounds are out of the
+       500 worst endpoints of both builds: the completion intake from
+       the ports (was -221.9 ps), the domain table's L1 stage into the
+       macros (-75.3 ps), the dispatch sequence number (-78.3 ps), the
+       dispatcher's pool (-136.4 ps), the enqueue output from the port's
+       ready and from the re-tag hold (-125.5 ps), the register
+       counters (-26.5 ps), the watchdog's expiry pick (-9.9 ps), and
+       the semaphore pop, release and request checks and revoke log
+       (-134.3 ps). Syntheses move single path groups by 100 ps and
+       more after changes elsewhere: the completion intake went from
+       +151.8 ps to -37.4 ps between two runs with the same logic,
+       until its per-thread compares were kept apart. No path was
+       fixed by relaxing the clock, the constraints or the script.
 
 Failing tests
 -------------
@@ -390,3 +391,21 @@ Verification not yet done
        that the SS library lacks. The conditioned A-to-Y arcs are still
        timed at both corners, so a path through such a cell is not
        lost, but its fast-corner delay comes from those arcs only.
+   * - ``adc_sem.sv`` holds 604 lines of logic, past the guideline of
+       600.
+     - The timing rounds of the semaphore unit added the decoded port
+       thread, the kept copies of it for the owner compares and the
+       early next-state choice to the unit's top module (``make
+       lines``). The thread-state update is the part that would move to
+       a module of its own, as the join did before.
+   * - Kept nets and registers carry structure that synthesis would
+       otherwise undo.
+     - The completion intake's per-thread stamp compares, the pool's
+       prefix stages and group flags, and the copies of the re-tag hold
+       domain, the offered core and the semaphore port's thread are
+       marked so that synthesis neither merges nor refolds them. Without
+       the marks the completion intake moved from +151.8 ps to -37.4 ps
+       between two syntheses of the same logic. A synthesis that
+       ignores the marks would give back the old paths. The last rounds
+       together grew the full design from about 435,000 to 458,000
+       cells, kept logic included.
