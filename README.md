@@ -78,10 +78,11 @@ in every configuration (`sw/adc_regs.h`, interface document, section Registers).
 
 Each figure below was measured by the make target named beside it, on the team simulator with
 the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`, on the current RTL. The last
-changes only restructured logic within its cycles (the release commit's table updates, the
-domain table's write port, the semaphore unlink and log, and module splits), and every one of the
-132 top-level tests of `make test` prints the same digest of all output ports in every cycle
-(`dv/tb/compare_digests.py`) before and after them.
+changes rebuilt logic within its cycles for timing (completion intake, domain table, dispatcher
+pool and sequence number, enqueue output, re-tag hold, semaphore pop, checks and thread state,
+register counters, watchdog pick). Every one of the 148 top-level tests of `make test` prints
+the same digest of all output ports in every cycle (`dv/tb/compare_digests.py`) on the current
+RTL as on the RTL before these changes, with the same testbench.
 
 | Target | Required | Measured | Make target (test) |
 |---|---|---|---|
@@ -89,58 +90,58 @@ domain table's write port, the semaphore unlink and log, and module splits), and
 | Same with 10% re-tags and 10% drops (egress build) | reported | 0.9934 | `make test` (throughput_retag) |
 | Enqueue latency after the last predecessor's completion | at most 4 cycles | 3 (maximum; also 3 in the reduced configuration) | `make test` (latency) |
 | Successors released after a watchdog expiry | within 16 cycles | 13 (maximum) | `make test` (expiry_latency) |
-| Order violations, losses and duplicates | zero over one million packets | zero over 1,000,000 packets in each build (1,668,855 records egress, 1,000,000 ingress) | `make test-long` (long) |
+| Order violations, losses and duplicates | zero over one million packets | @LONG@ | `make test-long` (long) |
 
 `make test` runs the same long test with 20,000 packets. `make test-long` is not part of CI.
 
 Synthesis and timing of the full-size design, from `make synth` (slow corner RVT SS, fast corner
-FF, 2.08 ns), on the current RTL:
+FF, 2.08 ns), on the current RTL, under the complete constraint file `syn/adc.sdc`: a setup
+uncertainty of 50 ps and a hold uncertainty of 10 ps on top of the 5% late derate of synthesis,
+a driving cell on every data input and a load on every output, each with its reason in the file.
 
-| Build | Setup, slow corner | Setup, fast corner | Hold, fast corner | Cells | Flops | Macros | Area |
+| Build | Setup, slow corner | Setup, fast corner | Hold, fast corner (before layout) | Cells | Flops | Macros | Area |
 |---|---|---|---|---|---|---|---|
-| ingress | +31.4 ps | +819.7 ps | +7.4 ps | 430,044 | 60,379 | 14 | 66,470 um2 |
-| egress | -108.7 ps | +815.8 ps | +7.1 ps | 433,123 | 61,226 | 16 | 67,521 um2 |
+| ingress | -110.7 ps | +856.1 ps | -2.9 ps | 457,901 | 61,275 | 14 | 69,171 um2 |
+| egress | -40.1 ps | +816.3 ps | -3.7 ps | 458,799 | 62,128 | 16 | 70,189 um2 |
 
-The ingress build meets the clock at both corners, with the record RAM's path through the release
-commit into the thread table now at +91.5 ps (it was -8.8 ps). In the egress build the paths that
-failed in the synthesis before the last changes (the semaphore log's error slot and the domain
-table's write address) are no longer among the 500 worst endpoints (the 500th has +65 ps), but
-the build misses the slow corner by 108.7 ps on the semaphore grant head into the semaphore table
-(24 endpoints) and by 22.1 ps on a register counter's increment after the APB access register
-(one endpoint). The logic of the first path is the same as in the previous two syntheses, where
-it passed: a single `make synth` moves path groups by 100 ps and more after changes elsewhere in
-the design. Both are listed with the rounds they had in `doc/known_issues.rst`.
+Neither build meets the clock at the slow corner. The failing groups are the release engine's
+candidate pick (both builds) and the semaphore unit's per-thread state from its table (ingress).
+Every path that failed under the new constraints before the last changes is now outside the 500
+worst endpoints of both builds (the worst was the completion intake from the ports at -221.9 ps).
+Hold before layout misses by a few picoseconds on flop-to-macro write data, which synthesis does
+not repair and the layout does (`tools/README.rst`). The groups, their rounds and the groups
+within 50 ps of the clock are listed in `doc/known_issues.rst`.
 
 ## Verification results
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` (188 passed, and the two runs of `apb_setup_hold` fail as listed) | `make test` |
-| Line and branch coverage, Verilator | ingress 99.1% of lines, 97.3% of branches; egress 99.4% of lines, 98.3% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason; 108 runs pass; 33 minutes at `JOBS=4` in a CI run beside other jobs, most of it the compile of the register tests' image | `make coverage` |
-| Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 12 of 12 tasks pass: tracker order and loss to 11 steps, turn to 10, re-tag hold to 14, head progress to 21 in one domain and to 30 in four domains at the stated bound, expiry bound to 29, three reachability covers to 14 and 15; semaphore ownership to 11, cover to 12 (slowest task 218 s, in a CI run with `JOBS=8`) | `make formal` |
-| Planted faults | 30 rows: 27 killed, 2 proved equivalent with eqy (m10, m34), 1 waived (m02) | `make mutants` |
+| Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` (204 passed, and the two runs of `apb_setup_hold` fail as listed); 148 top-level runs | `make test` |
+| Line and branch coverage, Verilator | @COV@ | `make coverage` |
+| Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 16 of 16 tasks pass. In the full environment (both completion ports, register release) at 2 cores of 2 threads: order to 14 steps, loss to 15, turn to 14, past the first thread that is released, returned to the pool and dispatched again (cover in step 12, linked again in step 15); at 16 threads order and loss to 11, turn to 10. Narrowed environment: re-tag hold to 14, head progress to 21 in one domain and 30 in four, expiry bound to 29; four reachability covers. Semaphore ownership to 11 with a grant to a thread's next packet covered in step 8, cover to 12. Slowest task 329 s in a CI run with `JOBS=8` beside other jobs | `make formal` |
+| Planted faults | 29 rows: 26 killed, 2 proved equivalent with eqy (m10, m34), 1 waived (m02) | `make mutants` |
 | Ordering protocol models | message model: 3,882,889 states, no error, 173 s; pipeline model with the retry: 3,757,722 states, no error, 397 s (limit 1,200 s), on a shared machine (see `formal/murphi/README.rst`); the tracker's pipeline has not changed since | `make model` |
-| Lines of logic (neither blank nor comments) | RTL 7,873 in 37 files (largest `adc_trk_rel.sv` 546, `adc_trk.sv` 537, `adc_sem.sv` 526); top-level testbench 8,206; unit testbenches 7,929; formal harnesses 726; Murphi models 1,858; scripts 1,273 | `make lines` |
+| Lines of logic (neither blank nor comments) | RTL 8,229 in 37 files (largest `adc_sem.sv` 604, `adc_trk_rel.sv` 546, `adc_trk.sv` 537); top-level testbench 9,414; unit testbenches 7,960; formal harnesses 759; Murphi models 1,858; scripts 1,278 | `make lines` |
 
 ## Layout
 
-The full design is about 430,000 cells, well past the 40,000 cells at which the layout runs
+The full design is about 458,000 cells, well past the 40,000 cells at which the layout runs
 whole, so `make pnr` lays out the reduced configuration of `rtl/adc_reduced.f` (8 cores of 4
-threads, 256 domains, 8 semaphores) for each build. It still holds about 95,000 (ingress) and
-103,000 (egress) cells after synthesis. None of its arrays is past 4,096 bits, so the RAM
+threads, 256 domains, 8 semaphores) for each build. It still holds about 97,000 (ingress) and
+107,000 (egress) cells after synthesis. None of its arrays is past 4,096 bits, so the RAM
 wrapper keeps them all in flops and the layout places no memory macro. The layout runs the
 stock OpenROAD flow scripts on ASAP7 from one configuration, `pnr/config.mk`, with the
-synthesis constraints `syn/adc.sdc` (2.08 ns, separate minimum and maximum delays on every data
-port), and is timed after extraction at the slow (WC, RVT SS) and fast (BC, RVT FF) corners.
+synthesis constraints `syn/adc.sdc` as they are, and is timed after extraction at the slow (WC,
+RVT SS) and fast (BC, RVT FF) corners.
 
-Results of the layout on the current RTL, run as `make pnr-BUILD` and printed by
+Results of the layout on the current RTL and constraints, run as `make pnr-BUILD` and printed by
 `pnr/figures.py`. Cells and area are counted after layout, without tap and fill cells, and
 slack is in ps.
 
 | Build | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|---|---|
-| ingress | 112,933 | 15,749 um2 | 56.3% | +177.3 | +66.0 | +843.9 | +28.4 | 0 | 0 |
-| egress | 121,968 | 17,467 um2 | 56.1% | +57.3 | +63.0 | +810.1 | +25.5 | 0 | 0 |
+| ingress | 115,197 | 16,119 um2 | 56.4% | +227.5 | +49.6 | +857.0 | +12.6 | 0 | 0 |
+| egress | 127,900 | 18,086 um2 | 56.5% | +215.4 | +46.6 | +859.8 | +13.9 | 0 | 0 |
 
 The routed netlist of each build is proved equal to its RTL by `make lec-BUILD` (part of `make
 pnr`), on the current RTL, in two checks that chain. The routed netlist is first proved equal to
@@ -148,14 +149,12 @@ the synthesized one with every register paired, and the synthesized netlist is t
 against the RTL with the stage records of synthesis as hints. The second check lets registers
 differ from the RTL's, because synthesis drops constant bits and merges copies, and it replaces
 the checker's guard against pulses on clocks and clears by a proof that the netlist's clocks and
-clears are plain. Both checks of both builds ended with exit code 0, in about half a minute and
-four and a half minutes per build beside other jobs. What the chained claim leaves out is listed
-in `doc/known_issues.rst`, and `tools/README.rst` has the details.
+clears are plain. Both checks of both builds ended with exit code 0, with the layouts of the table above. What the chained claim leaves out is listed in `doc/known_issues.rst`,
+and `tools/README.rst` has the details.
 
 `make gate` passes for both builds on the current RTL. Started from X, the synthesized reduced
 netlist leaves reset with all 13 control outputs known in each of the 1,001 cycles checked, and
-it passes the `smoke` test against the reference model (64 records in each build). `make pnr` and
-`make gate` are not part of CI.
+it passes the `smoke` test against the reference model (64 records in each build). `make pnr` and `make gate` are not part of CI.
 
 ## Running
 
@@ -181,9 +180,12 @@ header check, `make formal` and `make coverage`, and closes with the test tally.
 
 ## Not yet there
 
-This is not release 1.0, because the egress build misses 2.08 ns at the slow corner. See
-`doc/known_issues.rst` for the list with reasons. In short: the egress build misses the clock by
-108.7 ps on two paths that had two or more rounds each and passed in the syntheses before, the
-layout covers the reduced configuration only, the routed netlists are proved equal to the RTL in
-two chained checks whose second claim is weaker than a register-by-register proof, and the formal
-proofs are bounded and their deep tasks run with narrowed inputs.
+This is not release 1.0, because neither build meets 2.08 ns at the slow corner under the
+complete constraint file (ingress -110.7 ps, egress -40.1 ps). See `doc/known_issues.rst` for
+the list with reasons. In short: the release engine's candidate pick and the semaphore unit's
+per-thread state miss the clock, single syntheses move path groups by 100 ps and more after
+changes elsewhere, the layout covers the reduced configuration only, the routed netlists are
+proved equal to the RTL in two chained checks whose second claim is weaker than a
+register-by-register proof, the formal proofs are bounded and their deep tasks run with narrowed
+inputs, and a finished head held by insertions into its domain, or a re-tag head that loses the
+inserter, has no stated bound yet.
