@@ -90,7 +90,7 @@ RTL as on the RTL before these changes, with the same testbench.
 | Same with 10% re-tags and 10% drops (egress build) | reported | 0.9934 | `make test` (throughput_retag) |
 | Enqueue latency after the last predecessor's completion | at most 4 cycles | 3 (maximum; also 3 in the reduced configuration) | `make test` (latency) |
 | Successors released after a watchdog expiry | within 16 cycles | 13 (maximum) | `make test` (expiry_latency) |
-| Order violations, losses and duplicates | zero over one million packets | @LONG@ | `make test-long` (long) |
+| Order violations, losses and duplicates | zero over one million packets | zero over 1,000,000 packets in each build (1,668,855 records egress, 1,000,000 ingress) | `make test-long` (long) |
 
 `make test` runs the same long test with 20,000 packets. `make test-long` is not part of CI.
 
@@ -117,8 +117,8 @@ within 50 ps of the clock are listed in `doc/known_issues.rst`.
 | Check | Result | Make target |
 |---|---|---|
 | Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` (204 passed, and the two runs of `apb_setup_hold` fail as listed); 148 top-level runs | `make test` |
-| Line and branch coverage, Verilator | @COV@ | `make coverage` |
-| Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 16 of 16 tasks pass. In the full environment (both completion ports, register release) at 2 cores of 2 threads: order to 14 steps, loss to 15, turn to 14, past the first thread that is released, returned to the pool and dispatched again (cover in step 12, linked again in step 15); at 16 threads order and loss to 11, turn to 10. Narrowed environment: re-tag hold to 14, head progress to 21 in one domain and 30 in four, expiry bound to 29; four reachability covers. Semaphore ownership to 11 with a grant to a thread's next packet covered in step 8, cover to 12. Slowest task 329 s in a CI run with `JOBS=8` beside other jobs | `make formal` |
+| Line and branch coverage, Verilator | ingress 99.2% of lines, 97.6% of branches; egress 99.6% of lines, 98.3% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason; 120 runs pass | `make coverage` |
+| Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 16 of 16 tasks pass. In the full environment (both completion ports, register release) at 2 cores of 2 threads: order to 14 steps, loss to 15, turn to 14, past the first thread that is released, returned to the pool and dispatched again (cover in step 12, linked again in step 15); at 16 threads order and loss to 11, turn to 10. Narrowed environment: re-tag hold to 14, head progress to 21 in one domain and 30 in four, expiry bound to 29; four reachability covers. Semaphore ownership to 11 with a grant to a thread's next packet covered in step 8, cover to 12. Slowest task 159 s in a CI run with `JOBS=8` | `make formal` |
 | Planted faults | 29 rows: 26 killed, 2 proved equivalent with eqy (m10, m34), 1 waived (m02) | `make mutants` |
 | Ordering protocol models | message model: 3,882,889 states, no error, 173 s; pipeline model with the retry: 3,757,722 states, no error, 397 s (limit 1,200 s), on a shared machine (see `formal/murphi/README.rst`); the tracker's pipeline has not changed since | `make model` |
 | Lines of logic (neither blank nor comments) | RTL 8,229 in 37 files (largest `adc_sem.sv` 604, `adc_trk_rel.sv` 546, `adc_trk.sv` 537); top-level testbench 9,414; unit testbenches 7,960; formal harnesses 759; Murphi models 1,858; scripts 1,278 | `make lines` |
