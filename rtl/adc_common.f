@@ -26,6 +26,7 @@ adc_sem_unlink.sv
 adc_sem_grant.sv
 adc_sem_log.sv
 adc_sem_join.sv
+adc_sem_state.sv
 adc_sem.sv
 adc_err_wdog.sv
 adc_err_log.sv

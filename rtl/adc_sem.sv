@@ -142,7 +142,6 @@ module adc_sem
   // The thread and semaphore of a message are also kept one-hot, so that the checks and the
   // per-thread updates read them without a decoder behind the register.
   thread_mask_t                req_hot_q;
-  logic         [  GROUPS-1:0] req_group_q;
   logic         [NUM_SEMS-1:0] req_sem_hot_q;
   thread_mask_t                rel_hot_q;
   logic         [NUM_SEMS-1:0] rel_sem_hot_q;
@@ -165,7 +164,6 @@ module adc_sem
       req_owner_low_q  <= sem_req_data_i.thread;
       req_owner_high_q <= sem_req_data_i.thread;
       req_hot_q        <= req_hot_in;
-      req_group_q      <= GROUPS'(1) << (sem_req_data_i.thread >> GROUP_SHIFT);
       req_sem_hot_q    <= NUM_SEMS'(1) << sem_req_data_i.sem;
       req_match_q      <= req_match_in;
       req_turn_q       <= req_turn_in;
@@ -196,15 +194,11 @@ module adc_sem
     end
   end
 
-  // Per-thread state and the semaphore table
-  pend_e                       pend_q            [NUM_THREADS];
-  pend_e                       pend_d            [NUM_THREADS];
-  sem_t                        pend_sem_q        [NUM_THREADS];
-  sem_t                        pend_sem_d        [NUM_THREADS];
-  thread_mask_t                pend_parity_q;
-  thread_mask_t                pend_parity_d;
-  thread_mask_t                skipped_q;
-  thread_mask_t                skipped_d;
+  // Per-thread state, read with the last cycle's outcomes applied, and the semaphore table
+  pend_e                       pend              [NUM_THREADS];
+  sem_t                        pend_sem          [NUM_THREADS];
+  thread_mask_t                pend_parity;
+  thread_mask_t                skipped;
 
   logic         [NUM_SEMS-1:0] owned;
   thread_t                     owner             [   NUM_SEMS];
@@ -281,10 +275,10 @@ module adc_sem
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      ready[t]     = pend_q[t] == PEND_READY;
-      queued[t]    = pend_q[t] == PEND_QUEUED;
-      owed[t]      = pend_q[t] == PEND_OWED;
-      pending[t]   = pend_q[t] != PEND_NONE;
+      ready[t]     = pend[t] == PEND_READY;
+      queued[t]    = pend[t] == PEND_QUEUED;
+      owed[t]      = pend[t] == PEND_OWED;
+      pending[t]   = pend[t] != PEND_NONE;
       appending[t] = append_valid && (append_thread == thread_t'(t));
     end
   end
@@ -329,8 +323,8 @@ module adc_sem
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       skip_here[t] = rel_valid_q && rel_hot_q[t] && rel_match_q && !ending[t]
-          && (rel_op_q == SEM_SKIP) && !rel_passed_q && !skipped_q[t];
-      cancel_here[t] = skip_here[t] && ((pend_q[t] == PEND_WAIT) || (pend_q[t] == PEND_READY));
+          && (rel_op_q == SEM_SKIP) && !rel_passed_q && !skipped[t];
+      cancel_here[t] = skip_here[t] && ((pend[t] == PEND_WAIT) || (pend[t] == PEND_READY));
     end
   end
 
@@ -341,7 +335,7 @@ module adc_sem
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      skip_waiting[t] = !skipped_q[t] && ((pend_q[t] == PEND_WAIT) || (pend_q[t] == PEND_READY));
+      skip_waiting[t] = !skipped[t] && ((pend[t] == PEND_WAIT) || (pend[t] == PEND_READY));
     end
   end
 
@@ -380,8 +374,8 @@ module adc_sem
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       req_free[t] = req_valid_q && req_hot_q[t] && req_match_q && !ending[t]
-          && (pend_q[t] == PEND_NONE)
-          && !(req_ordered && (req_passed_q || skipped_q[t] || skip_here[t]));
+          && (pend[t] == PEND_NONE)
+          && !(req_ordered && (req_passed_q || skipped[t] || skip_here[t]));
     end
     for (int s = 0; s < NUM_SEMS; s++) begin
       req_owner_is[s] = owned[s]
@@ -401,7 +395,7 @@ module adc_sem
   assign req_reject = req_valid_q && !req_ok;
 
   always_comb begin
-    reject_entry.behind = req_match && pending[req_thread] && (pend_sem_q[req_thread] == req_sem);
+    reject_entry.behind = req_match && pending[req_thread] && (pend_sem[req_thread] == req_sem);
     reject_entry.grant.status = req_match ? GNT_ERR_REQUEST : GNT_ERR_THREAD;
     reject_entry.grant.sem = req_sem;
     reject_entry.grant.seq = req_q.seq;
@@ -409,16 +403,15 @@ module adc_sem
   end
 
   // Join of waiting requests whose turn has come, and the append to the table
-  thread_mask_t              join_here;
-  logic                      join_fail;
-  logic         [GROUPS-1:0] join_group;
+  thread_mask_t join_here;
+  logic         join_fail;
 
   adc_sem_join u_join (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .ready_i           (ready),
       .linked_i          (linked),
-      .pend_sem_i        (pend_sem_q),
+      .pend_sem_i        (pend_sem),
       .ending_i          (ending),
       .cancel_i          (cancel_here),
       .parity_fail_i     (parity_fail),
@@ -428,7 +421,6 @@ module adc_sem
       .req_sem_i         (req_sem),
       .join_here_o       (join_here),
       .join_fail_o       (join_fail),
-      .join_group_o      (join_group),
       .join_lost_o       (join_lost),
       .append_valid_o    (append_valid),
       .append_thread_o   (append_thread),
@@ -458,15 +450,6 @@ module adc_sem
       .unlink_sem_hot_o   (unlink_sem_hot)
   );
 
-  // Waiters of an entry that is reset after a parity failure
-  thread_mask_t parity_hit;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      parity_hit[t] = cleared[t] && (pend_q[t] == PEND_QUEUED);
-    end
-  end
-
   // Grant stages
   logic    [NUM_SEMS-1:0] revoke_pend;
   logic                   grant_live;
@@ -489,8 +472,8 @@ module adc_sem
       .queued_i       (queued),
       .owed_i         (owed),
       .pending_i      (pending),
-      .pend_parity_i  (pend_parity_q),
-      .pend_sem_i     (pend_sem_q),
+      .pend_parity_i  (pend_parity),
+      .pend_sem_i     (pend_sem),
       .end_i          (end_q),
       .ending_i       (ending),
       .seq_write_i    (req_ok),
@@ -519,131 +502,35 @@ module adc_sem
       .grant_count_o  (grant_count_o)
   );
 
-  // Per-thread next state. A thread's update depends on its own state and its one-hot select
-  // bits. The table reaches it only through the semaphore checks of the request and the join,
-  // which come last.
-  thread_mask_t grant_here;
-  thread_mask_t owed_here;
-  thread_mask_t append_fail_here;
-
-  // The semaphore checks of the request and the join's outcome are late, so each reaches the
-  // threads through one gate per group of threads, which keeps every late net to one group.
-  logic [GROUPS-1:0] req_fail_to;
-  logic [GROUPS-1:0] req_held_to;
-  logic [GROUPS-1:0] join_fail_to;
-  logic [GROUPS-1:0] join_lost_to;
-
-  assign req_fail_to  = req_sem_fail ? req_group_q : '0;
-  assign req_held_to  = req_sem_held ? req_group_q : '0;
-  assign join_fail_to = join_fail ? join_group : '0;
-  assign join_lost_to = req_append ? join_group : '0;
-
-  // The request and join updates are selected from early terms only, and their late outcome
-  // enters each thread's next state in its last mux. Behind the case statement the group
-  // gates had nine levels of logic to every state flop.
-  thread_mask_t req_sel;
-  thread_mask_t join_sel;
-  pend_e        req_clear_pend[NUM_THREADS];
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      req_sel[t] = req_free[t] && !append_fail_here[t] && !parity_hit[t];
-      join_sel[t] = (pend_q[t] == PEND_READY) && join_here[t] && !cancel_here[t]
-          && !append_fail_here[t] && !parity_hit[t];
-      req_clear_pend[t] = !req_may_join ? PEND_WAIT : (linked[t] ? PEND_READY : PEND_QUEUED);
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      grant_here[t] = grant_live && pop_head_sel[t];
-      owed_here[t] = owed_live && (owed_thread == thread_t'(t));
-      append_fail_here[t] = append_to_parity && (append_thread == thread_t'(t));
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      pend_d[t]        = pend_q[t];
-      pend_sem_d[t]    = pend_sem_q[t];
-      pend_parity_d[t] = pend_parity_q[t];
-      skipped_d[t]     = skipped_q[t] || skip_here[t];
-
-      case (pend_q[t])
-        PEND_NONE: begin
-          // The semaphore and flag are written for a rejected request too, because they are
-          // only read while a request is pending.
-          if (req_free[t]) begin
-            pend_sem_d[t]    = req_sem;
-            pend_parity_d[t] = 1'b1;
-          end
-        end
-        PEND_WAIT: begin
-          if (cancel_here[t]) begin
-            pend_d[t]        = PEND_OWED;
-            pend_parity_d[t] = 1'b0;
-          end else if (thr_turn_i[t]) begin
-            pend_d[t] = PEND_READY;
-          end
-        end
-        PEND_READY: begin
-          if (cancel_here[t]) begin
-            pend_d[t]        = PEND_OWED;
-            pend_parity_d[t] = 1'b0;
-          end
-        end
-        PEND_QUEUED: begin
-          if (grant_here[t]) begin
-            pend_d[t] = PEND_NONE;
-          end
-        end
-        PEND_OWED: begin
-          if (owed_here[t]) begin
-            pend_d[t] = PEND_NONE;
-          end
-        end
-        default: begin
-        end
-      endcase
-
-      if (append_fail_here[t] || parity_hit[t]) begin
-        pend_d[t]        = PEND_OWED;
-        pend_parity_d[t] = 1'b1;
-      end
-      if (ending[t]) begin
-        pend_d[t]    = PEND_NONE;
-        skipped_d[t] = 1'b0;
-      end
-
-      // Late outcomes last
-      if (req_sel[t]) begin
-        pend_d[t] = req_fail_to[t>>GROUP_SHIFT] ? PEND_OWED
-            : req_held_to[t>>GROUP_SHIFT] ? PEND_NONE : req_clear_pend[t];
-      end
-      if (join_sel[t]) begin
-        pend_d[t] = join_fail_to[t>>GROUP_SHIFT] ? PEND_OWED
-            : join_lost_to[t>>GROUP_SHIFT] ? PEND_READY : PEND_QUEUED;
-        pend_parity_d[t] = pend_parity_q[t] || join_fail_to[t>>GROUP_SHIFT];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_q        <= '{default: PEND_NONE};
-      pend_parity_q <= '0;
-      skipped_q     <= '0;
-    end else begin
-      pend_q        <= pend_d;
-      pend_parity_q <= pend_parity_d;
-      skipped_q     <= skipped_d;
-    end
-  end
-
-  // Semaphore of a pending request, read only while it is pending
-  always_ff @(posedge clk_i) begin
-    pend_sem_q <= pend_sem_d;
-  end
+  // Per-thread state
+  adc_sem_state u_state (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ending_i          (ending),
+      .turn_i            (thr_turn_i),
+      .linked_i          (linked),
+      .cleared_i         (cleared),
+      .req_free_i        (req_free),
+      .req_sem_i         (req_sem),
+      .skip_i            (skip_here),
+      .cancel_i          (cancel_here),
+      .join_here_i       (join_here),
+      .grant_live_i      (grant_live),
+      .pop_head_sel_i    (pop_head_sel),
+      .owed_live_i       (owed_live),
+      .owed_thread_i     (owed_thread),
+      .append_to_parity_i(append_to_parity),
+      .append_thread_i   (append_thread),
+      .req_sem_fail_i    (req_sem_fail),
+      .req_sem_held_i    (req_sem_held),
+      .req_may_join_i    (req_may_join),
+      .join_fail_i       (join_fail),
+      .req_append_i      (req_append),
+      .pend_o            (pend),
+      .pend_parity_o     (pend_parity),
+      .skipped_o         (skipped),
+      .pend_sem_o        (pend_sem)
+  );
 
   // Error events, frees and counts
   err_event_t req_event;
@@ -660,7 +547,7 @@ module adc_sem
     end else if (rel_not_held) begin
       rel_event = make_event(ERR_SEM_REQUEST, rel_thread, rel_sem);
     end else if (skip_cancel) begin
-      rel_event = make_event(ERR_SEM_REQUEST, rel_thread, pend_sem_q[rel_thread]);
+      rel_event = make_event(ERR_SEM_REQUEST, rel_thread, pend_sem[rel_thread]);
     end
   end
 
@@ -711,18 +598,14 @@ module adc_sem
   `ADC_NEVER(QueuedNotLinked, (queued & ~linked & ~appending) != '0)
   `ADC_ASSERT(RequestHot, req_valid_q |-> (req_hot_q == (NUM_THREADS'(1) << req_thread)))
   `ADC_ASSERT(RequestSemHot, req_valid_q |-> (req_sem_hot_q == (NUM_SEMS'(1) << req_sem)))
-  `ADC_ASSERT(RequestGroup,
-              req_valid_q |-> (req_group_q == (GROUPS'(1) << (req_thread >> GROUP_SHIFT))))
   `ADC_ASSERT(ReleaseHot, rel_valid_q |-> (rel_hot_q == (NUM_THREADS'(1) << rel_thread)))
   `ADC_ASSERT(ReleaseSemHot, rel_valid_q |-> (rel_sem_hot_q == (NUM_SEMS'(1) << rel_sem)))
   `ADC_ASSERT(SkipCancelSame, skip_cancel == (cancel_here != '0))
-  `ADC_ASSERT(OneJoinSelect, $onehot0(join_sel))
   `ADC_ASSERT(RequestOwnerCopies,
               req_valid_q |-> ((req_owner_low_q == req_thread) && (req_owner_high_q == req_thread)))
   `ADC_ASSERT(ReleaseOwnerCopies,
               rel_valid_q |-> ((rel_owner_low_q == rel_thread) && (rel_owner_high_q == rel_thread)))
-  `ADC_NEVER(RequestAndJoin, (req_sel & join_sel) != '0)
-  `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped_q[rel_thread]))
+  `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped[rel_thread]))
 
   `ADC_COVER(SkipCancels, skip_cancel)
   `ADC_COVER(FourEnds, end_q[0].valid && end_q[1].valid && end_q[2].valid && end_q[3].valid)

@@ -29,10 +29,9 @@ module adc_sem_join
     input sem_t    req_sem_i,
 
     // Join of this cycle
-    output thread_mask_t              join_here_o,
-    output logic                      join_fail_o,
-    output logic         [GROUPS-1:0] join_group_o,
-    output logic                      join_lost_o,
+    output thread_mask_t join_here_o,
+    output logic         join_fail_o,
+    output logic         join_lost_o,
 
     // Append to the table
     output logic                   append_valid_o,
@@ -111,14 +110,13 @@ module adc_sem_join
   // pick taken in the previous cycle out of this one.
   assign join_cand_d = ready_i & ~linked_i & ~join_hot;
 
-  assign join_alive   = join_here_o != '0;
-  assign join_fail    = parity_fail_i[join_sem];
-  assign join_lost    = join_alive && !join_fail && req_append_i;
-  assign join_append  = join_alive && !join_fail && !req_append_i;
-  assign join_load    = !join_lost;
-  assign join_fail_o  = join_fail;
-  assign join_group_o = join_valid ? (GROUPS'(1) << (join_thread >> GROUP_SHIFT)) : '0;
-  assign join_lost_o  = join_lost;
+  assign join_alive  = join_here_o != '0;
+  assign join_fail   = parity_fail_i[join_sem];
+  assign join_lost   = join_alive && !join_fail && req_append_i;
+  assign join_append = join_alive && !join_fail && !req_append_i;
+  assign join_load   = !join_lost;
+  assign join_fail_o = join_fail;
+  assign join_lost_o = join_lost;
 
   // The picker builds the picks for a taken and a kept slot side by side, because the taken flag
   // could not reach all 256 positions in time and now only chooses between the two at the

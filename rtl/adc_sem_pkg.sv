@@ -38,7 +38,7 @@ package adc_sem_pkg;
     seq_t seq;
   } seq_read_t;
 
-  // Threads are split into at most eight groups for the late checks of the request and the join.
+  // Threads are split into at most eight groups, each with its own copy of the overlay states.
   // A group holds a power of two of threads and the top bits of a thread number give its group,
   // so a small build has groups of one thread.
   localparam int unsigned MAX_GROUP_W = 3;

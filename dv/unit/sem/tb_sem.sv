@@ -817,7 +817,7 @@ module tb_sem;
           $display(
               "  waiter thread %0d ordered %0d lo %0d hi %0d turn %0d running %0d pend %0d linked %0d",
               rq[w].thread, rq[w].ordered, rq[w].lo, rq[w].hi, rq[w].turn_at,
-              drv_running[rq[w].thread], dut.pend_q[rq[w].thread], dut.linked[rq[w].thread]);
+              drv_running[rq[w].thread], dut.pend[rq[w].thread], dut.linked[rq[w].thread]);
         end
         free_since[s] = NEVER;
       end else if (owner[s] == -1 && waiters[s].size() > 0 && free_since[s] == NEVER) begin

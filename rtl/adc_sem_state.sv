@@ -1,0 +1,283 @@
+// Per-thread state of the semaphore unit
+//
+// Each thread keeps the state of its pending request, the semaphore it waits for, a parity flag
+// and whether it has skipped. The outcome of the request check and of the join, which depend on
+// the table and come late in the cycle, are not written into the 256 threads at once: each is
+// held for one cycle in a small overlay register with a one-hot thread mask, read in place of
+// the thread's own state and folded into it in that cycle.
+module adc_sem_state
+  import adc_pkg::*;
+  import adc_sem_pkg::*;
+(
+    input logic clk_i,
+    // The assertion macros also sample the reset, in disable iff.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Events of this cycle, per thread
+    input thread_mask_t ending_i,
+    input thread_mask_t turn_i,
+    input thread_mask_t linked_i,
+    input thread_mask_t cleared_i,
+    input thread_mask_t req_free_i,
+    input sem_t         req_sem_i,
+    input thread_mask_t skip_i,
+    input thread_mask_t cancel_i,
+    input thread_mask_t join_here_i,
+
+    // Grants, owed grants and failed appends
+    input logic         grant_live_i,
+    input thread_mask_t pop_head_sel_i,
+    input logic         owed_live_i,
+    input thread_t      owed_thread_i,
+    input logic         append_to_parity_i,
+    input thread_t      append_thread_i,
+
+    // Late outcomes of the request check and the join
+    input logic req_sem_fail_i,
+    input logic req_sem_held_i,
+    input logic req_may_join_i,
+    input logic join_fail_i,
+    input logic req_append_i,
+
+    // State as the rest of the unit reads it, with the overlay applied
+    output pend_e        pend_o       [NUM_THREADS],
+    output thread_mask_t pend_parity_o,
+    output thread_mask_t skipped_o,
+    output sem_t         pend_sem_o   [NUM_THREADS]
+);
+
+  `include "adc_assert.svh"
+
+  pend_e        pend_q            [NUM_THREADS];
+  pend_e        pend_d            [NUM_THREADS];
+  sem_t         pend_sem_q        [NUM_THREADS];
+  sem_t         pend_sem_d        [NUM_THREADS];
+  thread_mask_t pend_parity_q;
+  thread_mask_t pend_parity_d;
+  thread_mask_t skipped_q;
+  thread_mask_t skipped_d;
+
+  // Overlay of the last cycle's request and join outcomes
+  thread_mask_t req_over_hot_q;
+  thread_mask_t join_over_hot_q;
+  logic         join_over_fail_q;
+  pend_e        req_over_state_d;
+  pend_e        join_over_state_d;
+  pend_e        req_over_state    [     GROUPS];
+  pend_e        join_over_state   [     GROUPS];
+
+  // The overlay states are copied per group of threads, because a single register would drive
+  // the state mux of all 256 threads.
+  for (genvar g = 0; g < int'(GROUPS); g++) begin : g_over
+    (* dont_touch = "true" *)pend_e req_state_q;
+    (* dont_touch = "true" *)pend_e join_state_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_state_q  <= PEND_NONE;
+        join_state_q <= PEND_NONE;
+      end else begin
+        req_state_q  <= req_over_state_d;
+        join_state_q <= join_over_state_d;
+      end
+    end
+
+    assign req_over_state[g]  = req_state_q;
+    assign join_over_state[g] = join_state_q;
+  end
+
+  // Overlaid state
+  pend_e        pend        [NUM_THREADS];
+  thread_mask_t pend_parity;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      pend[t] = req_over_hot_q[t] ? req_over_state[t>>GROUP_SHIFT]
+          : join_over_hot_q[t] ? join_over_state[t>>GROUP_SHIFT] : pend_q[t];
+      pend_parity[t] = pend_parity_q[t] || (join_over_hot_q[t] && join_over_fail_q);
+    end
+  end
+
+  assign pend_o        = pend;
+  assign pend_parity_o = pend_parity;
+  assign skipped_o     = skipped_q;
+  assign pend_sem_o    = pend_sem_q;
+
+  // Early per-thread events
+  thread_mask_t grant_here;
+  thread_mask_t owed_here;
+  thread_mask_t append_fail_here;
+  thread_mask_t parity_hit;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      grant_here[t] = grant_live_i && pop_head_sel_i[t];
+      owed_here[t] = owed_live_i && (owed_thread_i == thread_t'(t));
+      append_fail_here[t] = append_to_parity_i && (append_thread_i == thread_t'(t));
+      parity_hit[t] = cleared_i[t] && (pend[t] == PEND_QUEUED);
+    end
+  end
+
+  // Threads whose next state is the request's or the join's outcome. These selects come from
+  // early terms, and the outcome itself goes only to the overlay.
+  thread_mask_t req_sel;
+  thread_mask_t join_sel;
+  logic         req_linked;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      req_sel[t] = req_free_i[t] && !append_fail_here[t] && !parity_hit[t];
+      join_sel[t] = (pend[t] == PEND_READY) && join_here_i[t] && !cancel_i[t]
+          && !append_fail_here[t] && !parity_hit[t];
+    end
+  end
+
+  assign req_linked = (req_free_i & linked_i) != '0;
+
+  always_comb begin
+    if (req_sem_fail_i) begin
+      req_over_state_d = PEND_OWED;
+    end else if (req_sem_held_i) begin
+      req_over_state_d = PEND_NONE;
+    end else if (!req_may_join_i) begin
+      req_over_state_d = PEND_WAIT;
+    end else begin
+      req_over_state_d = req_linked ? PEND_READY : PEND_QUEUED;
+    end
+    if (join_fail_i) begin
+      join_over_state_d = PEND_OWED;
+    end else begin
+      join_over_state_d = req_append_i ? PEND_READY : PEND_QUEUED;
+    end
+  end
+
+  // Next state from the overlaid state. The outcomes of this cycle's request and join are left
+  // out, and the thread's own register may take any value, since the overlay stands for it in
+  // the next cycle.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      pend_d[t]        = pend[t];
+      pend_sem_d[t]    = pend_sem_q[t];
+      pend_parity_d[t] = pend_parity[t];
+      skipped_d[t]     = skipped_q[t] || skip_i[t];
+
+      case (pend[t])
+        PEND_NONE: begin
+          // The semaphore and flag are written for a rejected request too, because they are
+          // only read while a request is pending.
+          if (req_free_i[t]) begin
+            pend_sem_d[t]    = req_sem_i;
+            pend_parity_d[t] = 1'b1;
+          end
+        end
+        PEND_WAIT: begin
+          if (cancel_i[t]) begin
+            pend_d[t]        = PEND_OWED;
+            pend_parity_d[t] = 1'b0;
+          end else if (turn_i[t]) begin
+            pend_d[t] = PEND_READY;
+          end
+        end
+        PEND_READY: begin
+          if (cancel_i[t]) begin
+            pend_d[t]        = PEND_OWED;
+            pend_parity_d[t] = 1'b0;
+          end
+        end
+        PEND_QUEUED: begin
+          if (grant_here[t]) begin
+            pend_d[t] = PEND_NONE;
+          end
+        end
+        PEND_OWED: begin
+          if (owed_here[t]) begin
+            pend_d[t] = PEND_NONE;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      if (append_fail_here[t] || parity_hit[t]) begin
+        pend_d[t]        = PEND_OWED;
+        pend_parity_d[t] = 1'b1;
+      end
+      if (ending_i[t]) begin
+        pend_d[t]    = PEND_NONE;
+        skipped_d[t] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q           <= '{default: PEND_NONE};
+      pend_parity_q    <= '0;
+      skipped_q        <= '0;
+      req_over_hot_q   <= '0;
+      join_over_hot_q  <= '0;
+      join_over_fail_q <= 1'b0;
+    end else begin
+      pend_q           <= pend_d;
+      pend_parity_q    <= pend_parity_d;
+      skipped_q        <= skipped_d;
+      req_over_hot_q   <= req_sel;
+      join_over_hot_q  <= join_sel;
+      join_over_fail_q <= join_fail_i;
+    end
+  end
+
+  // Semaphore of a pending request, read only while it is pending
+  always_ff @(posedge clk_i) begin
+    pend_sem_q <= pend_sem_d;
+  end
+
+  `ADC_ASSERT(OneJoinSelect, $onehot0(join_sel))
+  `ADC_ASSERT(OneRequestSelect, $onehot0(req_sel))
+  `ADC_NEVER(RequestAndJoin, (req_sel & join_sel) != '0)
+
+`ifndef SYNTHESIS
+  // Reference copy of the state with the outcomes written in their own cycle, as the overlay
+  // stands for it
+  pend_e        pend_ref_q    [NUM_THREADS];
+  pend_e        pend_ref_d    [NUM_THREADS];
+  thread_mask_t parity_ref_q;
+  thread_mask_t parity_ref_d;
+  thread_mask_t overlay_wrong;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      pend_ref_d[t]   = pend_d[t];
+      parity_ref_d[t] = pend_parity_d[t];
+      if (req_sel[t]) begin
+        pend_ref_d[t] = req_sem_fail_i ? PEND_OWED : req_sem_held_i ? PEND_NONE
+            : !req_may_join_i ? PEND_WAIT : linked_i[t] ? PEND_READY : PEND_QUEUED;
+      end
+      if (join_sel[t]) begin
+        pend_ref_d[t]   = join_fail_i ? PEND_OWED : req_append_i ? PEND_READY : PEND_QUEUED;
+        parity_ref_d[t] = pend_parity[t] || join_fail_i;
+      end
+      overlay_wrong[t] = (pend[t] != pend_ref_q[t]) || (pend_parity[t] != parity_ref_q[t]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_ref_q   <= '{default: PEND_NONE};
+      parity_ref_q <= '0;
+    end else begin
+      pend_ref_q   <= pend_ref_d;
+      parity_ref_q <= parity_ref_d;
+    end
+  end
+
+  `ADC_NEVER(OverlayMatches, overlay_wrong != '0)
+  `ADC_NEVER(OverlayHotTwice, (req_over_hot_q & join_over_hot_q) != '0)
+`endif
+
+  `ADC_COVER(OverlayFolded, (req_over_hot_q & req_free_i) != '0)
+  `ADC_COVER(OverlayThenEnd, (req_over_hot_q & ending_i) != '0)
+
+endmodule
