@@ -38,14 +38,6 @@ package adc_sem_pkg;
     seq_t seq;
   } seq_read_t;
 
-  // Threads are split into at most eight groups, each with its own copy of the overlay states.
-  // A group holds a power of two of threads and the top bits of a thread number give its group,
-  // so a small build has groups of one thread.
-  localparam int unsigned MAX_GROUP_W = 3;
-  localparam int unsigned GROUP_SHIFT = (THREAD_W > MAX_GROUP_W) ? THREAD_W - MAX_GROUP_W : 0;
-  localparam int unsigned GROUP_THREADS = 1 << GROUP_SHIFT;
-  localparam int unsigned GROUPS = (NUM_THREADS + GROUP_THREADS - 1) / GROUP_THREADS;
-
   localparam int unsigned ERR_GRANTS = 4;
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_GRANTS + 1);
 

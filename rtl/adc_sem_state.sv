@@ -63,39 +63,19 @@ module adc_sem_state
   thread_mask_t req_over_hot_q;
   thread_mask_t join_over_hot_q;
   logic         join_over_fail_q;
+  pend_e        req_over_state_q;
   pend_e        req_over_state_d;
+  pend_e        join_over_state_q;
   pend_e        join_over_state_d;
-  pend_e        req_over_state    [     GROUPS];
-  pend_e        join_over_state   [     GROUPS];
-
-  // The overlay states are copied per group of threads, because a single register would drive
-  // the state mux of all 256 threads.
-  for (genvar g = 0; g < int'(GROUPS); g++) begin : g_over
-    (* dont_touch = "true" *)pend_e req_state_q;
-    (* dont_touch = "true" *)pend_e join_state_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        req_state_q  <= PEND_NONE;
-        join_state_q <= PEND_NONE;
-      end else begin
-        req_state_q  <= req_over_state_d;
-        join_state_q <= join_over_state_d;
-      end
-    end
-
-    assign req_over_state[g]  = req_state_q;
-    assign join_over_state[g] = join_state_q;
-  end
 
   // Overlaid state
-  pend_e        pend        [NUM_THREADS];
+  pend_e        pend              [NUM_THREADS];
   thread_mask_t pend_parity;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      pend[t] = req_over_hot_q[t] ? req_over_state[t>>GROUP_SHIFT]
-          : join_over_hot_q[t] ? join_over_state[t>>GROUP_SHIFT] : pend_q[t];
+      pend[t] = req_over_hot_q[t] ? req_over_state_q
+          : join_over_hot_q[t] ? join_over_state_q : pend_q[t];
       pend_parity[t] = pend_parity_q[t] || (join_over_hot_q[t] && join_over_fail_q);
     end
   end
@@ -213,19 +193,23 @@ module adc_sem_state
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pend_q           <= '{default: PEND_NONE};
-      pend_parity_q    <= '0;
-      skipped_q        <= '0;
-      req_over_hot_q   <= '0;
-      join_over_hot_q  <= '0;
-      join_over_fail_q <= 1'b0;
+      pend_q            <= '{default: PEND_NONE};
+      pend_parity_q     <= '0;
+      skipped_q         <= '0;
+      req_over_hot_q    <= '0;
+      req_over_state_q  <= PEND_NONE;
+      join_over_hot_q   <= '0;
+      join_over_state_q <= PEND_NONE;
+      join_over_fail_q  <= 1'b0;
     end else begin
-      pend_q           <= pend_d;
-      pend_parity_q    <= pend_parity_d;
-      skipped_q        <= skipped_d;
-      req_over_hot_q   <= req_sel;
-      join_over_hot_q  <= join_sel;
-      join_over_fail_q <= join_fail_i;
+      pend_q            <= pend_d;
+      pend_parity_q     <= pend_parity_d;
+      skipped_q         <= skipped_d;
+      req_over_hot_q    <= req_sel;
+      req_over_state_q  <= req_over_state_d;
+      join_over_hot_q   <= join_sel;
+      join_over_state_q <= join_over_state_d;
+      join_over_fail_q  <= join_fail_i;
     end
   end
 
