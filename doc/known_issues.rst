@@ -391,13 +391,6 @@ Verification not yet done
        that the SS library lacks. The conditioned A-to-Y arcs are still
        timed at both corners, so a path through such a cell is not
        lost, but its fast-corner delay comes from those arcs only.
-   * - ``adc_sem.sv`` holds 604 lines of logic, past the guideline of
-       600.
-     - The timing rounds of the semaphore unit added the decoded port
-       thread, the kept copies of it for the owner compares and the
-       early next-state choice to the unit's top module (``make
-       lines``). The thread-state update is the part that would move to
-       a module of its own, as the join did before.
    * - Kept nets and registers carry structure that synthesis would
        otherwise undo.
      - The completion intake's per-thread stamp compares, the pool's

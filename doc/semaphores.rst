@@ -23,9 +23,10 @@ decision and the cases in which operations meet.
 Structure
 ---------
 
-The unit is split at its stages. ``adc_sem`` keeps the per-thread state
-that every stage reads and owns the request and release checks. The
-other modules each take one job.
+The unit is split at its stages. ``adc_sem`` owns the request and
+release checks and connects the stages, ``adc_sem_state`` keeps the
+per-thread state that every stage reads, and the other modules each take
+one job.
 
 .. list-table::
    :header-rows: 1
@@ -34,7 +35,10 @@ other modules each take one job.
    * - Module
      - Job
    * - ``adc_sem``
-     - Input registers, request and release checks, per-thread state.
+     - Input registers, request and release checks.
+   * - ``adc_sem_state``
+     - Per-thread pending state, its next-state logic and the overlay of
+       the last request and join outcomes.
    * - ``adc_sem_join``
      - Join of waiting requests and the append register shared with
        the request path.
@@ -140,7 +144,7 @@ Per-thread state
 ~~~~~~~~~~~~~~~~
 
 Each of the 256 threads has a pending-request slot and a list node, all
-in flops.
+in flops. The slot is read through an overlay, described under Requests.
 
 .. list-table:: Per-thread state
    :header-rows: 1
@@ -228,23 +232,38 @@ at the handshake, and so is the thread of a release or skip. Each thread
 then checks a request against its own state (its pending slot, its
 ``skipped`` flag, its end and a skip of its own in the same cycle), and
 only two signals are shared by all threads, whether the semaphore fails
-parity and whether the thread owns it. Both start at the table, so
-neither a thread decoder nor a 256-way read lies between the request
-register and the pending states. They come late in the cycle, so each
-reaches the threads through one gate per group of threads, enabled by
-the request's group, which is also registered at the handshake. The
-outcome of a join reaches the threads in the same way. A thread's group
-is given by the top three bits of its number, so the full size has eight
-groups of 32 threads and the reduced size eight groups of four. A build
-with fewer than eight threads has one group per thread.
+parity and whether the thread owns it. Both start at the table and
+come late in the cycle, after the entry's parity tree and a 64-way OR.
 
-Which thread takes the request's or the join's update is decided from
+We therefore never write the outcome of a request or a join into the
+256 thread slots in its own cycle. Which thread takes it is decided from
 early terms only (the thread's own state, its one-hot select, its end,
-cancel and parity events), and the group gates enter its next state in
-the last multiplexer, after every other update has been applied. For
-example, a thread that is ready and joins in this cycle becomes owed if
-its group's join-fail gate is set, stays ready if the join lost the
-append slot, and is queued otherwise. The owner compares of a request
+cancel and parity events) and registered as a one-hot mask, one for the
+request and one for the join. The outcome itself goes to a 3-bit overlay
+state, plus a parity-fail flag for the join. In the next cycle every
+reader of the slot (the ready, queued, owed and pending masks, the
+checks of the next request, the grant stages and the next-state logic
+itself) sees the overlay state for the thread in the mask and its own
+register for every other thread. The next-state logic starts from this
+view, so the overlay is folded into the slot in that cycle, and an end,
+grant or cancel of that cycle applies on top of it exactly as if the
+slot had been written a cycle earlier. The late signals thus drive
+seven flops instead of 256 slots. Each overlay state is a single
+register that drives the multiplexer of every thread, which is fine
+because it starts the cycle. Copies per group of threads are not used.
+Synthesis gives each kept copy its own copy of the logic in front of it,
+here the table's parity trees and owner compares, and eight copies of
+each state added some 79,000 cells to the unit. A simulation-only
+reference copy of the slots, written with the outcomes in their own
+cycle, is checked against the overlaid view in every cycle.
+
+For example, a request of thread 7 checked in cycle *c* that finds its
+semaphore free and may join sets bit 7 of the request mask and the
+overlay state ``QUEUED``, while slot 7 keeps ``NONE``. In cycle *c* + 1
+thread 7 reads as ``QUEUED``, and slot 7 takes ``QUEUED``, or ``NONE`` if
+the thread ends in that cycle. A join of thread 9 in cycle *c* becomes
+owed if its queue fails parity, stays ready if the join lost the append
+slot, and is queued otherwise. The owner compares of a request
 and of a release use two copies of the port's thread register, one for
 each half of the semaphores, which synthesis keeps apart from the
 original and an assertion keeps equal to it.
