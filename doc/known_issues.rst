@@ -195,6 +195,17 @@ Verification not yet done
        request before the next one, and sequence numbers stay below 16
        and never go back. Without these the search did not reach depth
        8 in 10 minutes.
+   * - No test reaches a join into a queue whose entry fails parity in
+       the join cycle.
+     - With the semaphore unit's overlay parity flag for the join tied
+       to zero, so that such a join would owe ``GNT_ERR_REQUEST``
+       instead of ``GNT_ERR_PARITY``, the unit testbench (seed 1 at full
+       and reduced size) and the nine ``parity_sem``, ``parity_seq``
+       and ``pair_record_parity`` tests still pass with the port digests
+       of main. The assertion ``OverlayMatches`` fails on that case,
+       because its reference copy takes the flag from the join's own
+       check, but the case needs a parity error of the semaphore in the
+       one cycle in which a waiter of it joins.
    * - The routed netlists are proved equal to the RTL in two chained
        checks, and the second makes a weaker claim than a register-by-
        register proof.

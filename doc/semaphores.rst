@@ -1525,3 +1525,63 @@ halves are not among them. In the previous full synthesis of this build
 the pending states had -16.5 ps and the revoke log -47.2 ps. The
 worst path of that synthesis is in the tracker, at -23.5 ps. The
 ingress build was not synthesized in full after the round.
+
+An eighth round took the pending states off the table. In the full
+synthesis of the ingress build after the seventh round, the pending
+states and their parity flags failed by 110.7 ps and 55.2 ps (349
+endpoints), from the entry's parity tree through the request's
+semaphore checks and a group gate of fan-out 63, while the unit alone
+had them at more than 200 ps. Two earlier arrangements of the
+per-thread multiplexers had only moved this group between runs. The
+request and join outcomes now go to the overlay described under
+Requests, and the per-thread state moved to ``adc_sem_state``, so the
+late checks drive seven flops and no per-thread logic. No event at the
+ports moved. The unit testbench on both simulators, the two formal tasks
+of the unit and the four mutants of the unit pass, and each of the 61
+top-level tests run (every semaphore, parity and ordering test with
+smoke, random, throughput, latency and backpressure) printed the same
+port digest as main. The table gives the slow corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - Before
+     - After
+   * - Pending states, full ingress synthesis
+     - -110.7 ps
+     - over 146.0 ps
+   * - Pending parity flags, full ingress synthesis
+     - -55.2 ps
+     - over 146.0 ps
+   * - Worst semaphore endpoint, full ingress synthesis
+     - -110.7 ps
+     - 123.4 ps
+   * - Worst semaphore endpoint, full egress synthesis
+     - 18.4 ps
+     - over 57.4 ps
+   * - Pending states from the table, unit alone
+     - 221.4 ps
+     - over 317.7 ps
+   * - Pending states from the thread ends, unit alone
+     - 164.2 ps
+     - over 317.7 ps
+   * - Worst slack of the unit alone
+     - 113.7 ps
+     - 152.4 ps
+   * - Cells of the unit alone
+     - 103,334
+     - 103,299
+   * - Flops of the unit alone
+     - 15,644
+     - 16,155
+
+"Over" means that the group is not among the 500 worst endpoints of the
+run, whose last has the figure given. The semaphore endpoints left among
+the 500 worst of the full ingress synthesis are the table's next
+pointers from the table entries (123.4 ps, 83 endpoints), the one-hot
+append semaphore from the thread ends (135.1 ps) and the grant head's
+low half from the semaphore picker's taken flag (139.6 ps). The worst
+paths of both full syntheses after the round lie outside the unit
+(-71.4 ps ingress, -94.9 ps egress).
