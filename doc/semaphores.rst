@@ -1537,7 +1537,8 @@ request and join outcomes now go to the overlay described under
 Requests, and the per-thread state moved to ``adc_sem_state``, so the
 late checks drive seven flops and no per-thread logic. No event at the
 ports moved. The unit testbench on both simulators, the two formal tasks
-of the unit and the four mutants of the unit pass, and each of the 61
+of the unit pass, the four mutant rows of the unit keep their status
+(three killed, one equivalent), and each of the 61
 top-level tests run (every semaphore, parity and ordering test with
 smoke, random, throughput, latency and backpressure) printed the same
 port digest as main. The table gives the slow corner.
