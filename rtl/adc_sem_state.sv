@@ -1,10 +1,10 @@
 // Per-thread state of the semaphore unit
 //
 // Each thread keeps the state of its pending request, the semaphore it waits for, a parity flag
-// and whether it has skipped. The outcome of the request check and of the join, which depend on
-// the table and come late in the cycle, are not written into the 256 threads at once: each is
-// held for one cycle in a small overlay register with a one-hot thread mask, read in place of
-// the thread's own state and folded into it in that cycle.
+// and whether it has skipped. The outcomes of the request check and of the join depend on the
+// table and come late in the cycle, so they are not written into the 256 threads in that cycle.
+// Each goes to a small overlay register with a one-hot thread mask, which the next cycle reads
+// in place of the thread's own state and folds into it.
 module adc_sem_state
   import adc_pkg::*;
   import adc_sem_pkg::*;
