@@ -1683,6 +1683,14 @@ module tb_sem;
     send_req(20, thread_seq[20], sm(11), SEM_UNORDERED);
     step(8);
     expect_true(count_status(20, GNT_ERR_REQUEST) == 3, "request of a held semaphore, later");
+
+    // a request checked right behind a rejected one of its thread, for a free semaphore
+    send_req(20, thread_seq[20], sm(11), SEM_UNORDERED);
+    send_req(20, thread_seq[20], sm(12), SEM_UNORDERED);
+    step(10);
+    expect_true(count_status(20, GNT_ERR_REQUEST) == 4 && count_status(20, GNT_OK) == 5,
+                "request right behind a rejected one");
+    send_rel(20, thread_seq[20], sm(12), SEM_RELEASE);
     send_rel(20, thread_seq[20], sm(11), SEM_RELEASE);
     step(6);
 
