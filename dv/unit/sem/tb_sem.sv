@@ -817,7 +817,7 @@ module tb_sem;
           $display(
               "  waiter thread %0d ordered %0d lo %0d hi %0d turn %0d running %0d pend %0d linked %0d",
               rq[w].thread, rq[w].ordered, rq[w].lo, rq[w].hi, rq[w].turn_at,
-              drv_running[rq[w].thread], dut.pend_q[rq[w].thread], dut.linked[rq[w].thread]);
+              drv_running[rq[w].thread], dut.pend[rq[w].thread], dut.linked[rq[w].thread]);
         end
         free_since[s] = NEVER;
       end else if (owner[s] == -1 && waiters[s].size() > 0 && free_since[s] == NEVER) begin
@@ -1683,6 +1683,14 @@ module tb_sem;
     send_req(20, thread_seq[20], sm(11), SEM_UNORDERED);
     step(8);
     expect_true(count_status(20, GNT_ERR_REQUEST) == 3, "request of a held semaphore, later");
+
+    // a request checked right behind a rejected one of its thread, for a free semaphore
+    send_req(20, thread_seq[20], sm(11), SEM_UNORDERED);
+    send_req(20, thread_seq[20], sm(12), SEM_UNORDERED);
+    step(10);
+    expect_true(count_status(20, GNT_ERR_REQUEST) == 4 && count_status(20, GNT_OK) == 5,
+                "request right behind a rejected one");
+    send_rel(20, thread_seq[20], sm(12), SEM_RELEASE);
     send_rel(20, thread_seq[20], sm(11), SEM_RELEASE);
     step(6);
 
