@@ -183,7 +183,9 @@ task automatic test_bound_inserter_race();
   // Targets of interest, each held by an older running packet to the end
   spread(400, 2, interest_holders);
   for (int j = 0; j < 2; j++) begin
-    fill_domain(interest_domain[j], 2, interest[j]);
+    adc_packet pair[$];
+    fill_domain(interest_domain[j], 2, pair);
+    interest[j] = pair;
     finish_after(interest[j][1], 0, plain_completion(interest[j][1], OP_ENQUEUE, 2));
   end
   epoch = 0;
