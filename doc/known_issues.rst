@@ -89,6 +89,26 @@ Verification not yet done
 
    * - Issue
      - Reason
+   * - The release bound of finished heads is judged from the ports
+       only, and loosely.
+     - The head-bound monitor starts each wait at the latest cycle the
+       ports allow (the verification plan, section Release bound at the
+       ports), so a wait it reports can be shorter than the true one by
+       the arbiter's backlog and by the time an older packet's record
+       spent in the arbiter. A re-tag through the inserter is judged
+       only when a plain packet right behind it in its old domain leaves
+       first, and then against twice the bound. A re-tag followed by
+       another re-tag, or by no packet, is judged only to its record in
+       the target, from the records of the target's older packets, so a
+       re-tag held at the head of its old domain while its target still
+       holds an older packet is not seen there. The end of a flush is
+       not visible, so a wait restarts at the domain's last flush drop.
+       Every record past a packet's first is taken off the wait, which
+       is more than a copy holds the arbiter. Neither
+       ``bound_retag_stream`` nor ``bound_inserter_race`` has failed on
+       the current RTL in the seeds run, so the monitor's failure path
+       was shown only with the bound lowered by hand (to 20 cycles, and
+       to 48 for the re-tag check).
    * - The chain-limit and semaphore-queue cover points are inferred,
        not read from the design.
      - The tracker has no signal for a chained commit, so the sampler
