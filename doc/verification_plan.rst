@@ -206,6 +206,9 @@ the packet right behind it in A is done without a re-tag and its record
 comes first, that record shows that the re-tag has left. The monitor
 then measures from the later of the two starts and allows twice the
 bound, one for the re-tag to leave and one for the packet behind it.
+The re-tag's start also takes the records of older re-tags into its
+target, because a pending one holds it back, and the pair is not
+measured while such an older re-tag has no record yet.
 
 For example, head H of domain 40 completes in cycle 1,000 and no older
 packet of 40 or older re-tag into 40 is open. Its record is taken in

@@ -180,6 +180,15 @@ class adc_head_bound;
     return 0;
   endfunction
 
+  // A completed re-tag into the domain, older than `packet`, with no record yet. It may still
+  // be pending, which holds back a re-tag of `packet` into the same domain.
+  function bit older_retag_open(int unsigned domain, adc_packet packet);
+    if (!model.retag_open.exists(domain)) return 0;
+    for (int i = 0; i < model.retag_open[domain].size(); i++)
+      if (model.retag_open[domain][i] != packet && model.retag_open[domain][i].order < packet.order) return 1;
+    return 0;
+  endfunction
+
   function cycle_t latest(cycle_t a, cycle_t b);
     return (a > b) ? a : b;
   endfunction
@@ -289,7 +298,8 @@ class adc_head_bound;
     if (effective != own || !previous_of.exists(packet.id) || previous_of[packet.id] == null) return;
     previous = previous_of[packet.id];
     if (previous.flushed || previous.state != PKT_DONE || !previous.retag || previous.retag_domain == own ||
-        previous.first_record_cycle >= 0 || older_open(own, packet, previous))
+        previous.first_record_cycle >= 0 || older_open(own, packet, previous) ||
+        older_retag_open(previous.retag_domain, previous))
       return;
     begin
       cycle_t previous_start;
@@ -297,6 +307,7 @@ class adc_head_bound;
       previous_start = latest(previous.cmp_cycle + 1, left_at(own));
       previous_start = latest(previous_start, flushed_at(own));
       previous_start = latest(previous_start, older_retag_left(own, previous.order));
+      previous_start = latest(previous_start, older_retag_left(previous.retag_domain, previous.order));
       start = latest(start, previous_start);
       if (start > taken) start = taken;
       wait_cycles = counted_between(start, taken);
