@@ -84,58 +84,72 @@ function automatic void background(int unsigned first, int unsigned count);
   cfg.auto_source = 1;
 endfunction
 
-// Head H is alone in domain D. While the record stream is held, lone packets of other
-// domains fill the arbiter and H completes, so H is finished but cannot leave. Packets of
-// other domains, all younger than H, complete one every `gap` cycles with a re-tag into D,
-// from before the stream is let go to past the bound after it, beside unicast background
-// traffic.
-task automatic test_bound_retag_stream();
+// A head alone in domain 30 completes while the record stream is held and lone packets of
+// other domains fill the arbiter, and eight younger re-tags into domain 30 complete before
+// the stream is let go, so the head surely waits behind them
+task automatic held_head();
   adc_packet head[$];
   adc_packet fillers[$];
-  int unsigned ids[$];
+  adc_packet stream[$];
+  int unsigned hold;
+  cycle_t start;
+  spread(30, 1, head);
+  spread(600, BOUND_FILLERS, fillers);
+  spread(620, 8, stream);
+  hold = BOUND_FILLERS + 6 + 8 * 3 + $urandom_range(16, 2);
+  start = cycle + 8;
+  foreach (fillers[i]) finish_at(fillers[i], start + 1 + i, plain_completion(fillers[i], OP_ENQUEUE, i % cfg.num_queues()));
+  finish_at(head[0], start + BOUND_FILLERS + 4, plain_completion(head[0], OP_ENQUEUE, 1));
+  foreach (stream[i]) finish_at(stream[i], start + BOUND_FILLERS + 6 + 3 * i, retag_to(stream[i], bound_domain(30)));
+  wait_cycle(start - 1);
+  cfg.tready_pct = 0;
+  wait_cycle(start + hold - 1);
+  cfg.tready_pct = 100;
+  wait_released(head[0], 4 * HEAD_BOUND);
+  wait_all_released(stream, 4 * HEAD_BOUND);
+  wait_all_released(fillers, 4 * HEAD_BOUND);
+  if (env.model.bound.wait_of.exists(head[0].id))
+    measure("held_head_wait", $sformatf("%0d", env.model.bound.wait_of[head[0].id]));
+  else
+    adc_tb_report::error($sformatf("the wait of head %s was not measured", head[0].name()));
+endtask
+
+// After the held head, head H alone in domain D completes while packets of other domains,
+// all younger than H, complete one every `gap` cycles with a re-tag into D, until well past
+// the bound. Four cycles is the gap at which a head was seen held for the whole stream, so
+// three seeds in four take it and the others take 3 to 6.
+task automatic test_bound_retag_stream();
+  adc_packet head[$];
+  adc_packet stream[$];
   int unsigned domain;
   int unsigned gap;
-  int unsigned hold;
+  int unsigned offset;
   int unsigned count;
   cycle_t start;
-  cycle_t let_go;
   directed_mode();
   bring_up();
   env.model.bound.keep_waits = 1;
 
-  gap = $urandom_range(6, 3);
-  hold = $urandom_range(48, 32);
-  count = (hold + HEAD_BOUND + BOUND_MARGIN + gap - 1) / gap;
+  held_head();
+
+  gap = (seed % 4 != 3) ? 4 : $urandom_range(6, 3);
+  offset = $urandom_range(40, 10);
+  count = (offset + HEAD_BOUND + BOUND_MARGIN + gap - 1) / gap;
+  if (count > NUM_THREADS - 8) count = NUM_THREADS - 8;
   domain = bound_domain(40);
   measure("bound_retag_stream_gap", $sformatf("%0d", gap));
   measure("bound_retag_stream_retags", $sformatf("%0d", count));
-
   spread(40, 1, head);
-  spread(41, BOUND_FILLERS, fillers);
-  background(41 + BOUND_FILLERS + count, 4 * (hold + count * gap) / 5);
-
+  spread(41, count, stream);
   start = cycle + 8;
-  let_go = start + hold;
-  foreach (fillers[i]) finish_at(fillers[i], start + 1 + i, plain_completion(fillers[i], OP_ENQUEUE, i % cfg.num_queues()));
-  finish_at(head[0], start + BOUND_FILLERS + 4, plain_completion(head[0], OP_ENQUEUE, 1));
-
-  wait_cycle(start - 1);
-  cfg.tready_pct = 0;
-  for (int k = 0; k < count; k++) begin
-    wait_cycle(start + k * gap);
-    if (cycle >= let_go - 1) cfg.tready_pct = 100;
-    ids.push_back(push_planned(bound_domain(41 + BOUND_FILLERS + k), 1, domain, 0));
-  end
-  cfg.tready_pct = 100;
+  foreach (stream[i]) finish_at(stream[i], start + i * gap, retag_to(stream[i], domain));
+  finish_at(head[0], start + offset, plain_completion(head[0], OP_ENQUEUE, 1));
 
   wait_released(head[0], 4 * HEAD_BOUND + count * gap);
-  if (!env.model.bound.wait_of.exists(head[0].id)) begin
-    adc_tb_report::error($sformatf("the wait of head %s was not measured", head[0].name()));
-  end else begin
+  if (env.model.bound.wait_of.exists(head[0].id))
     measure("bound_retag_stream_head_wait", $sformatf("%0d", env.model.bound.wait_of[head[0].id]));
-    if (head[0].first_record_cycle > let_go)
-      measure("bound_retag_stream_head_left_after_let_go", $sformatf("%0d", head[0].first_record_cycle - let_go));
-  end
+  else
+    adc_tb_report::error($sformatf("the wait of head %s was not measured", head[0].name()));
   measure("bound_retag_stream_younger_retags_max", $sformatf("%0d", env.model.bound.insertions_max));
   finish_traffic();
 endtask
@@ -146,11 +160,13 @@ endtask
 // unicast background traffic keeps the round-robin long. Every hundred cycles or so new
 // holders take over the targets and the old ones complete, so threads return to the pool.
 // Two heads of interest, one in a domain numbered below the rivals and one above, re-tag
-// into targets of their own while a plain packet waits behind each.
+// into targets of their own. Each is done behind an older plain packet, so it reaches the
+// mask when that packet completes, and a plain packet waits behind it.
 task automatic test_bound_inserter_race();
   adc_packet holders[$];
   adc_packet interest_holders[$];
   adc_packet interest[2][$];
+  adc_packet interest_first[2];
   int unsigned holder_ids[$];
   adc_packet retiring[$];
   int unsigned rivals;
@@ -169,6 +185,8 @@ task automatic test_bound_inserter_race();
   bring_up();
   env.model.bound.keep_waits = 1;
 
+  held_head();
+
   rivals = $urandom_range(48, 24);
   if (rivals > NUM_THREADS / 4) rivals = NUM_THREADS / 4;
   targets = 8;
@@ -184,8 +202,10 @@ task automatic test_bound_inserter_race();
   spread(400, 2, interest_holders);
   for (int j = 0; j < 2; j++) begin
     adc_packet pair[$];
-    fill_domain(interest_domain[j], 2, pair);
+    fill_domain(interest_domain[j], 3, pair);
+    interest_first[j] = pair.pop_front();
     interest[j] = pair;
+    finish_after(interest[j][0], 0, retag_to(interest[j][0], bound_domain(400 + j)));
     finish_after(interest[j][1], 0, plain_completion(interest[j][1], OP_ENQUEUE, 2));
   end
   epoch = 0;
@@ -196,7 +216,7 @@ task automatic test_bound_inserter_race();
   background(500, 3 * (interest_cycle[1] + 2 * HEAD_BOUND + 2 * BOUND_MARGIN - cycle) / 5);
   for (int i = 0; i < rivals; i++) void'(push_planned(bound_domain(200 + i), 1, bound_domain(300 + i % targets), 0));
 
-  for (int j = 0; j < 2; j++) finish_at(interest[j][0], interest_cycle[j], retag_to(interest[j][0], bound_domain(400 + j)));
+  for (int j = 0; j < 2; j++) finish_at(interest_first[j], interest_cycle[j], plain_completion(interest_first[j], OP_ENQUEUE, 5));
   stop = interest_cycle[1] + 2 * HEAD_BOUND + 2 * BOUND_MARGIN;
   next_rival = 0;
   next_refill = cycle + gap;
