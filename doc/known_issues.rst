@@ -79,6 +79,19 @@ so that they run in every CI run without failing it.
        phase as the access phase, so it performs a write early and again
        after a wait state, and its protocol assertions fire. The test
        stays in the list as written.
+   * - ``bound_retag_stream`` (ingress, egress, on the simulator and
+       on Verilator)
+     - A head alone in its domain completes while packets of other
+       domains, all younger than it, complete one every four cycles with
+       a re-tag into that domain. The head leaves only when the stream
+       ends, 653 or 654 cycles after its completion with the record
+       stream always ready, above the bound of 2 x NUM_THREADS + 8
+       cycles. Each insertion drops the candidates of its domain and
+       the pick has moved past the head, so the head can miss every
+       pick while the insertions go on. The specification's bound leaves
+       this case out today, and the tracker change that closes it has
+       not landed. With gaps of 3, 5 or 6 cycles, or another phase of
+       the head's completion, the head leaves within 35 cycles.
 
 Verification not yet done
 -------------------------
@@ -104,11 +117,11 @@ Verification not yet done
        holds an older packet is not seen there. The end of a flush is
        not visible, so a wait restarts at the domain's last flush drop.
        Every record past a packet's first is taken off the wait, which
-       is more than a copy holds the arbiter. Neither
-       ``bound_retag_stream`` nor ``bound_inserter_race`` has failed on
-       the current RTL in the seeds run, so the monitor's failure path
-       was shown only with the bound lowered by hand (to 20 cycles, and
-       to 48 for the re-tag check).
+       is more than a copy holds the arbiter. ``bound_inserter_race``
+       has not failed on the current RTL in the seeds run (the longest
+       wait of a re-tag head of interest and the packet behind it was
+       391 cycles), so the check against twice the bound was shown to
+       fire only with its limit lowered by hand to 48 cycles.
    * - The chain-limit and semaphore-queue cover points are inferred,
        not read from the design.
      - The tracker has no signal for a chained commit, so the sampler

@@ -679,23 +679,27 @@ measures the targets, and the second the errors, semaphores and resets.
        egress build, and ``make test-long`` with one million packets in
        each build, outside the per-landing runs.
    * - ``bound_retag_stream``
-     - A head alone in its domain completes while the record stream is
-       held and lone packets of 16 other domains fill the arbiter. Every
-       3 to 6 cycles (by seed) a packet of another domain, younger than
-       the head, completes with a re-tag into the head's domain, from
-       before the stream is let go until 128 cycles past the bound after
-       it, beside unicast background traffic in other domains. The
-       head-bound monitor judges the head and every re-tag, and the test
-       reports the head's wait.
+     - First a head alone in its domain completes while the record
+       stream is held and lone packets of 16 other domains fill the
+       arbiter, and eight younger re-tags into its domain complete
+       before the stream is let go. Then a head alone in another domain
+       completes while packets of other domains, all younger than it,
+       complete exactly one every 4 cycles (3 to 6 for one seed in
+       four) with a re-tag into its domain, until 128 cycles past the
+       bound. The head-bound monitor judges both heads and every
+       re-tag, and the test reports the heads' waits.
    * - ``bound_inserter_race``
      - 24 to 48 rival domains each hold a re-tag head into one of eight
        targets whose older holder keeps running, so every re-tag goes
        through the inserter. A new re-tag joins a rival every 3 or 4
        cycles and new holders take over every 96 to 160 cycles, beside
        background traffic. Two heads of interest, in a domain numbered
-       below the rivals and one above, re-tag into targets of their own
-       with a plain packet behind each, and the test reports the wait
-       from their completion to that packet's record.
+       below the rivals and one above, re-tag into targets of their own.
+       Each reaches the mask when an older plain packet of its domain
+       completes, and a plain packet waits behind it. The test reports
+       the wait of each pair (section Release bound at the ports). It
+       starts with the same held head as ``bound_retag_stream``, so that
+       each passing test reaches both cover points of the bound.
 
 Parity errors are injected in the tracker and semaphore unit
 testbenches (``tb_trk parity_head``, ``parity_domain``,
