@@ -47,7 +47,6 @@ class adc_head_bound;
   int unsigned pair_max;
   int unsigned insertions_max;
   int unsigned busy_max;
-  int unsigned violations;
 
   // Samples for the coverage sampler, which drains them
   int unsigned cover_insertions[$];
@@ -286,7 +285,6 @@ class adc_head_bound;
       if (insertions > insertions_max) insertions_max = insertions;
       if (insertions != 0) note_insertions(insertions);
       if (wait_cycles > int'(HEAD_BOUND + HEAD_PORT_SLACK)) begin
-        violations++;
         adc_tb_report::error($sformatf("%s waited %0d cycles as a finished head of domain %0d (from cycle %0d, %0d younger re-tags into it meanwhile), above the bound of %0d",
                                        packet.name(), wait_cycles, effective, start, insertions, HEAD_BOUND));
       end
@@ -318,7 +316,6 @@ class adc_head_bound;
       if (busy > busy_max) busy_max = busy;
       note_busy(busy);
       if (wait_cycles > int'(2 * HEAD_BOUND + HEAD_PORT_SLACK)) begin
-        violations++;
         adc_tb_report::error($sformatf("%s left domain %0d by re-tag and %s followed it %0d cycles after both were finished (%0d other re-tags needed the inserter meanwhile), above twice the bound of %0d",
                                        previous.name(), own, packet.name(), wait_cycles, busy, HEAD_BOUND));
       end

@@ -70,7 +70,7 @@ endfunction
 // packets, so that the round-robin has many heads to go through
 function automatic void background(int unsigned first, int unsigned count);
   cfg.packets = count;
-  cfg.domain_lo = first;
+  cfg.domain_lo = bound_domain(first);
   cfg.domain_hi = NUM_DOMAINS - 1;
   cfg.data_weight = 100;
   cfg.ctrl_weight = 0;
@@ -156,8 +156,8 @@ endtask
 
 // Re-tag heads of many domains, each into a target whose older holder keeps running, so
 // each must go through the inserter. One new re-tag joins the rival domains every `gap`
-// cycles, as fast as the inserter can take them, so their heads stay in the mask, and
-// unicast background traffic keeps the round-robin long. Every hundred cycles or so new
+// cycles, as fast as the inserter can take them, so the inserter stays busy, and unicast
+// background traffic keeps the round-robin long. Every hundred cycles or so new
 // holders take over the targets and the old ones complete, so threads return to the pool.
 // Two heads of interest, one in a domain numbered below the rivals and one above, re-tag
 // into targets of their own. Each is done behind an older plain packet, so it reaches the
