@@ -107,7 +107,7 @@ module adc_enq
   logic                 out_pair_q;
   logic                 out_pair_d;
 
-  logic     [      1:0] accept;
+  (* keep *)logic     [      1:0] accept;
   logic     [      1:0] push_count;
   logic     [      1:0] pop_count;
   logic                 store_empty;
@@ -115,7 +115,6 @@ module adc_enq
   logic                 out_free;
   logic                 head_avail;
   logic                 head_done;
-  logic                 next_done;
   logic                 beat_fire;
 
   // Store side, all from registers
@@ -136,19 +135,44 @@ module adc_enq
   logic                 rel_multi;
   logic                 rel_two;
   record_t              rel_record        [    2];
-  record_t              rel_record_next;
 
-  // Next-state alternatives
-  count_t               count_next        [    4] [4];
-  logic                 ready_next        [    4] [4];
-  ptr_t                 read_ptr_next     [    4];
-  ptr_t                 write_ptr_next    [    4];
+  // Second copy of a release from an empty store, kept beside the lower record
+  logic                 hi_copy_q;
+  queue_t               hi_queue_q;
+  logic                 hi_last_q;
+  record_t              out_hi_new;
+
+  // Store head as the control sees it, read through its own pointer copy
+  (* dont_touch = "true" *)ptr_t                 read_ptr_ctrl_q;
+  ncopies_t             entry_total       [DEPTH];
+  ncopies_t             ctrl_left;
+  logic                 ctrl_multi;
+  logic                 ctrl_head_two;
+  logic                 ctrl_next_single;
+
+  // Early parts of the next state, from registers and the port's ready
+  logic                 store_flow;
+  logic     [      1:0] pop_early;
+  (* keep *)count_t               count_around      [    5];
+  (* keep *)logic                 ready_around      [    5];
+  (* keep *)ptr_t                 read_ptr_around   [    5];
+  (* keep *)count_t               count_plus        [    3];
+  (* keep *)logic                 ready_plus        [    3];
+  (* keep *)ptr_t                 read_ptr_plus     [    3];
+
+  // Late data terms and the picks they make with the valid
+  logic                 head_short;
+  logic                 first_single;
+  logic                 pair_singles;
+  logic     [      1:0] leave_late;
+  (* keep *)logic     [      2:0] count_sel;
+  (* keep *)logic     [      2:0] read_sel;
+  (* keep *)logic     [      2:0] write_sel;
+  logic     [      1:0] leave;
 
   // Intake
-  always_comb begin
-    accept     = rel_valid_i & {2{rel_ready_q}};
-    push_count = 2'(accept[0]) + 2'(accept[1]);
-  end
+  assign accept     = rel_valid_i & {2{rel_ready_q}};
+  assign push_count = 2'(accept[0]) + 2'(accept[1]);
 
   // The tracker's valid and release data come late in the cycle, as a release that fails
   // its parity check is withheld. Every alternative is therefore built from the store and
@@ -179,58 +203,107 @@ module adc_enq
       rel_single[r] = (rel_total[r] == ncopies_t'(1));
       rel_record[r] = make_record(rel_i[r], '0, rel_single[r]);
     end
-    rel_multi       = (rel_total[0] > ncopies_t'(1));
-    rel_two         = (rel_total[0] == ncopies_t'(2));
-    rel_record_next = make_record(rel_i[0], copy_t'(1), rel_two);
+    rel_multi = (rel_total[0] > ncopies_t'(1));
+    rel_two   = (rel_total[0] == ncopies_t'(2));
   end
 
-  // Counter and pointer alternatives
+  // The control reads the head's copy count through a pointer copy of its own, because
+  // the data read of the head puts a load of over a hundred gates on read_ptr_q.
   always_comb begin
-    for (int p = 0; p < 4; p++) begin
-      for (int q = 0; q < 4; q++) begin
-        count_next[p][q] = count_q - count_t'(p) + count_t'(q);
-        ready_next[p][q] = (count_next[p][q] <= READY_LIMIT);
-      end
-      read_ptr_next[p]  = read_ptr_q + ptr_t'(p);
-      write_ptr_next[p] = write_ptr_q + ptr_t'(p);
+    for (int i = 0; i < DEPTH; i++) begin
+      entry_total[i] = record_total(store_q[i].status, store_q[i].copies);
     end
+    ctrl_left        = entry_total[read_ptr_ctrl_q] - ncopies_t'(cursor_q);
+    ctrl_multi       = (ctrl_left > ncopies_t'(1));
+    ctrl_head_two    = (ctrl_left == ncopies_t'(2));
+    ctrl_next_single = (entry_total[ptr_t'(read_ptr_ctrl_q+1'b1)] == ncopies_t'(1));
+  end
+
+  // Early next states
+  always_comb begin
+    out_free = !out_valid_q || m_enq_tready_i;
+    store_flow = !store_empty && out_free;
+    head_done = !ctrl_multi || ctrl_head_two;
+    pop_early  = 2'(store_flow && head_done)
+               + 2'(store_flow && !ctrl_multi && store_two && ctrl_next_single);
+    for (int j = 0; j < 5; j++) begin
+      count_around[j]    = count_q + count_t'(j) - count_t'(2);
+      ready_around[j]    = (count_around[j] <= READY_LIMIT);
+      read_ptr_around[j] = read_ptr_q + ptr_t'(j);
+    end
+    // The store head decides pop_early late in the cycle, so it picks among values made
+    // from the counters alone rather than feeding an adder.
+    for (int k = 0; k < 3; k++) begin
+      count_plus[k]    = count_around[k+2-int'(pop_early)];
+      ready_plus[k]    = ready_around[k+2-int'(pop_early)];
+      read_ptr_plus[k] = read_ptr_around[k+int'(pop_early)];
+    end
+  end
+
+  // Late selects. An accepted release stays in the store unless it leaves in this cycle's
+  // beat, and leave_late holds the data half of that test. A release that stays moves the
+  // count up by one, and one that leaves moves the read pointer. Each pick drives only
+  // the few gates that choose among the values above.
+  always_comb begin
+    head_short   = (rel_total[0] <= ncopies_t'(2));
+    first_single = (rel_total[0] == ncopies_t'(1));
+    pair_singles = (rel_total[0] <= ncopies_t'(1)) && (rel_total[1] == ncopies_t'(1));
+    if (store_empty) begin
+      leave_late[0] = out_free && head_short;
+      leave_late[1] = out_free && pair_singles;
+    end else begin
+      leave_late[0] = out_free && !ctrl_multi && !store_two && first_single;
+      leave_late[1] = 1'b0;
+    end
+
+    // One-hot picks of the number of releases that stay (count) and that leave (read
+    // pointer). An empty store lets the second release leave only behind the first, so
+    // leave_late is never 2'b10. A second release without a first stays.
+    count_sel[2] = accept[1] && accept[0] && !leave_late[0];
+    count_sel[1] = (accept[0] && !accept[1] && !leave_late[0])
+        || (accept[1] && accept[0] && leave_late[0] && !leave_late[1])
+        || (accept[1] && !accept[0]);
+    count_sel[0] = !(accept[0] || accept[1]) || (accept[0] && !accept[1] && leave_late[0])
+        || (accept[1] && accept[0] && leave_late[1]);
+    read_sel[2] = accept[1] && accept[0] && leave_late[1];
+    read_sel[1] = accept[0] && leave_late[0] && !(accept[1] && leave_late[1]);
+    read_sel[0] = !accept[0] || !leave_late[0];
+    write_sel[2] = accept[1] && accept[0];
+    write_sel[1] = accept[1] != accept[0];
+    write_sel[0] = !(accept[0] || accept[1]);
   end
 
   // Beat packing
   always_comb begin
-    out_free   = !out_valid_q || m_enq_tready_i;
     head_avail = !store_empty || accept[0];
     out_load   = head_avail && out_free;
 
     if (store_empty) begin
       out_lo_d   = rel_record[0];
-      out_hi_d   = rel_multi ? rel_record_next : rel_record[1];
+      out_hi_d   = rel_record[1];
       out_pair_d = rel_multi || accept[1];
-      head_done  = !rel_multi || rel_two;
-      next_done  = !rel_multi && accept[1] && rel_single[1];
     end else begin
       out_lo_d   = store_lo;
       out_hi_d   = (store_multi || store_two) ? store_hi : rel_record[0];
-      out_pair_d = store_multi || store_two || accept[0];
-      head_done  = !store_multi || store_head_two;
-      next_done  = !store_multi && (store_two ? store_next_single : (accept[0] && rel_single[0]));
+      out_pair_d = ctrl_multi || store_two || accept[0];
     end
 
-    // Ingress releases are always a single record
+    // Ingress releases are always a single record. An empty store has the cursor at zero,
+    // so a beat that finds it empty and takes no release leaves the cursor as it is.
     cursor_d = cursor_q;
     if (BUILD == BUILD_INGRESS) begin
       cursor_d = out_load ? '0 : cursor_q;
-    end else if (out_load) begin
+    end else if (out_free) begin
       if (store_empty) begin
         if (rel_multi) begin
-          cursor_d = rel_two ? '0 : copy_t'(2);
+          cursor_d = (accept[0] && !rel_two) ? copy_t'(2) : '0;
         end else begin
-          cursor_d = (accept[1] && !rel_single[1]) ? copy_t'(1) : '0;
+          cursor_d = (accept[0] && accept[1] && !rel_single[1]) ? copy_t'(1) : '0;
         end
-      end else if (store_multi) begin
-        cursor_d = store_head_two ? '0 : copy_t'(cursor_q + 2'd2);
+      end else if (ctrl_multi) begin
+        cursor_d = ctrl_head_two ? '0 : copy_t'(cursor_q + 2'd2);
       end else if (store_two) begin
-        cursor_d = store_next_single ? '0 : copy_t'(1);
+        cursor_d = ctrl_next_single ? '0 : copy_t'(1);
       end else begin
         cursor_d = (accept[0] && !rel_single[0]) ? copy_t'(1) : '0;
       end
@@ -240,12 +313,20 @@ module adc_enq
   // Store and output control
   always_comb begin
     out_valid_d = out_valid_q ? (!m_enq_tready_i || head_avail) : head_avail;
-    pop_count   = out_load ? (2'(head_done) + 2'(next_done)) : 2'd0;
+    leave[0]    = accept[0] && leave_late[0];
+    leave[1]    = accept[1] && rel_valid_i[0] && leave_late[1];
+    pop_count   = pop_early + 2'(leave[0]) + 2'(leave[1]);
 
-    count_d     = count_next[pop_count][push_count];
-    rel_ready_d = ready_next[pop_count][push_count];
-    read_ptr_d  = read_ptr_next[pop_count];
-    write_ptr_d = write_ptr_next[push_count];
+    count_d     = '0;
+    rel_ready_d = 1'b0;
+    read_ptr_d  = '0;
+    write_ptr_d = '0;
+    for (int k = 0; k < 3; k++) begin
+      count_d     = count_d | (count_sel[k] ? count_plus[k] : '0);
+      rel_ready_d = rel_ready_d | (count_sel[k] && ready_plus[k]);
+      read_ptr_d  = read_ptr_d | (read_sel[k] ? read_ptr_plus[k] : '0);
+      write_ptr_d = write_ptr_d | (write_sel[k] ? ptr_t'(write_ptr_q + ptr_t'(k)) : '0);
+    end
 
     // Every accepted release is written, even one that leaves in this cycle's beat,
     // because the pointers then stay a plain queue. The two entries at the write pointer
@@ -261,22 +342,24 @@ module adc_enq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_ptr_q  <= '0;
-      write_ptr_q <= '0;
-      count_q     <= '0;
-      cursor_q    <= '0;
-      rel_ready_q <= 1'b0;
-      out_valid_q <= 1'b0;
-      out_pair_q  <= 1'b0;
-      out_take_q  <= 1'b0;
+      read_ptr_q      <= '0;
+      read_ptr_ctrl_q <= '0;
+      write_ptr_q     <= '0;
+      count_q         <= '0;
+      cursor_q        <= '0;
+      rel_ready_q     <= 1'b0;
+      out_valid_q     <= 1'b0;
+      out_pair_q      <= 1'b0;
+      out_take_q      <= 1'b0;
     end else begin
-      read_ptr_q  <= read_ptr_d;
-      write_ptr_q <= write_ptr_d;
-      count_q     <= count_d;
-      cursor_q    <= cursor_d;
-      rel_ready_q <= rel_ready_d;
-      out_valid_q <= out_valid_d;
-      out_take_q  <= out_free;
+      read_ptr_q      <= read_ptr_d;
+      read_ptr_ctrl_q <= read_ptr_d;
+      write_ptr_q     <= write_ptr_d;
+      count_q         <= count_d;
+      cursor_q        <= cursor_d;
+      rel_ready_q     <= rel_ready_d;
+      out_valid_q     <= out_valid_d;
+      out_take_q      <= out_free;
       if (out_load) begin
         out_pair_q <= out_pair_d;
       end
@@ -294,12 +377,28 @@ module adc_enq
     // keeps the beat as it is shown now, so the beat is the new pair after a free cycle.
     out_lo_new_q <= out_lo_d;
     out_hi_new_q <= out_hi_d;
+    hi_copy_q    <= store_empty && rel_multi;
+    hi_queue_q   <= rel_i[0].queues[1];
+    hi_last_q    <= rel_two;
     out_lo_old_q <= out_lo;
     out_hi_old_q <= out_hi;
   end
 
-  assign out_lo         = out_take_q ? out_lo_new_q : out_lo_old_q;
-  assign out_hi         = out_take_q ? out_hi_new_q : out_hi_old_q;
+  assign out_lo = out_take_q ? out_lo_new_q : out_lo_old_q;
+  // A release of several copies from an empty store puts its second copy in the upper
+  // record. Its copy count is late, so instead of choosing 64 bits with it we load the
+  // fields that differ beside the lower record and build the upper one from the registers.
+  always_comb begin
+    out_hi_new = out_hi_new_q;
+    if (hi_copy_q) begin
+      out_hi_new       = out_lo_new_q;
+      out_hi_new.queue = hi_queue_q;
+      out_hi_new.copy  = copy_t'(1);
+      out_hi_new.last  = hi_last_q;
+    end
+  end
+
+  assign out_hi         = out_take_q ? out_hi_new : out_hi_old_q;
 
   // Outputs
   assign rel_ready_o    = rel_ready_q;
@@ -336,6 +435,41 @@ module adc_enq
   `ADC_NEVER(a_cursor_idle, (count_q == '0) && (cursor_q != '0))
   // Ready means two free entries at the write pointer, which the store writes unchecked
   `ADC_NEVER(a_ready_room, rel_ready_q && (count_q > READY_LIMIT))
+
+  // The next state is put together from an early part and the late selects. Check it
+  // against the plain queue update, with the records a beat takes counted as in the beat.
+  logic [1:0] beat_head_done;
+  logic [1:0] beat_next_done;
+  logic [1:0] beat_pop;
+  always_comb begin
+    if (store_empty) begin
+      beat_head_done = 2'(!rel_multi || rel_two);
+      beat_next_done = 2'(!rel_multi && accept[1] && rel_single[1]);
+    end else begin
+      beat_head_done = 2'(!store_multi || store_head_two);
+      beat_next_done = 2'(!store_multi
+          && (store_two ? store_next_single : (accept[0] && rel_single[0])));
+    end
+    beat_pop = out_load ? (beat_head_done + beat_next_done) : 2'd0;
+  end
+
+  `ADC_NEVER(a_pop_split, pop_count != beat_pop)
+  `ADC_NEVER(a_count_update,
+             count_d != count_t'(count_q + count_t'(push_count) - count_t'(beat_pop)))
+  `ADC_NEVER(a_read_ptr_update, read_ptr_d != ptr_t'(read_ptr_q + ptr_t'(beat_pop)))
+  `ADC_NEVER(a_write_ptr_update, write_ptr_d != ptr_t'(write_ptr_q + ptr_t'(push_count)))
+  `ADC_NEVER(a_ready_update, rel_ready_d != (count_d <= READY_LIMIT))
+  `ADC_NEVER(a_selects_onehot, !$onehot(count_sel) || !$onehot(read_sel) || !$onehot(write_sel))
+  `ADC_NEVER(a_read_ptr_copy, read_ptr_ctrl_q != read_ptr_q)
+  logic ctrl_mismatch;
+  assign ctrl_mismatch = (ctrl_multi != store_multi) || (ctrl_head_two != store_head_two)
+      || (store_two && (ctrl_next_single != store_next_single));
+  `ADC_NEVER(a_ctrl_head, !store_empty && ctrl_mismatch)
+
+  // The upper record built at the output is the second copy packed the plain way
+  record_t hi_expect_q;
+  always_ff @(posedge clk_i) hi_expect_q <= make_record(rel_i[0], copy_t'(1), rel_two);
+  `ADC_NEVER(a_hi_copy, m_enq_tvalid_o && out_take_q && hi_copy_q && (out_hi_new != hi_expect_q))
 
   logic [1:0] release_bad;
   always_comb begin
