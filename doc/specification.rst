@@ -545,22 +545,36 @@ The output is held while ``m_enq_tready_i`` is low.
 
 The tracker's valid and release data arrive late in the cycle, because
 a release whose record fails its parity check is withheld. The arbiter
-therefore builds each next state it may need (from the queue alone, with
-the first release, with both) from its registers and from each offered
-release on its own, and the valid only picks among them at the end. For
-the same reason the output records are packed in every cycle, also when
-there is nothing to send, and the upper record of a one-record beat is
-cleared at the output. The output beat is kept in two register pairs.
-One takes the packed records in every cycle, and the other takes the
-beat as shown in that cycle. A flop that takes "output register free"
+therefore keeps both away from any net that fans out widely. The count,
+the ready flag and the pointers are made in advance for each outcome
+from registers only: the count and the read pointer moved by 0, 1 and
+2, after what the queue itself hands to the beat. For each offered
+release a late test of its copy count tells whether the release leaves
+in this cycle's beat or stays in the queue. The valid and that test then
+form three one-hot picks for the count (releases that stay), three for
+the read pointer (releases that leave) and three for the write pointer
+(releases taken), and each pick drives a few gates before the flops.
+The control reads the head's copy count through its own copy of the
+read pointer, because the data read of the head loads the pointer with
+over a hundred gates.
+
+The output records are packed in every cycle, also when there is
+nothing to send, and the upper record of a one-record beat is cleared
+at the output. The output beat is kept in two register pairs. One takes
+the packed records in every cycle, and the other takes the beat as
+shown in that cycle. A flop that takes "output register free"
 (``m_enq_tready_i`` high or no valid beat) selects the first pair in
 the next cycle and the second otherwise. The port's ready, which
 arrives late, then drives that flop and the few control flops, and no
-enable of the wide data. The two queue
-entries at the write pointer are written in every cycle in which the
-arbiter is ready, because they are always free then, and the valid
-only moves the write pointer. The data lines carry no meaning while
-``m_enq_tvalid_o`` is low.
+enable of the wide data. When a release of several copies goes straight
+into the beat, its second copy is the upper record. Choosing 64 bits
+with its late copy count would put that count on a wide net, so the
+upper record of the first pair is then built at the output from the
+lower one, with the queue, copy and last fields held in a few registers
+beside it. The two queue entries at the write pointer are written in
+every cycle in which the arbiter is ready, because they are always free
+then, and the valid only moves the write pointer. The data lines carry
+no meaning while ``m_enq_tvalid_o`` is low.
 
 Backpressure stops only the output. Completions keep being accepted on
 both ports, and dispatch continues while threads are free. The release
