@@ -321,9 +321,12 @@ module adc_enq
     rel_ready_d = 1'b0;
     read_ptr_d  = '0;
     write_ptr_d = '0;
+    // Ready follows the releases taken and not those that stay. A release can leave only
+    // while at most one entry is stored, and then the count stays far below the limit
+    // either way, so the late copy count never reaches the ready flop.
     for (int k = 0; k < 3; k++) begin
       count_d     = count_d | (count_sel[k] ? count_plus[k] : '0);
-      rel_ready_d = rel_ready_d | (count_sel[k] && ready_plus[k]);
+      rel_ready_d = rel_ready_d | (write_sel[k] && ready_plus[k]);
       read_ptr_d  = read_ptr_d | (read_sel[k] ? read_ptr_plus[k] : '0);
       write_ptr_d = write_ptr_d | (write_sel[k] ? ptr_t'(write_ptr_q + ptr_t'(k)) : '0);
     end
