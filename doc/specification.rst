@@ -546,17 +546,19 @@ The output is held while ``m_enq_tready_i`` is low.
 The tracker's valid and release data arrive late in the cycle, because
 a release whose record fails its parity check is withheld. The arbiter
 therefore keeps both away from any net that fans out widely. The count,
-the ready flag and the pointers are made in advance for each outcome
-from registers only: the count and the read pointer moved by 0, 1 and
-2, after what the queue itself hands to the beat. For each offered
-release a late test of its copy count tells whether the release leaves
-in this cycle's beat or stays in the queue. The valid and that test then
-form three one-hot picks for the count (releases that stay), three for
-the read pointer (releases that leave) and three for the write pointer
-(releases taken), and each pick drives a few gates before the flops.
-The control reads the head's copy count through its own copy of the
-read pointer, because the data read of the head loads the pointer with
-over a hundred gates.
+the ready flag and the pointers are made in advance from registers
+alone, each moved by 0, 1 and 2 beyond what the queue itself hands to
+the beat. For each offered release, a late test of its copy count tells
+whether it leaves in this cycle's beat or stays in the queue. The valid
+and that test then form three one-hot picks for the count (releases
+that stay), three for the read pointer (releases that leave) and three
+for the write pointer (releases taken), and each pick drives only a few
+gates before the flops. The ready flag needs no copy count and follows
+the number of releases taken. A release can leave in the beat only
+while at most one entry is stored, and the count then stays far below
+the limit whether it leaves or not. The control reads the head's copy
+count through its own copy of the read pointer, because the data read
+of the head loads that pointer with over a hundred gates.
 
 The output records are packed in every cycle, also when there is
 nothing to send, and the upper record of a one-record beat is cleared
