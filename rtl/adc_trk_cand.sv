@@ -1,12 +1,15 @@
 // Candidate registers of the release engine, each with a one-hot copy of its thread and a copy
 // of its thread's successor. The direct registers are loaded here from the completion ports,
 // and the other registers take the next state that adc_trk_rel and adc_trk_pick compute. Assertions check the
-// copies against the thread table. The pointer of the round-robin pick and the busy vector of
-// the shared-path commit register are kept here too.
+// copies against the thread table. The busy vector of the shared-path commit register and the
+// per-group copies of the other valid bits, which the pick's busy mask reads, are kept here too.
 module adc_trk_cand
   import adc_pkg::*;
   import adc_trk_pkg::*;
-(
+#(
+    // One valid copy per group of the pick (PICK_GROUP threads)
+    localparam int unsigned BUSY_GROUPS = (NUM_THREADS < 16) ? 1 : NUM_THREADS / 16
+) (
     input logic   clk_i,
     input logic   rst_ni,
     input entry_t table_i[NUM_THREADS],
@@ -28,11 +31,9 @@ module adc_trk_cand
     input  cand_t        pick_i,
     input  thread_mask_t pick_onehot_i,
     input  logic         pick_retry_i,
-    input  thread_mask_t pick_above_i,
     output cand_t        pick_o,
     output thread_mask_t pick_onehot_o,
     output logic         pick_retry_o,
-    output thread_mask_t pick_above_o,
     input  slow_t        slow_i,
     input  thread_mask_t slow_onehot_i,
     input  thread_mask_t pair_onehot_i,
@@ -55,7 +56,10 @@ module adc_trk_cand
     input  thread_ref_t  chain_next_i,
     output chain_t       chain_o,
     output thread_mask_t chain_onehot_o,
-    output thread_ref_t  chain_next_o
+    output thread_ref_t  chain_next_o,
+
+    // Valid bits per thread group of the pick: direct 0, direct 1, chain, shared path
+    output logic [3:0] valid_copy_o[BUSY_GROUPS]
 );
 
   `include "adc_assert.svh"
@@ -70,7 +74,6 @@ module adc_trk_cand
   cand_t        pick_q;
   thread_mask_t pick_onehot_q;
   logic         pick_retry_q;
-  thread_mask_t pick_above_q;
   slow_t        slow_q;
   thread_mask_t slow_onehot_q;
   thread_mask_t pair_onehot_q;
@@ -145,7 +148,6 @@ module adc_trk_cand
       pick_q         <= '0;
       pick_onehot_q  <= '0;
       pick_retry_q   <= 1'b0;
-      pick_above_q   <= '1;
       slow_q         <= '0;
       slow_onehot_q  <= '0;
       pair_onehot_q  <= '0;
@@ -163,7 +165,6 @@ module adc_trk_cand
       pick_q          <= pick_i;
       pick_onehot_q   <= pick_onehot_i;
       pick_retry_q    <= pick_retry_i;
-      pick_above_q    <= pick_above_i;
       slow_q          <= slow_i;
       slow_onehot_q   <= slow_onehot_i;
       pair_onehot_q   <= pair_onehot_i;
@@ -177,13 +178,40 @@ module adc_trk_cand
     end
   end
 
+  // The busy mask would otherwise take each valid bit to all threads, with a buffer tree in
+  // front of the pick. Every group of the pick gets its own copy instead, and dont_touch keeps
+  // synthesis from merging the copies back into one register.
+  logic [3:0] valid_d;
+
+  assign valid_d = {
+    pick_i.valid, chain_i.cand.valid, direct_d[1].cand.valid, direct_d[0].cand.valid
+  };
+
+  for (genvar g = 0; g < int'(BUSY_GROUPS); g++) begin : g_valid_copy
+    (* dont_touch = "true" *)
+    logic [3:0] valid_copy_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_copy_q <= '0;
+      end else begin
+        valid_copy_q <= valid_d;
+      end
+    end
+
+    assign valid_copy_o[g] = valid_copy_q;
+
+    `ADC_ASSERT(ValidCopy,
+                valid_copy_q == {
+                pick_q.valid, chain_q.cand.valid, direct_q[1].cand.valid, direct_q[0].cand.valid})
+  end
+
   assign direct_o        = direct_q;
   assign direct_onehot_o = direct_onehot_q;
   assign direct_next_o   = direct_next_q;
   assign pick_o          = pick_q;
   assign pick_onehot_o   = pick_onehot_q;
   assign pick_retry_o    = pick_retry_q;
-  assign pick_above_o    = pick_above_q;
   assign slow_o          = slow_q;
   assign slow_onehot_o   = slow_onehot_q;
   assign pair_onehot_o   = pair_onehot_q;

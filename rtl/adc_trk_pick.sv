@@ -5,18 +5,28 @@
 module adc_trk_pick
   import adc_pkg::*;
   import adc_trk_pkg::*;
-(
+#(
+    localparam int unsigned PICK_GROUP  = (NUM_THREADS < 16) ? NUM_THREADS : 16,
+    localparam int unsigned PICK_GROUPS = NUM_THREADS / PICK_GROUP
+) (
     input logic         clk_i,
     input logic         rst_ni,
     input entry_t       table_i     [NUM_THREADS],
     input thread_mask_t releasable_i,
 
     // Threads held by the other candidate registers
-    input logic         direct_valid_i [2],
-    input thread_mask_t direct_onehot_i[2],
-    input logic         chain_valid_i,
-    input thread_mask_t chain_onehot_i,
-    input thread_mask_t slow_busy_i,
+    input logic               direct_valid_i [          2],
+    input thread_t            direct_thread_i[          2],
+    input thread_mask_t       direct_onehot_i[          2],
+    input logic               chain_valid_i,
+    input thread_t            chain_thread_i,
+    input thread_mask_t       chain_onehot_i,
+    // Only the thread fields of the shared-path commit register are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input slow_t              slow_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input thread_mask_t       slow_busy_i,
+    input logic         [3:0] valid_copy_i   [PICK_GROUPS],
 
     // Expiry, flush and insertion of this cycle
     input thread_ref_t expire_i,
@@ -24,10 +34,9 @@ module adc_trk_pick
     input thread_ref_t flush_offer_i,
     input hold_t       insert_written_i,
 
-    // Shared-path register, pick pointer and retry register, and their next state
+    // Shared-path register and retry register, and their next state
     input  cand_t        pick_i,
     input  thread_mask_t pick_onehot_i,
-    input  thread_mask_t pick_above_i,
     input  logic         retry_valid_i,
     input  thread_mask_t retry_onehot_i,
     input  logic         slow_lost_i,
@@ -35,7 +44,6 @@ module adc_trk_pick
     output cand_t        pick_o,
     output thread_mask_t pick_onehot_o,
     output logic         pick_retry_o,
-    output thread_mask_t pick_above_o,
     output logic         retry_valid_o,
     output thread_mask_t retry_onehot_o
 );
@@ -54,14 +62,14 @@ module adc_trk_pick
   logic         retry_hold;
   cand_t        pick_cand;
 
+  // Each group reads its own copy of the valid bits (direct 0, direct 1, chain, shared path).
   always_comb begin
-    busy_mask = '0;
-    for (int port = 0; port < 2; port++) begin
-      if (direct_valid_i[port]) busy_mask = busy_mask | direct_onehot_i[port];
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [3:0] valid;
+      valid = valid_copy_i[t/PICK_GROUP];
+      busy_mask[t] = (valid[0] && direct_onehot_i[0][t]) || (valid[1] && direct_onehot_i[1][t]) ||
+          (valid[2] && chain_onehot_i[t]) || (valid[3] && pick_onehot_i[t]) || slow_busy_i[t];
     end
-    if (chain_valid_i) busy_mask = busy_mask | chain_onehot_i;
-    if (pick_i.valid) busy_mask = busy_mask | pick_onehot_i;
-    busy_mask = busy_mask | slow_busy_i;
   end
 
   assign pick_request = releasable_i & ~busy_mask;
@@ -73,9 +81,6 @@ module adc_trk_pick
   // request of the whole mask, and without one every group holds its plain lowest request, so
   // the choice is the same as that of adc_rr_arb. While a retry waits, the only request is
   // its thread, and the pointer stays.
-  localparam int unsigned PICK_GROUP = (NUM_THREADS < 16) ? NUM_THREADS : 16;
-  localparam int unsigned PICK_GROUPS = NUM_THREADS / PICK_GROUP;
-
   typedef logic [PICK_GROUP-1:0] group_mask_t;
   typedef logic [PICK_GROUPS-1:0] group_set_t;
 
@@ -115,6 +120,32 @@ module adc_trk_pick
     return acc << 1;
   endfunction
 
+  // Pointer, moved past a normal pick. It is kept per group rather than per thread: the groups
+  // wholly above the pointer, the group of the last normal pick, and the threads above it in
+  // that group. The next value comes from the group requests and the requests within the
+  // picked group, so that it needs no prefix over all threads, and its enable reaches
+  // 2 x PICK_GROUPS + PICK_GROUP registers (48 at full size) rather than one per thread.
+  group_set_t   above_group_q;
+  group_set_t   above_group_d;
+  group_set_t   at_group_q;
+  group_set_t   at_group_d;
+  group_mask_t  above_local_q;
+  group_mask_t  above_local_d;
+  thread_mask_t pick_above;
+  logic         pick_move;
+
+  always_comb begin
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      if (above_group_q[g]) begin
+        pick_above[g*PICK_GROUP+:PICK_GROUP] = '1;
+      end else if (at_group_q[g]) begin
+        pick_above[g*PICK_GROUP+:PICK_GROUP] = above_local_q;
+      end else begin
+        pick_above[g*PICK_GROUP+:PICK_GROUP] = '0;
+      end
+    end
+  end
+
   thread_mask_t masked_request;
   thread_mask_t local_grant;
   thread_mask_t local_request_all;
@@ -127,7 +158,7 @@ module adc_trk_pick
   logic         any_masked;
   cand_t        group_cand        [PICK_GROUPS];
 
-  assign masked_request = pick_request & pick_above_i;
+  assign masked_request = pick_request & pick_above;
   assign retry_request  = pick_request & retry_onehot_i;
 
   // Lowest request of each group
@@ -187,7 +218,9 @@ module adc_trk_pick
   assign any_masked = group_masked != '0;
   assign group_request = retry_valid_i ? group_retry : (any_masked ? group_masked : group_plain);
   assign group_grant = lowest_group(group_request);
-  assign pick_any = group_request != '0;
+  // A masked request is also a plain one, so a normal pick need not wait for the choice
+  // between the two.
+  assign pick_any = retry_valid_i ? (group_retry != '0) : (group_plain != '0);
 
   always_comb begin
     pick_cand = '0;
@@ -200,26 +233,40 @@ module adc_trk_pick
     pick_written = insert_written_i.valid && ((group_grant & group_written) != '0);
   end
 
-  // Pointer, moved past a normal pick. It is built from the group requests and the requests
-  // within the picked group, so that it needs no prefix over all threads.
-  thread_mask_t pick_later;
+  assign pick_move = pick_take && !retry_valid_i;
 
   always_comb begin
-    group_set_t later_group;
-    later_group = above_group(group_request);
-    for (int g = 0; g < PICK_GROUPS; g++) begin
-      if (later_group[g]) begin
-        pick_later[g*PICK_GROUP+:PICK_GROUP] = '1;
-      end else if (group_grant[g]) begin
-        pick_later[g*PICK_GROUP+:PICK_GROUP] =
-            above_in_group(local_request_all[g*PICK_GROUP+:PICK_GROUP]);
-      end else begin
-        pick_later[g*PICK_GROUP+:PICK_GROUP] = '0;
+    above_group_d = above_group_q;
+    at_group_d    = at_group_q;
+    above_local_d = above_local_q;
+    if (pick_move) begin
+      above_group_d = above_group(group_request);
+      at_group_d    = group_grant;
+      above_local_d = '0;
+      for (int g = 0; g < PICK_GROUPS; g++) begin
+        if (group_grant[g]) begin
+          above_local_d = above_local_d |
+              above_in_group(local_request_all[g*PICK_GROUP+:PICK_GROUP]);
+        end
       end
     end
   end
 
-  assign pick_above_o = (pick_take && !retry_valid_i) ? pick_later : pick_above_i;
+  // Reset leaves every thread above the pointer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_group_q <= '1;
+      at_group_q    <= '0;
+      above_local_q <= '0;
+    end else begin
+      above_group_q <= above_group_d;
+      at_group_q    <= at_group_d;
+      above_local_q <= above_local_d;
+    end
+  end
+
+  `ADC_ASSERT(PointerGroupOneHot, $onehot0(at_group_q) && ((at_group_q & above_group_q) == '0))
+  `ADC_ASSERT(PickAnyMatchesGroups, pick_any == (group_request != '0))
 
 `ifndef SYNTHESIS
   // The plain arbiter is kept in simulation as the reference of the grouped pick.
@@ -231,12 +278,12 @@ module adc_trk_pick
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (pick_request),
-      .accept_i(pick_take && !retry_valid_i),
+      .accept_i(pick_move),
       .grant_o (rr_grant)
   );
 
   `ADC_ASSERT(PickMatchesArbiter, pick_grant == (retry_valid_i ? retry_request : rr_grant))
-  `ADC_ASSERT(PickPointerMatchesArbiter, pick_above_i == u_arb.above_q)
+  `ADC_ASSERT(PickPointerMatchesArbiter, pick_above == u_arb.above_q)
 `endif
 
   // Expiry, then flush, then the pick of the mask
@@ -244,9 +291,33 @@ module adc_trk_pick
     return written.valid && (written.domain == domain);
   endfunction
 
+  // The flush step's thread is compared with the thread of every candidate register rather
+  // than read from the busy mask, so that the flush does not wait for a 256-way read behind it.
+  function automatic logic holds(logic valid, thread_t held, thread_t thread);
+    return valid && (held == thread);
+  endfunction
+
+  logic flush_busy;
+
+  assign flush_busy = holds(
+      direct_valid_i[0], direct_thread_i[0], flush_offer_i.thread
+  ) || holds(
+      direct_valid_i[1], direct_thread_i[1], flush_offer_i.thread
+  ) || holds(
+      chain_valid_i, chain_thread_i, flush_offer_i.thread
+  ) || holds(
+      pick_i.valid, pick_i.thread, flush_offer_i.thread
+  ) || holds(
+      slow_i.cand.valid, slow_i.cand.thread, flush_offer_i.thread
+  ) || holds(
+      slow_i.cand.valid && slow_i.pair, slow_i.pair_thread, flush_offer_i.thread
+  );
+
+  `ADC_ASSERT(FlushBusyMatchesMask, flush_busy == busy_mask[flush_offer_i.thread])
+
   assign expiry_take = expire_i.valid && (table_i[expire_i.thread].head || expire_heads_next_i);
   // The shared path never waits, because its RAM read goes ahead of the chain.
-  assign flush_take  = !expire_i.valid && flush_offer_i.valid && !busy_mask[flush_offer_i.thread];
+  assign flush_take  = !expire_i.valid && flush_offer_i.valid && !flush_busy;
   assign pick_take   = !expire_i.valid && !flush_take && pick_any;
 
   always_comb begin

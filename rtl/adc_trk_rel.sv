@@ -96,8 +96,6 @@ module adc_trk_rel
   thread_ref_t  slow_next_q;
   thread_ref_t  slow_next_d;
   thread_mask_t slow_busy_q;
-  thread_mask_t pick_above_q;
-  thread_mask_t pick_above_d;
   logic         retry_valid_q;
   logic         retry_valid_d;
   thread_mask_t retry_onehot_q;
@@ -275,8 +273,14 @@ module adc_trk_rel
     end
   end
 
+  // Valid bits of the candidate registers, one copy per group of the pick
+  localparam int unsigned PICK_GROUPS = (NUM_THREADS < 16) ? 1 : NUM_THREADS / 16;
+
+  logic [3:0] valid_copy_q[PICK_GROUPS];
+
   // Shared path: expiry, then flush, then the round-robin pick of the mask
-  logic direct_valid[2];
+  logic    direct_valid [2];
+  thread_t direct_thread[2];
   logic expire_heads_next;
   logic a_leave;
   logic a_grant;
@@ -285,6 +289,8 @@ module adc_trk_rel
 
   assign direct_valid[0]   = direct_q[0].cand.valid;
   assign direct_valid[1]   = direct_q[1].cand.valid;
+  assign direct_thread[0]  = direct_q[0].cand.thread;
+  assign direct_thread[1]  = direct_q[1].cand.thread;
   assign expire_heads_next = heads_next(slot_next, slot_next_sel, expire_i.thread);
 
   adc_trk_pick u_pick (
@@ -293,17 +299,20 @@ module adc_trk_rel
       .table_i            (table_i),
       .releasable_i       (releasable),
       .direct_valid_i     (direct_valid),
+      .direct_thread_i    (direct_thread),
       .direct_onehot_i    (direct_onehot_q),
       .chain_valid_i      (chain_q.cand.valid),
+      .chain_thread_i     (chain_q.cand.thread),
       .chain_onehot_i     (chain_onehot_q),
+      .slow_i             (c_q),
       .slow_busy_i        (slow_busy_q),
+      .valid_copy_i       (valid_copy_q),
       .expire_i           (expire_i),
       .expire_heads_next_i(expire_heads_next),
       .flush_offer_i      (flush_offer_i),
       .insert_written_i   (insert_written_i),
       .pick_i             (a_q),
       .pick_onehot_i      (a_onehot_q),
-      .pick_above_i       (pick_above_q),
       .retry_valid_i      (retry_valid_q),
       .retry_onehot_i     (retry_onehot_q),
       .slow_lost_i        (slow_lost),
@@ -311,7 +320,6 @@ module adc_trk_rel
       .pick_o             (a_d),
       .pick_onehot_o      (a_onehot_d),
       .pick_retry_o       (a_retry_d),
-      .pick_above_o       (pick_above_d),
       .retry_valid_o      (retry_valid_d),
       .retry_onehot_o     (retry_onehot_d)
   );
@@ -613,11 +621,9 @@ module adc_trk_rel
       .pick_i           (a_d),
       .pick_onehot_i    (a_onehot_d),
       .pick_retry_i     (a_retry_d),
-      .pick_above_i     (pick_above_d),
       .pick_o           (a_q),
       .pick_onehot_o    (a_onehot_q),
       .pick_retry_o     (a_retry_q),
-      .pick_above_o     (pick_above_q),
       .slow_i           (c_d),
       .slow_onehot_i    (slow_onehot_d),
       .pair_onehot_i    (pair_onehot_d),
@@ -636,7 +642,8 @@ module adc_trk_rel
       .chain_next_i     (chain_next_d),
       .chain_o          (chain_q),
       .chain_onehot_o   (chain_onehot_q),
-      .chain_next_o     (chain_next_q)
+      .chain_next_o     (chain_next_q),
+      .valid_copy_o     (valid_copy_q)
   );
 
   `ADC_ASSERT(HeadsNextDirect0, heads_next(slot_next, slot_next_sel, cmp_i[0].thread
