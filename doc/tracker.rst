@@ -42,14 +42,15 @@ Sub-modules
        shared path.
    * - ``adc_trk_cand``
      - Candidate registers of the release engine with the one-hot and
-       successor copies of their threads, the pointer of the round-robin
-       pick, and the loading of the direct registers.
+       successor copies of their threads, the per-group copies of their
+       valid bits, and the loading of the direct registers.
    * - ``adc_trk_rel``
      - Release engine: queries of the candidates, shared-path commit
        register, chaining, expiry pairing, RAM reads.
    * - ``adc_trk_pick``
      - Loading of the shared path: expiry, flush step, the grouped
-       round-robin pick of the releasable mask and its retry.
+       round-robin pick of the releasable mask with its pointer, and its
+       retry.
    * - ``adc_trk_commit``
      - Commit of the release engine: choice of the slot, release
        contents, list update, parking, output skid buffer.
@@ -612,15 +613,32 @@ holds the lowest such request of the whole mask, and when there is
 none every group holds its plain lowest request, so the pick is the
 same as that of a single round-robin arbiter over all threads. That
 arbiter (``adc_rr_arb``) is kept in simulation only, and an assertion
-checks that both grants and both pointers agree in every cycle. The
-pointer register sits with the candidate registers, and its next value
+checks that both grants and both pointers agree in every cycle.
+
+The pointer is kept per group in ``adc_trk_pick``, in three registers:
+the groups that lie wholly above it, the group of the last normal pick
+(one-hot) and the threads above the picked thread within that group.
+The mask of threads above the pointer is decoded from these in front of
+the pick, where it is not on the late path. For example, after a normal
+pick of thread 37 the registers hold groups 3 to 15, group 2, and bits
+6 to 15 of the group, which decode to threads 38 to 255. The next value
 is built from the group requests and the requests within the picked
-group, so that it needs no prefix over all threads and does not load
-the grants. The busy mask reads a registered vector
-that holds the thread of the shared-path commit register and of its
-pair while the register is valid, because the valid bit alone would
-otherwise fan out to every thread in front of the pick. An assertion
-checks the vector against the register.
+group, so that it needs no prefix over all threads. The move of the
+pointer is decided late, and it now reaches 48 registers rather than
+256.
+
+The busy mask keeps the threads of the candidate registers out of the
+pick, and its valid bits would otherwise fan out to every thread in
+front of it. The shared-path commit register and its pair therefore
+enter through a registered vector that holds their threads while the
+register is valid. For the direct, chain and shared-path registers,
+``adc_trk_cand`` keeps one copy of the valid bit per group of the pick,
+loaded from the same next state and marked so that synthesis does not
+merge them. The flush step's offer is not looked up in the busy mask.
+Its thread is compared with the binary thread of every candidate
+register instead, which keeps a 256-way read off the flush decision.
+Assertions check the vector and the copies against the registers and
+the compare result against the mask.
 
 The source of the slot is known late in the cycle, because it waits
 for the parity check of the RAM data. Two decisions of the engine
