@@ -180,8 +180,9 @@ module adc_trk_cand
 
   // The busy mask would otherwise take each valid bit to all threads, with a buffer tree in
   // front of the pick. Every group of the pick gets its own copy instead, and dont_touch keeps
-  // synthesis from merging the copies back into one register.
-  logic [3:0] valid_d;
+  // synthesis from merging the copies back into one register. The copies read one kept net,
+  // because synthesis would otherwise try to build each copy's next-state logic anew.
+  (* keep *) logic [3:0] valid_d;
 
   assign valid_d = {
     pick_i.valid, chain_i.cand.valid, direct_d[1].cand.valid, direct_d[0].cand.valid
