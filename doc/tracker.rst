@@ -613,7 +613,10 @@ holds the lowest such request of the whole mask, and when there is
 none every group holds its plain lowest request, so the pick is the
 same as that of a single round-robin arbiter over all threads. That
 arbiter (``adc_rr_arb``) is kept in simulation only, and an assertion
-checks that both grants and both pointers agree in every cycle.
+checks that both grants and both pointers agree in every cycle. The
+lowest group is searched among the masked and among the plain group
+requests at once, and whether any masked request exists only selects
+between the two results.
 
 The pointer is kept per group in ``adc_trk_pick``, in three registers:
 the groups that lie wholly above it, the group of the last normal pick

@@ -214,10 +214,17 @@ module adc_trk_pick
     end
   end
 
-  // Choice among the groups
+  // Choice among the groups. The lowest group is searched for each kind of request at once,
+  // and any_masked only selects the result, so that the search does not wait for it.
   assign any_masked = group_masked != '0;
   assign group_request = retry_valid_i ? group_retry : (any_masked ? group_masked : group_plain);
-  assign group_grant = lowest_group(group_request);
+  assign group_grant = retry_valid_i ? lowest_group(
+      group_retry
+  ) : (any_masked ? lowest_group(
+      group_masked
+  ) : lowest_group(
+      group_plain
+  ));
   // A masked request is also a plain one, so a normal pick need not wait for the choice
   // between the two.
   assign pick_any = retry_valid_i ? (group_retry != '0) : (group_plain != '0);
@@ -233,14 +240,14 @@ module adc_trk_pick
     pick_written = insert_written_i.valid && ((group_grant & group_written) != '0);
   end
 
-  assign pick_move = pick_take && !retry_valid_i;
+  assign pick_move = !expire_i.valid && !flush_take && !retry_valid_i && (group_plain != '0);
 
   always_comb begin
     above_group_d = above_group_q;
     at_group_d    = at_group_q;
     above_local_d = above_local_q;
     if (pick_move) begin
-      above_group_d = above_group(group_request);
+      above_group_d = any_masked ? above_group(group_masked) : above_group(group_plain);
       at_group_d    = group_grant;
       above_local_d = '0;
       for (int g = 0; g < PICK_GROUPS; g++) begin
@@ -267,6 +274,8 @@ module adc_trk_pick
 
   `ADC_ASSERT(PointerGroupOneHot, $onehot0(at_group_q) && ((at_group_q & above_group_q) == '0))
   `ADC_ASSERT(PickAnyMatchesGroups, pick_any == (group_request != '0))
+  `ADC_ASSERT(PickGrantMatchesGroups, group_grant == lowest_group(group_request))
+  `ADC_ASSERT(PickMoveMatchesTake, pick_move == (pick_take && !retry_valid_i))
 
 `ifndef SYNTHESIS
   // The plain arbiter is kept in simulation as the reference of the grouped pick.
