@@ -58,6 +58,41 @@ Missed targets
        +151.8 ps to -37.4 ps between two runs with the same logic,
        until its per-thread compares were kept apart. No path was
        fixed by relaxing the clock, the constraints or the script.
+   * - The successor of an expired head can leave later than 16
+       cycles after the expiry when a younger re-tag into the head's
+       domain completes at about the same time.
+     - Found in the design review of the claims on finished heads. Take
+       a domain with a running head E and its finished successor S, and
+       a packet X of another domain, younger than S, that completes with
+       a re-tag into E's domain in the cycle E's watchdog expires. X's
+       query finds E and S older and goes to the inserter, whose hold
+       then refuses the expiry at its commit. The expiry is not kept, so
+       E leaves alone after a pick of the mask and S after it. When X
+       completes a few cycles earlier, the expiry commits, but the short
+       query of the pair, which has no stamp compare, sees X pending, so
+       S is neither paired nor chained. A directed run of the tracker's
+       unit testbench at 256 threads with 64 finished heads in the mask,
+       made in that review and not kept in the suite, gave 29 to 31
+       cycles from the expiry input to S at four of eight offsets. The
+       specification (Watchdog) promises 16 cycles unless an older
+       re-tag into the domain is pending, and X is younger.
+       ``expiry_latency`` (13 cycles at most) aims no re-tag, and
+       ``ExpiryProgress`` restarts on any pending re-tag into the
+       successor's domain, younger ones included, so neither sees the
+       case. A fix keeps a refused expiry with its pair in the retry
+       register, holds hand-overs into the domain of an applied expiry,
+       and lets the pair's short query count only re-tags older than S.
+   * - A flush can wait without bound for its head search while re-tags
+       of other domains keep the inserter busy.
+     - Found in the same review. The flush searches for its domain's
+       head through the inserter's compare port, only in a cycle in
+       which the port is idle and no packet is handed to the inserter.
+       Direct candidates that take the inserter every third cycle hold
+       the search off until the re-tags end. The flushed domain stays
+       held meanwhile, and a link into it stops every dispatch in L1.
+       No test flushes beside a stream of insertions. A fix keeps the
+       inserter's ready low while a flush waits for its search, a term
+       from flops.
 
 Failing tests
 -------------
