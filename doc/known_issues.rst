@@ -82,13 +82,15 @@ Missed targets
        case. A fix keeps a refused expiry with its pair in the retry
        register, holds hand-overs into the domain of an applied expiry,
        and lets the pair's short query count only re-tags older than S.
-   * - A flush can wait without bound for its head search while re-tags
-       of other domains keep the inserter busy.
+   * - A flush's head search can be held off while re-tags of other
+       domains keep the inserter busy, until the re-tags in flight run
+       out.
      - Found in the same review. The flush searches for its domain's
        head through the inserter's compare port, only in a cycle in
        which the port is idle and no packet is handed to the inserter.
        Direct candidates that take the inserter every third cycle hold
-       the search off until the re-tags end. The flushed domain stays
+       the search off until the re-tags end, which has no stated bound,
+       although the stop of dispatch ends the supply of new packets. The flushed domain stays
        held meanwhile, and a link into it stops every dispatch in L1.
        No test flushes beside a stream of insertions. A fix keeps the
        inserter's ready low while a flush waits for its search, a term
