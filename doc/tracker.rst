@@ -241,8 +241,16 @@ bank select does not sit ahead of the 256-entry lookup. The write
 decided in the previous cycle is split by its writer. When it is the
 link now in L2, the domains of L1 and L2 are equal and the tail is the
 thread in L2, whose check is known without a lookup (see below), so
-only the other writers' registered write is looked up. The bank read
-port takes the stall as its last select. A stalled L1 reads its own
+only the other writers' registered write is looked up.
+
+The choice of the source is made one cycle ahead and kept in a one-hot
+register, together with whether the domains of L1 and L2 match. The
+next L1 is either the request on the link port or the link that stays
+in L1, so every domain compare of the choice is made for both, and the
+fire of L0 and L1 only picks between the two results in front of the
+register. The select then reaches the wide multiplexer of the checked
+results from a flop, and the compares of 12-bit domains stay off the
+stall. The bank read port takes the stall as its last select. A stalled L1 reads its own
 entry again and a free L1 passes the next request's read, which is
 prepared from the request and from flops. The tail is valid when the
 thread is linked, belongs to the domain and has the tail flag. A tail that is not linked in the domain has left it, so

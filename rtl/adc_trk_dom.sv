@@ -170,20 +170,28 @@ module adc_trk_dom
   // as its tail is the thread in L2 (see below).
   localparam int unsigned SOURCES = 7;
 
-  tail_entry_t source_tail     [SOURCES];
-  logic        source_in_domain[SOURCES];
-  logic        source_tail_flag[SOURCES];
-  logic        source_turn     [SOURCES];
-  logic        source_flight   [SOURCES];
-  logic        flight_domain;
-  logic        tail_flag;
-  logic        tail_turn;
-  logic        tail_flight;
+  tail_entry_t               source_tail     [SOURCES];
+  logic                      source_in_domain[SOURCES];
+  logic                      source_tail_flag[SOURCES];
+  logic                      source_turn     [SOURCES];
+  logic                      source_flight   [SOURCES];
+  logic                      flight_domain;
+
+  // Source of the next cycle's tail, one-hot over the sources or the link in L2, and whether
+  // the domains of L1 and L2 match. Both are decided a cycle ahead, so that the wide tail
+  // select starts at flops instead of behind the domain compares.
+  logic        [SOURCES-1:0] source_sel_d;
+  logic        [SOURCES-1:0] source_sel_q;
+  logic                      link_sel_d;
+  logic                      link_sel_q;
+  logic                      flight_domain_d;
+  logic                      flight_domain_q;
+  logic                      tail_flag;
+  logic                      tail_turn;
+  logic                      tail_flight;
 
   // A tail still in L2 is not in the table yet. It is written as the linked tail of its
   // domain, without the turn of a passed thread, so the check takes it as such.
-  assign flight_domain  = l2_valid_q && (l2_q.domain == l1_q.domain);
-
   assign source_tail[0] = buf_entry_q;
   assign source_tail[1] = other_data_q[0];
   assign source_tail[2] = other_data_q[1];
@@ -203,40 +211,32 @@ module adc_trk_dom
     end
   end
 
+  // The source is chosen from registers only
   always_comb begin
-    int unsigned source;
-    logic        link_source;
-    link_source = 1'b0;
-    if (buf_valid_q && (buf_domain_q == l1_q.domain)) begin
-      source = 0;
-    end else if (flight_domain) begin
-      source      = 0;
-      link_source = 1'b1;
-    end else if (!l2_write[l1_bank] && other_we_q[l1_bank] &&
-                 (other_addr_q[l1_bank] == l1_index)) begin
-      source = 1 + int'(l1_bank);
-    end else if (fwd_valid_q[l1_bank] && (fwd_index_q[l1_bank] == l1_index)) begin
-      source = 3 + int'(l1_bank);
-    end else begin
-      source = 5 + int'(l1_bank);
+    tail           = '0;
+    tail_in_domain = 1'b0;
+    tail_flag      = 1'b0;
+    tail_turn      = 1'b0;
+    tail_flight    = 1'b0;
+    for (int k = 0; k < SOURCES; k++) begin
+      tail |= source_sel_q[k] ? source_tail[k].tail : '0;
+      tail_in_domain |= source_sel_q[k] && source_in_domain[k];
+      tail_flag |= source_sel_q[k] && source_tail_flag[k];
+      tail_turn |= source_sel_q[k] && source_turn[k];
+      tail_flight |= source_sel_q[k] && source_flight[k];
     end
-    tail_from_ram = !link_source && (source >= 5);
-    if (link_source) begin
+    if (link_sel_q) begin
       tail           = l2_q.thread;
       tail_in_domain = 1'b1;
       tail_flag      = 1'b1;
-      tail_turn      = 1'b0;
       tail_flight    = 1'b1;
-    end else begin
-      tail           = source_tail[source].tail;
-      tail_in_domain = source_in_domain[source];
-      tail_flag      = source_tail_flag[source];
-      tail_turn      = source_turn[source];
-      tail_flight    = source_flight[source];
     end
   end
 
-  assign parity_bad = tail_from_ram && bank_perr[l1_bank];
+  assign tail_from_ram = source_sel_q[5] || source_sel_q[6];
+  assign flight_domain = flight_domain_q;
+
+  assign parity_bad = (source_sel_q[5] && bank_perr[0]) || (source_sel_q[6] && bank_perr[1]);
 
   assign corrupt = tail_in_domain && !tail_flag;
 
@@ -250,7 +250,7 @@ module adc_trk_dom
   assign force_drain = buf_valid_q && buf_waited_q;
   assign link_ready_o = init_done && (!l1_valid_q || l1_fire) && !force_drain;
   assign link_fire = link_valid_i && link_ready_o;
-  assign buf_cancel = l1_fire && buf_valid_q && (buf_domain_q == l1_q.domain);
+  assign buf_cancel = l1_fire && source_sel_q[0];
   assign side_ready_o = !buf_valid_q;
 
   // Flush of a corrupt entry, asked for until the flush holds the domain
@@ -354,6 +354,81 @@ module adc_trk_dom
     end
   end
 
+  // Side-write buffer in the next cycle
+  logic    side_take;
+  logic    buf_keep;
+  logic    buf_valid_d;
+  domain_t buf_domain_d;
+
+  assign side_take = side_i.valid && side_ready_o;
+  assign buf_keep = buf_valid_q && !buf_cancel &&
+      !(other_we[buf_domain_q[0]] && !link_write[buf_domain_q[0]]);
+  assign buf_valid_d = side_take || buf_keep;
+  assign buf_domain_d = side_take ? side_i.domain : buf_domain_q;
+
+  // Source select of the next cycle. Every compare is made both for the request on the link
+  // port and for the link held in L1, and the fire of L0 and L1 only picks between the two
+  // results in front of the select registers.
+  logic       link_bank;
+  bank_addr_t link_index;
+  logic       buf_new;
+  logic       buf_held;
+  logic       other_new;
+  logic       other_held;
+  logic       fwd_new;
+  logic       fwd_held;
+  logic       domain_same;
+  logic       next_bank;
+  logic       next_buf;
+  logic       next_other;
+  logic       next_fwd;
+
+  assign link_bank = link_i.domain[0];
+  assign link_index = link_i.domain[DOMAIN_W-1:1];
+  assign buf_new = buf_domain_d == link_i.domain;
+  assign buf_held = buf_domain_d == l1_q.domain;
+  assign other_new = other_we[link_bank] && (other_addr[link_bank] == link_index);
+  assign other_held = other_we[l1_bank] && (other_addr[l1_bank] == l1_index);
+  assign fwd_new = write_en[link_bank] && (write_addr[link_bank] == link_index);
+  assign fwd_held = write_en[l1_bank] && (write_addr[l1_bank] == l1_index);
+  assign domain_same = link_i.domain == l1_q.domain;
+
+  // The next L2 write blocks the other writers' registered write in the bank of the next L1
+  assign next_bank = link_fire ? link_bank : l1_bank;
+  assign next_buf = buf_valid_d && (link_fire ? buf_new : buf_held);
+  assign next_other = link_fire ? (other_new && !(l1_fire && (l1_bank == link_bank))) :
+                                  (other_held && !l1_fire);
+  assign next_fwd = link_fire ? fwd_new : fwd_held;
+  assign flight_domain_d = l1_fire && (!link_fire || domain_same);
+
+  always_comb begin
+    source_sel_d = '0;
+    link_sel_d   = 1'b0;
+    if (next_buf) begin
+      source_sel_d[0] = 1'b1;
+    end else if (flight_domain_d) begin
+      link_sel_d = 1'b1;
+    end else if (next_other) begin
+      source_sel_d[1+int'(next_bank)] = 1'b1;
+    end else if (next_fwd) begin
+      source_sel_d[3+int'(next_bank)] = 1'b1;
+    end else begin
+      source_sel_d[5+int'(next_bank)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_sel_q    <= SOURCES'(1) << 5;
+      link_sel_q      <= 1'b0;
+      flight_domain_q <= 1'b0;
+    end else begin
+      source_sel_q    <= source_sel_d;
+      link_sel_q      <= link_sel_d;
+      flight_domain_q <= flight_domain_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       l1_valid_q      <= 1'b0;
@@ -403,17 +478,13 @@ module adc_trk_dom
         fwd_entry_q[b]  <= write_data[b];
       end
 
-      if (side_i.valid && side_ready_o) begin
-        buf_valid_q  <= 1'b1;
+      buf_valid_q  <= buf_valid_d;
+      buf_domain_q <= buf_domain_d;
+      if (side_take) begin
         buf_waited_q <= 1'b0;
-        buf_domain_q <= side_i.domain;
         buf_entry_q  <= side_i.entry;
-      end else if (buf_valid_q) begin
-        if (buf_cancel || (other_we[buf_domain_q[0]] && !link_write[buf_domain_q[0]])) begin
-          buf_valid_q <= 1'b0;
-        end else begin
-          buf_waited_q <= 1'b1;
-        end
+      end else if (buf_keep) begin
+        buf_waited_q <= 1'b1;
       end
     end
   end
@@ -476,6 +547,33 @@ module adc_trk_dom
       ref_data_q <= ref_data;
     end
   end
+
+  // Source chosen within the cycle, as the reference for the registered select
+  logic [SOURCES-1:0] ref_sel;
+  logic               ref_link_sel;
+  logic               ref_flight;
+
+  assign ref_flight = l2_valid_q && (l2_q.domain == l1_q.domain);
+
+  always_comb begin
+    ref_sel      = '0;
+    ref_link_sel = 1'b0;
+    if (buf_valid_q && (buf_domain_q == l1_q.domain)) begin
+      ref_sel[0] = 1'b1;
+    end else if (ref_flight) begin
+      ref_link_sel = 1'b1;
+    end else if (!l2_write[l1_bank] && other_we_q[l1_bank] &&
+                 (other_addr_q[l1_bank] == l1_index)) begin
+      ref_sel[1+int'(l1_bank)] = 1'b1;
+    end else if (fwd_valid_q[l1_bank] && (fwd_index_q[l1_bank] == l1_index)) begin
+      ref_sel[3+int'(l1_bank)] = 1'b1;
+    end else begin
+      ref_sel[5+int'(l1_bank)] = 1'b1;
+    end
+  end
+
+  `ADC_ASSERT(SourceSelectKept, (source_sel_q == ref_sel) && (link_sel_q == ref_link_sel))
+  `ADC_ASSERT(FlightDomainKept, flight_domain_q == ref_flight)
 
   // Tail chosen through the merged write port
   thread_t ref_tail;
