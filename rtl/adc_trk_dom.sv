@@ -148,6 +148,27 @@ module adc_trk_dom
   assign l1_bank  = l1_q.domain[0];
   assign l1_index = l1_q.domain[DOMAIN_W-1:1];
 
+  // Copies of the linking domain, one for each quarter of the table compares, because the
+  // register alone would drive 256 compares through a deep buffer tree.
+  localparam int unsigned DOMAIN_COPIES = 4;
+  localparam int unsigned COPY_THREADS = NUM_THREADS / DOMAIN_COPIES;
+
+  domain_t l1_domain_copy[DOMAIN_COPIES];
+
+  for (genvar c = 0; c < DOMAIN_COPIES; c++) begin : g_domain_copy
+    (* dont_touch = "true" *) domain_t domain_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        domain_q <= '0;
+      end else if (link_fire) begin
+        domain_q <= link_i.domain;
+      end
+    end
+
+    assign l1_domain_copy[c] = domain_q;
+  end
+
   // Table checks of every thread against the linking domain, from flops
   thread_mask_t in_domain_mask;
   thread_mask_t tail_mask;
@@ -155,9 +176,10 @@ module adc_trk_dom
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      in_domain_mask[t] = table_i[t].linked && (table_i[t].domain == l1_q.domain);
-      tail_mask[t]      = table_i[t].tail;
-      turn_mask[t]      = table_i[t].turn && table_i[t].passed;
+      in_domain_mask[t] = table_i[t].linked &&
+          (table_i[t].domain == l1_domain_copy[t/COPY_THREADS]);
+      tail_mask[t] = table_i[t].tail;
+      turn_mask[t] = table_i[t].turn && table_i[t].passed;
     end
   end
 
@@ -459,8 +481,10 @@ module adc_trk_dom
       end else if (l1_fire) begin
         l1_valid_q <= 1'b0;
       end
+      // The data of L2 loads whenever L1 holds a link and only l2_valid_q waits for the
+      // stall. Every reader of these registers qualifies them with l2_valid_q.
       l2_valid_q <= l1_fire;
-      if (l1_fire) begin
+      if (l1_valid_q) begin
         l2_q          <= l1_q;
         l2_has_tail_q <= tail_in_domain;
         l2_tail_q     <= tail;
@@ -595,6 +619,10 @@ module adc_trk_dom
 
   `ADC_ASSERT(TailAsWritePort,
               !l1_valid_q || ((tail == ref_tail) && (tail_from_ram == ref_from_ram)))
+
+  for (genvar c = 0; c < DOMAIN_COPIES; c++) begin : g_copy_check
+    `ADC_ASSERT(DomainCopyKept, l1_domain_copy[c] == l1_q.domain)
+  end
 
   for (genvar b = 0; b < 2; b++) begin : g_write_check
     `ADC_ASSERT(WriteEnableKept, write_en[b] == ref_we_q[b])
