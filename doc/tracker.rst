@@ -250,7 +250,12 @@ in L1, so every domain compare of the choice is made for both, and the
 fire of L0 and L1 only picks between the two results in front of the
 register. The select then reaches the wide multiplexer of the checked
 results from a flop, and the compares of 12-bit domains stay off the
-stall. The bank read port takes the stall as its last select. A stalled L1 reads its own
+stall. The linking domain is also held in four copies beside L1, each
+compared with a quarter of the thread table, so that no single register
+drives all 256 compares. The data registers of L2 load whenever L1 holds a link and only the
+valid bit of L2 waits for the stall, which is safe because every reader
+of L2 qualifies it with that bit. The bank read port takes the stall as
+its last select. A stalled L1 reads its own
 entry again and a free L1 passes the next request's read, which is
 prepared from the request and from flops. The tail is valid when the
 thread is linked, belongs to the domain and has the tail flag. A tail that is not linked in the domain has left it, so
