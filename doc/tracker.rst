@@ -250,19 +250,25 @@ in L1, so every domain compare of the choice is made for both, and the
 fire of L0 and L1 only picks between the two results in front of the
 register. The select then reaches the wide multiplexer of the checked
 results from a flop, and the compares of 12-bit domains stay off the
-stall. The linking domain is also held in four copies beside L1, each
-compared with a quarter of the thread table, so that no single register
-drives all 256 compares. The data registers of L2 load whenever L1 holds a link and only the
-valid bit of L2 waits for the stall, which is safe because every reader
-of L2 qualifies it with that bit. The bank read port takes the stall as
-its last select. A stalled L1 reads its own
-entry again and a free L1 passes the next request's read, which is
-prepared from the request and from flops. The tail is valid when the
-thread is linked, belongs to the domain and has the tail flag. A tail that is not linked in the domain has left it, so
-the new entry becomes the head of an empty domain. A tail that is
-linked in the domain but lacks the tail flag can only come from
-corruption. L1 then raises ``ERR_TAIL`` and asks for a flush, as it does
-on a parity error of the table entry (``ERR_PARITY_DOMAIN``).
+stall. Only the side-write buffer ranks above the link in L2, so the
+other places are chosen only while the domains of L1 and L2 differ, and
+only the buffer's tail is compared with the thread in L2. This keeps
+that compare off the RAM data. The linking domain is also held in four
+copies beside L1, each compared with a quarter of the thread table, so
+that no single register drives all 256 compares. The data registers of
+L2 load whenever L1 holds a link and only the valid bit of L2 waits for
+the stall, which is safe because every reader of L2 qualifies it with
+that bit.
+
+The bank read port takes the stall as its last select. A stalled L1
+reads its own entry again and a free L1 passes the next request's read,
+which is prepared from the request and from flops. The tail is valid
+when the thread is linked, belongs to the domain and has the tail flag.
+A tail that is not linked in the domain has left it, so the new entry
+becomes the head of an empty domain. A tail that is linked in the
+domain but lacks the tail flag can only come from corruption. L1 then
+raises ``ERR_TAIL`` and asks for a flush, as it does on a parity error
+of the table entry (``ERR_PARITY_DOMAIN``).
 
 In the example above the first entry is not in the thread table yet
 while the second is in L1. A tail that is the thread in L2, in the same

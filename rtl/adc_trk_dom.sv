@@ -222,9 +222,12 @@ module adc_trk_dom
   assign source_tail[5] = tail_entry_t'(bank_rdata[0]);
   assign source_tail[6] = tail_entry_t'(bank_rdata[1]);
 
+  // Only the buffer ranks above the link in L2, so every other source is chosen only while
+  // the domains of L1 and L2 differ and needs no flight compare. The select registers do not
+  // show this to synthesis, and the compare would sit on the RAM data.
   always_comb begin
     for (int k = 0; k < SOURCES; k++) begin
-      source_flight[k] = source_tail[k].valid && flight_domain &&
+      source_flight[k] = (k == 0) && source_tail[k].valid && flight_domain &&
           (source_tail[k].tail == l2_q.thread);
       source_in_domain[k] = (source_tail[k].valid && in_domain_mask[source_tail[k].tail]) ||
           source_flight[k];
@@ -598,6 +601,7 @@ module adc_trk_dom
 
   `ADC_ASSERT(SourceSelectKept, (source_sel_q == ref_sel) && (link_sel_q == ref_link_sel))
   `ADC_ASSERT(FlightDomainKept, flight_domain_q == ref_flight)
+  `ADC_NEVER(FlightBehindSource, flight_domain_q && (source_sel_q[SOURCES-1:1] != '0))
 
   // Tail chosen through the merged write port
   thread_t ref_tail;
