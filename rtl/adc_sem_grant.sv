@@ -165,10 +165,13 @@ module adc_sem_grant
   );
 
   // The head of each queue is carried up the semaphore picker's tree, so it leaves with the pick
-  // rather than through a read of the table behind it.
+  // rather than through a read of the table behind it. The picks for a taken and a kept previous
+  // pick are built apart, because the taken flag fans out to every leaf and put the head's
+  // one-hot halves past the clock.
   adc_sem_pick #(
-      .N     (NUM_SEMS),
-      .DATA_W(THREAD_W)
+      .N          (NUM_SEMS),
+      .DATA_W     (THREAD_W),
+      .SPLIT_TAKEN(1'b1)
   ) u_sem_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
