@@ -417,7 +417,13 @@ Verification not yet done
        ``tb_trk retry_insert_busy`` reaches a re-tag head that finds the
        inserter busy and checks only order and the other heads' bound.
        The formal progress tasks leave out both, so they say nothing
-       about these heads.
+       about these heads. A port-level monitor of the bound, written for
+       the tracker change that closes both cases and not yet in the
+       suite, sees a finished head wait 2,395 cycles and a re-tag head
+       2,463 cycles in ``sem_ordered`` (egress, seed 161), and a re-tag
+       head 2,007 cycles in ``sem_ordered_reuse`` (ingress, seed 162),
+       against a bound of 520. Whether each of these waits is one of the
+       two cases or a fault of the monitor has not been worked out.
    * - A re-tagged successor never chains, and a chain stops while a
        re-tag into its domain is pending.
      - Such packets take the mask path, about two cycles more. Order is
