@@ -14,50 +14,6 @@ Missed targets
 
    * - Issue
      - Reason
-   * - Both builds miss 2.08 ns at the slow corner under the complete
-       constraint file: ingress by 110.7 ps, egress by 40.1 ps.
-     - ``make synth`` on the current RTL, with ``syn/adc.sdc`` now
-       holding a setup uncertainty of 50 ps, a hold uncertainty of
-       10 ps, a driving cell on every data input and a load on every
-       output. Setup at the fast corner passes (+856.1 ps ingress,
-       +816.3 ps egress). Hold before layout is -2.9 ps (ingress) and
-       -3.7 ps (egress), on flop-to-macro write data paths that the
-       layout repairs, see ``tools/README.rst``. The failing groups are
-       the release engine's candidate pick (``u_trk.u_rel.u_cand``
-       ``pick_above_q`` and ``pick_q`` from ``direct_q``, -108.7 ps
-       and -42.6 ps, 151 endpoints, ingress; ``pick_q`` from
-       ``chain_q``, -40.1 ps, 37 endpoints, egress), where the
-       candidate register drives nets of fan-out 103, 69 and 46; and
-       the semaphore unit's per-thread state from the table
-       (``u_sem.pend_q`` and ``pend_parity_q`` from
-       ``u_sem.u_table.entry_q``, -110.7 ps and -55.2 ps, 349
-       endpoints, ingress), where the entry's parity tree and a group
-       gate of fan-out 63 sit before the update. In the same run the
-       egress build has that semaphore group at +18.4 ps, and no other
-       group of either build is within 50 ps of the clock (the 500th
-       endpoint has +75.1 ps in ingress and +160.8 ps in egress). The
-       candidate pick had rounds in earlier versions (one-hot
-       candidate copies, registered successors, the mask pick in groups
-       of 16) and none in the last. The semaphore group got worse in
-       the full ingress build over the last two rounds of the unit:
-       +53.8 ps in a synthesis without them, -31.1 ps after the first
-       (thread state read through the decoded port thread) and
-       -110.7 ps after the second (next-state choice from early terms
-       with the group gates at the last mux, kept copies of the port's
-       thread for the owner compares), while the unit alone passes at
-       +221.4 ps. The paths of the last rounds are out of the
-       500 worst endpoints of both builds: the completion intake from
-       the ports (was -221.9 ps), the domain table's L1 stage into the
-       macros (-75.3 ps), the dispatch sequence number (-78.3 ps), the
-       dispatcher's pool (-136.4 ps), the enqueue output from the port's
-       ready and from the re-tag hold (-125.5 ps), the register
-       counters (-26.5 ps), the watchdog's expiry pick (-9.9 ps), and
-       the semaphore pop, release and request checks and revoke log
-       (-134.3 ps). Syntheses move single path groups by 100 ps and
-       more after changes elsewhere: the completion intake went from
-       +151.8 ps to -37.4 ps between two runs with the same logic,
-       until its per-thread compares were kept apart. No path was
-       fixed by relaxing the clock, the constraints or the script.
    * - The successor of an expired head can leave later than 16
        cycles after the expiry when a younger re-tag into the head's
        domain completes at about the same time.
@@ -95,6 +51,67 @@ Missed targets
        No test flushes beside a stream of insertions. A fix keeps the
        inserter's ready low while a flush waits for its search, a term
        from flops.
+
+Timing edge
+-----------
+
+Both builds meet 2.08 ns at the slow and fast corners in ``make synth``
+under the complete constraint file, but not by much. The path groups
+within 50 ps of the clock in the last run are listed here, so that the
+next change knows where the edge is. One synthesis moves a group by
+100 ps and more after changes elsewhere: in this round the semaphore
+unit's per-thread state from its table went from -110.7 ps to +82.3 ps
+with no change to its logic, and the grant head's one-hot halves from
++139.6 ps to -12.6 ps. The cause is that synthesis builds the buffer
+trees of wide logic nets cheaply, expecting placement to rebuild them,
+while the report times the netlist as it stands. Every late net of wide
+fan-out is therefore a risk, and the rounds so far removed them one
+group at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 12 28
+
+   * - Build
+     - Group (endpoint from start point)
+     - Slack
+     - Endpoints
+   * - ingress
+     - ``u_trk.u_dom.u_odd_ram`` macro ``ren_in`` from the odd bank's
+       ``rrow_q``
+     - +21.8 ps
+     - 4
+   * - ingress
+     - ``u_trk.u_rel.u_cand`` ``chain_q`` and the chain's valid copies
+       ``g_valid_copy[].valid_copy_q`` from ``u_trk.u_rtg.hold_domain_q``
+     - +27.7 ps
+     - 18
+   * - ingress
+     - ``u_trk.u_dom.u_odd_ram`` macro ``raddr_in`` from ``rrow_q``
+     - +29.3 ps
+     - 28
+   * - ingress
+     - ``u_trk.u_dom.source_sel_q`` from the odd bank's ``rrow_q``
+     - +38.6 ps
+     - 7
+   * - egress
+     - ``u_enq.count_q`` from ``u_trk.u_flush.cause_q``
+     - +42.4 ps
+     - 4
+   * - egress
+     - ``u_enq.read_ptr_q`` and ``read_ptr_ctrl_q`` from
+       ``u_trk.u_flush.cause_q``
+     - +48.6 ps
+     - 6
+
+The domain table's read enables and addresses come from the RAM read
+data through the thread-table lookups and the stall. The chain valid
+waits for the commit's source, and its 16 copies for the pick add a
+buffer. The enqueue's count and read pointer wait for the release's
+copy count, which the tracker's commit selects through nets of fan-out
+36 to 72. Hold before layout misses by 1.9 ps (ingress) and 2.9 ps
+(egress) at the write data pins of the record RAM macros, which the
+layout repairs (``tools/README.rst``).
 
 Failing tests
 -------------
@@ -238,8 +255,8 @@ Verification not yet done
        to zero, so that such a join would owe ``GNT_ERR_REQUEST``
        instead of ``GNT_ERR_PARITY``, the unit testbench (seed 1 at full
        and reduced size) and the nine ``parity_sem``, ``parity_seq``
-       and ``pair_record_parity`` tests still pass with the port digests
-       of main. The assertion ``OverlayMatches`` fails on that case,
+       and ``pair_record_parity`` tests still pass, with the same port
+       digests as before the overlay. The assertion ``OverlayMatches`` fails on that case,
        because its reference copy takes the flag from the join's own
        check, but the case needs a parity error of the semaphore in the
        one cycle in which a waiter of it joins.
@@ -449,10 +466,15 @@ Verification not yet done
        otherwise undo.
      - The completion intake's per-thread stamp compares, the pool's
        prefix stages and group flags, and the copies of the re-tag hold
-       domain, the offered core and the semaphore port's thread are
-       marked so that synthesis neither merges nor refolds them. Without
+       domain, the offered core, the semaphore port's thread, the
+       candidate registers' valid bits for each group of the pick, the
+       linking domain for each quarter of the thread table and the
+       enqueue store's read pointer are marked so that synthesis neither
+       merges nor refolds them. Without
        the marks the completion intake moved from +151.8 ps to -37.4 ps
        between two syntheses of the same logic. A synthesis that
-       ignores the marks would give back the old paths. The last rounds
-       together grew the full design from about 435,000 to 458,000
-       cells, kept logic included.
+       ignores the marks would give back the old paths. The timing rounds
+       together grew the full design from about 435,000 to 475,000
+       (ingress) and 479,000 (egress) cells, kept logic included. The
+       domain table's registered source select and copies alone added
+       about 18,000.

@@ -1459,7 +1459,7 @@ None of them moves an event at the ports. The unit testbench on both
 simulators, the two formal tasks of the unit and the four mutants of the
 unit pass, and each of the 46 top-level tests run (the semaphore, parity
 and ordering tests with smoke, random, throughput, latency and
-backpressure) printed the same port digest as main. The table gives the
+backpressure) printed the same port digest as before the round. The table gives the
 worst slack of each group in the unit alone at the slow corner, before
 the round and after each change, where "over" means that the group left
 the 500 worst endpoints.
@@ -1541,7 +1541,7 @@ of the unit pass, the four mutant rows of the unit keep their status
 (three killed, one equivalent), and each of the 61
 top-level tests run (every semaphore, parity and ordering test with
 smoke, random, throughput, latency and backpressure) printed the same
-port digest as main. The table gives the slow corner.
+port digest as before the round. The table gives the slow corner.
 
 .. list-table::
    :header-rows: 1
