@@ -7,7 +7,7 @@ manager in dispatch order within each of 4,096 flow domains, even when threads f
 order, hang or fail. It also grants 64 semaphores in request order or in the dispatch order of a
 domain. The RTL is SystemVerilog for ASAP7 at one clock near 480 MHz (2.08 ns), in two builds
 selected by the top-level parameter `BUILD`: ingress (64 fabric queues, one copy) and egress
-(256 port queues, up to eight copies).
+(256 port queues, up to eight copies). This is release 1.0 (`HISTORY.md`).
 
 ```
              s_data  s_ctrl  s_tmr          (AXI4-Stream descriptors)
@@ -77,12 +77,12 @@ in every configuration (`sw/adc_regs.h`, interface document, section Registers).
 ## Measured results
 
 Each figure below was measured by the make target named beside it, on the team simulator with
-the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`, on the current RTL. The last
-changes rebuilt logic within its cycles for timing (completion intake, domain table, dispatcher
-pool and sequence number, enqueue output, re-tag hold, semaphore pop, checks and thread state,
-register counters, watchdog pick). Every one of the 148 top-level tests of `make test` prints
-the same digest of all output ports in every cycle (`dv/tb/compare_digests.py`) on the current
-RTL as on the RTL before these changes, with the same testbench.
+the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`, on the release RTL. The last
+changes rebuilt logic within its cycles for timing (semaphore thread state, release engine pick,
+domain table link, enqueue intake, semaphore grant picker). Every one of the 148 top-level tests
+of `make test` prints the same digest of all output ports in every cycle
+(`dv/tb/compare_digests.py`) on the release RTL as on the RTL before these changes, with the same
+testbench.
 
 | Target | Required | Measured | Make target (test) |
 |---|---|---|---|
@@ -94,23 +94,23 @@ RTL as on the RTL before these changes, with the same testbench.
 
 `make test` runs the same long test with 20,000 packets. `make test-long` is not part of CI.
 
-Synthesis and timing of the full-size design, from `make synth` (slow corner RVT SS, fast corner
-FF, 2.08 ns), on the current RTL, under the complete constraint file `syn/adc.sdc`: a setup
+Synthesis and timing of the full-size design, from `make synth` (run as its two parts
+`make synth-ingress` and `make synth-egress`; slow corner RVT SS, fast corner FF, 2.08 ns), on the
+release RTL, under the complete constraint file `syn/adc.sdc`: a setup
 uncertainty of 50 ps and a hold uncertainty of 10 ps on top of the 5% late derate of synthesis,
 a driving cell on every data input and a load on every output, each with its reason in the file.
 
 | Build | Setup, slow corner | Setup, fast corner | Hold, fast corner (before layout) | Cells | Flops | Macros | Area |
 |---|---|---|---|---|---|---|---|
-| ingress | -110.7 ps | +856.1 ps | -2.9 ps | 457,901 | 61,275 | 14 | 69,171 um2 |
-| egress | -40.1 ps | +816.3 ps | -3.7 ps | 458,799 | 62,128 | 16 | 70,189 um2 |
+| ingress | +21.8 ps | +860.9 ps | -1.9 ps | 474,722 | 61,677 | 14 | 71,845 um2 |
+| egress | +42.4 ps | +837.3 ps | -2.9 ps | 478,521 | 62,554 | 16 | 73,195 um2 |
 
-Neither build meets the clock at the slow corner. The failing groups are the release engine's
-candidate pick (both builds) and the semaphore unit's per-thread state from its table (ingress).
-Every path that failed under the new constraints before the last changes is now outside the 500
-worst endpoints of both builds (the worst was the completion intake from the ports at -221.9 ps).
-Hold before layout misses by a few picoseconds on flop-to-macro write data, which synthesis does
-not repair and the layout does (`tools/README.rst`). The groups, their rounds and the groups
-within 50 ps of the clock are listed in `doc/known_issues.rst`.
+Both builds meet the clock at both corners. The margin is thin: a few path groups are within
+50 ps (the domain table's read enables, the chain valid of the release engine, the enqueue's
+count), and one synthesis moves a group by 100 ps and more after changes elsewhere, so they are
+listed in `doc/known_issues.rst` (Timing edge). Hold before layout misses by a few picoseconds on
+flop-to-macro write data of the record RAMs, which synthesis does not repair and the layout does
+(`tools/README.rst`).
 
 ## Verification results
 
@@ -118,33 +118,33 @@ within 50 ps of the clock are listed in `doc/known_issues.rst`.
 |---|---|---|
 | Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` (204 passed, and the two runs of `apb_setup_hold` fail as listed); 148 top-level runs | `make test` |
 | Line and branch coverage, Verilator | ingress 99.2% of lines, 97.6% of branches; egress 99.6% of lines, 98.3% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason; 120 runs pass | `make coverage` |
-| Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 16 of 16 tasks pass. In the full environment (both completion ports, register release) at 2 cores of 2 threads: order to 14 steps, loss to 15, turn to 14, past the first thread that is released, returned to the pool and dispatched again (cover in step 12, linked again in step 15); at 16 threads order and loss to 11, turn to 10. Narrowed environment: re-tag hold to 14, head progress to 21 in one domain and 30 in four, expiry bound to 29; four reachability covers. Semaphore ownership to 11 with a grant to a thread's next packet covered in step 8, cover to 12. Slowest task 159 s in a CI run with `JOBS=8` | `make formal` |
+| Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 16 of 16 tasks pass. In the full environment (both completion ports, register release) at 2 cores of 2 threads: order to 14 steps, loss to 15, turn to 14, past the first thread that is released, returned to the pool and dispatched again (cover in step 12, linked again in step 15); at 16 threads order and loss to 11, turn to 10. Narrowed environment: re-tag hold to 14, head progress to 21 in one domain and 30 in four, expiry bound to 29; four reachability covers. Semaphore ownership to 11 with a grant to a thread's next packet covered in step 8, cover to 12. Slowest task 193 s (`loss`) in a CI run with `JOBS=8` on the release RTL | `make formal` |
 | Planted faults | 29 rows: 26 killed, 2 proved equivalent with eqy (m10, m34), 1 waived (m02) | `make mutants` |
-| Ordering protocol models | message model: 3,882,889 states, no error, 173 s; pipeline model with the retry: 3,757,722 states, no error, 397 s (limit 1,200 s), on a shared machine (see `formal/murphi/README.rst`); the tracker's pipeline has not changed since | `make model` |
-| Lines of logic (neither blank nor comments) | RTL 8,229 in 37 files (largest `adc_sem.sv` 604, `adc_trk_rel.sv` 546, `adc_trk.sv` 537); top-level testbench 9,414; unit testbenches 7,960; formal harnesses 759; Murphi models 1,858; scripts 1,278 | `make lines` |
+| Ordering protocol models | message model: 3,882,889 states, no error, 320 s; pipeline model with the retry: 3,757,722 states, no error, 298 s (limit 1,200 s), on a shared machine, on the release RTL (see `formal/murphi/README.rst`); the last changes kept the tracker's pipeline as modelled | `make model` |
+| Lines of logic (neither blank nor comments) | RTL 8,623 in 38 files (largest `adc_trk_rel.sv` 550, `adc_trk.sv` 537, `adc_sem.sv` 512); top-level testbench 9,414; unit testbenches 7,966; formal harnesses 759; Murphi models 1,858; scripts 1,278 | `make lines` |
 
 ## Layout
 
-The full design is about 458,000 cells, well past the 40,000 cells at which the layout runs
+The full design is about 475,000 cells, well past the 40,000 cells at which the layout runs
 whole, so `make pnr` lays out the reduced configuration of `rtl/adc_reduced.f` (8 cores of 4
-threads, 256 domains, 8 semaphores) for each build. It still holds about 97,000 (ingress) and
-107,000 (egress) cells after synthesis. None of its arrays is past 4,096 bits, so the RAM
+threads, 256 domains, 8 semaphores) for each build. It still holds about 100,000 (ingress) and
+109,000 (egress) cells after synthesis. None of its arrays is past 4,096 bits, so the RAM
 wrapper keeps them all in flops and the layout places no memory macro. The layout runs the
 stock OpenROAD flow scripts on ASAP7 from one configuration, `pnr/config.mk`, with the
 synthesis constraints `syn/adc.sdc` as they are, and is timed after extraction at the slow (WC,
 RVT SS) and fast (BC, RVT FF) corners.
 
-Results of the layout on the current RTL and constraints, run as `make pnr-BUILD` and printed by
+Results of the layout on the release RTL and constraints, run as `make pnr-BUILD` and printed by
 `pnr/figures.py`. Cells and area are counted after layout, without tap and fill cells, and
 slack is in ps.
 
 | Build | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|---|---|
-| ingress | 115,197 | 16,119 um2 | 56.4% | +227.5 | +49.6 | +857.0 | +12.6 | 0 | 0 |
-| egress | 127,900 | 18,086 um2 | 56.5% | +215.4 | +46.6 | +859.8 | +13.9 | 0 | 0 |
+| ingress | 116,837 | 16,427 um2 | 56.0% | +131.7 | +44.3 | +834.0 | +15.2 | 0 | 0 |
+| egress | 128,410 | 18,274 um2 | 56.1% | +190.3 | +52.9 | +853.4 | +12.0 | 0 | 0 |
 
 The routed netlist of each build is proved equal to its RTL by `make lec-BUILD` (part of `make
-pnr`), on the current RTL, in two checks that chain. The routed netlist is first proved equal to
+pnr`), on the release RTL, in two checks that chain. The routed netlist is first proved equal to
 the synthesized one with every register paired, and the synthesized netlist is then proved
 against the RTL with the stage records of synthesis as hints. The second check lets registers
 differ from the RTL's, because synthesis drops constant bits and merges copies, and it replaces
@@ -152,7 +152,7 @@ the checker's guard against pulses on clocks and clears by a proof that the netl
 clears are plain. Both checks of both builds ended with exit code 0, with the layouts of the table above. What the chained claim leaves out is listed in `doc/known_issues.rst`,
 and `tools/README.rst` has the details.
 
-`make gate` passes for both builds on the current RTL. Started from X, the synthesized reduced
+`make gate` passes for both builds on the release RTL. Started from X, the synthesized reduced
 netlist leaves reset with all 13 control outputs known in each of the 1,001 cycles checked, and
 it passes the `smoke` test against the reference model (64 records in each build). `make pnr` and `make gate` are not part of CI.
 
@@ -178,14 +178,17 @@ header check, `make formal` and `make coverage`, and closes with the test tally.
 `dv/known_fails.txt` run but do not fail CI. The tools and the steps they run are listed in
 `tools/README.rst`.
 
-## Not yet there
+## Release 1.0
 
-This is not release 1.0, because neither build meets 2.08 ns at the slow corner under the
-complete constraint file (ingress -110.7 ps, egress -40.1 ps). See `doc/known_issues.rst` for
-the list with reasons. In short: the release engine's candidate pick and the semaphore unit's
-per-thread state miss the clock, single syntheses move path groups by 100 ps and more after
-changes elsewhere, the layout covers the reduced configuration only, the routed netlists are
-proved equal to the RTL in two chained checks whose second claim is weaker than a
-register-by-register proof, the formal proofs are bounded and their deep tasks run with narrowed
-inputs, and a finished head held by insertions into its domain, or a re-tag head that loses the
-inserter, has no stated bound yet.
+This is release 1.0 of the block (`HISTORY.md`). It holds both builds at full size, meeting
+2.08 ns at the slow and fast corners under the complete constraint file, with the reduced
+configuration laid out, routed and proved equal to its RTL, and every target above measured on
+the release RTL. What it does not do is listed with reasons in `doc/known_issues.rst`. In short:
+the successor of an expired head can leave later than 16 cycles when a younger re-tag into its
+domain completes at the same time, a finished head held by younger insertions into its domain or
+a re-tag head that loses the inserter has no stated bound, a flush's head search can be held off
+by a stream of insertions, a few path groups meet the clock by under 50 ps while single
+syntheses move groups by 100 ps and more, the layout covers the reduced configuration only, the
+routed netlists are proved equal to the RTL in two chained checks whose second claim is weaker
+than a register-by-register proof, and the formal proofs are bounded with their deep tasks in
+narrowed inputs.
