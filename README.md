@@ -116,8 +116,8 @@ flop-to-macro write data of the record RAMs, which synthesis does not repair and
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` (204 passed, and the two runs of `apb_setup_hold` fail as listed); 148 top-level runs | `make test` |
-| Line and branch coverage, Verilator | ingress 99.2% of lines, 97.6% of branches; egress 99.6% of lines, 98.3% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason; 120 runs pass | `make coverage` |
+| Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` (204 passed, and the two runs of `apb_setup_hold` fail as listed); 148 top-level runs, on the release RTL | `make test` |
+| Line and branch coverage, Verilator | ingress 99.2% of lines, 97.7% of branches; egress 99.6% of lines, 98.4% of branches (goal 90%), on the release RTL; every cover point of the plan and every RTL cover property hit or excluded with its reason; 120 runs pass | `make coverage` |
 | Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 16 of 16 tasks pass. In the full environment (both completion ports, register release) at 2 cores of 2 threads: order to 14 steps, loss to 15, turn to 14, past the first thread that is released, returned to the pool and dispatched again (cover in step 12, linked again in step 15); at 16 threads order and loss to 11, turn to 10. Narrowed environment: re-tag hold to 14, head progress to 21 in one domain and 30 in four, expiry bound to 29; four reachability covers. Semaphore ownership to 11 with a grant to a thread's next packet covered in step 8, cover to 12. Slowest task 193 s (`loss`) in a CI run with `JOBS=8` on the release RTL | `make formal` |
 | Planted faults | 29 rows: 26 killed, 2 proved equivalent with eqy (m10, m34), 1 waived (m02) | `make mutants` |
 | Ordering protocol models | message model: 3,882,889 states, no error, 320 s; pipeline model with the retry: 3,757,722 states, no error, 298 s (limit 1,200 s), on a shared machine, on the release RTL (see `formal/murphi/README.rst`); the last changes kept the tracker's pipeline as modelled | `make model` |
