@@ -35,22 +35,12 @@ Missed targets
        ``expiry_latency`` (13 cycles at most) aims no re-tag, and
        ``ExpiryProgress`` restarts on any pending re-tag into the
        successor's domain, younger ones included, so neither sees the
-       case. A fix keeps a refused expiry with its pair in the retry
+       case. With ``ExpiryProgress`` narrowed to older pending re-tags,
+       as the specification words it, ``tb_trk all`` at full size fires
+       it once (egress, seed 2) and four times (ingress, seed 1); that
+       form of the property is not in the suite yet. A fix keeps a refused expiry with its pair in the retry
        register, holds hand-overs into the domain of an applied expiry,
        and lets the pair's short query count only re-tags older than S.
-   * - A flush's head search can be held off while re-tags of other
-       domains keep the inserter busy, until the re-tags in flight run
-       out.
-     - Found in the same review. The flush searches for its domain's
-       head through the inserter's compare port, only in a cycle in
-       which the port is idle and no packet is handed to the inserter.
-       Direct candidates that take the inserter every third cycle hold
-       the search off until the re-tags end, which has no stated bound,
-       although the stop of dispatch ends the supply of new packets. The flushed domain stays
-       held meanwhile, and a link into it stops every dispatch in L1.
-       No test flushes beside a stream of insertions. A fix keeps the
-       inserter's ready low while a flush waits for its search, a term
-       from flops.
 
 Timing edge
 -----------
@@ -419,6 +409,20 @@ Verification not yet done
        test ``parity_seq`` do. All of them flip the parity bit alone, so
        the number in the grant is still right and no test sends a grant
        with a wrong number.
+   * - A flush's head search can be held off while re-tags of other
+       domains keep the inserter busy, until the re-tags in flight run
+       out.
+     - Found in the design review of the claims on finished heads. The
+       flush searches for its domain's
+       head through the inserter's compare port, only in a cycle in
+       which the port is idle and no packet is handed to the inserter.
+       Direct candidates that take the inserter every third cycle hold
+       the search off until the re-tags end, which has no stated bound,
+       although the stop of dispatch ends the supply of new packets. The flushed domain stays
+       held meanwhile, and a link into it stops every dispatch in L1.
+       No test flushes beside a stream of insertions. A fix keeps the
+       inserter's ready low while a flush waits for its search, a term
+       from flops.
    * - A finished head has no bound while re-tags into its domain are
        pending, and none when its own re-tag waits for the inserter.
      - The inserter holds the whole domain for each insertion, younger
