@@ -123,6 +123,31 @@ so that they run in every CI run without failing it.
        phase as the access phase, so it performs a write early and again
        after a wait state, and its protocol assertions fire. The test
        stays in the list as written.
+   * - ``bound_retag_stream`` (ingress, egress, on the simulator and
+       on Verilator)
+     - A head alone in its domain completes while packets of other
+       domains, all younger than it, complete one every four cycles with
+       a re-tag into that domain. The head leaves only when the stream
+       ends, 653 or 654 cycles after its completion with the record
+       stream always ready, above the bound of 2 x NUM_THREADS + 8
+       cycles. Each insertion drops the candidates of its domain and
+       the pick has moved past the head, so the head can miss every
+       pick while the insertions go on. The specification's bound leaves
+       this case out today, and the tracker change that closes it has
+       not landed. With gaps of 3, 5 or 6 cycles, or another phase of
+       the head's completion, the head leaves within 35 cycles.
+   * - ``sem_ordered`` (egress, seed 161) and ``sem_ordered_reuse``
+       (ingress, seed 162), on the simulator and on Verilator
+     - The head-bound monitor reports waits above the bound. In
+       ``sem_ordered`` packet 3318 waits 2,395 cycles in domain 1
+       behind packet 3296, which re-tags to domain 7 and is parked at
+       the head of domain 1 while older re-tags into 7 wait behind a
+       head of domain 15 that runs until its watchdog expires (the
+       re-tag hold of the specification, section Re-tag). The same run
+       reports a re-tag head of domain 15 followed by a plain packet
+       2,463 cycles later, and ``sem_ordered_reuse`` one of domain 0
+       followed 2,007 cycles later. These two waits have not been
+       traced.
 
 Verification not yet done
 -------------------------
@@ -133,6 +158,26 @@ Verification not yet done
 
    * - Issue
      - Reason
+   * - The release bound of finished heads is judged from the ports
+       only, and loosely.
+     - The head-bound monitor starts each wait at the latest cycle the
+       ports allow (the verification plan, section Release bound at the
+       ports), so a wait it reports can be shorter than the true one by
+       the arbiter's backlog and by the time an older packet's record
+       spent in the arbiter. A re-tag through the inserter is judged
+       only when a plain packet right behind it in its old domain leaves
+       first, and then against twice the bound. A re-tag followed by
+       another re-tag, or by no packet, is judged only to its record in
+       the target, from the records of the target's older packets, so a
+       re-tag held at the head of its old domain while its target still
+       holds an older packet is not seen there. The end of a flush is
+       not visible, so a wait restarts at the domain's last flush drop.
+       Every record past a packet's first is taken off the wait, which
+       is more than a copy holds the arbiter. ``bound_inserter_race``
+       has not failed on the current RTL in the seeds run (the longest
+       wait of a re-tag head of interest and the packet behind it was
+       391 cycles), so the check against twice the bound was shown to
+       fire only with its limit lowered by hand to 48 cycles.
    * - The chain-limit and semaphore-queue cover points are inferred,
        not read from the design.
      - The tracker has no signal for a chained commit, so the sampler
@@ -438,13 +483,9 @@ Verification not yet done
        ``tb_trk retry_insert_busy`` reaches a re-tag head that finds the
        inserter busy and checks only order and the other heads' bound.
        The formal progress tasks leave out both, so they say nothing
-       about these heads. A port-level monitor of the bound, written for
-       the tracker change that closes both cases and not yet in the
-       suite, sees a finished head wait 2,395 cycles and a re-tag head
-       2,463 cycles in ``sem_ordered`` (egress, seed 161), and a re-tag
-       head 2,007 cycles in ``sem_ordered_reuse`` (ingress, seed 162),
-       against a bound of 520. Whether each of these waits is one of the
-       two cases or a fault of the monitor has not been worked out.
+       about these heads. The head-bound monitor runs in every
+       top-level test, and the runs in which it reports a wait above the
+       bound are listed under Failing tests.
    * - A re-tagged successor never chains, and a chain stops while a
        re-tag into its domain is pending.
      - Such packets take the mask path, about two cycles more. Order is

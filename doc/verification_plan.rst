@@ -72,6 +72,11 @@ Testbench architecture
        its first record, every recovery from expiry to the first
        successor's record, and records per cycle over a window, and
        report them against the targets.
+   * - Head-bound monitor
+     - Times every packet from the latest cycle in which the ports allow
+       it to be the finished head of its list to its first record, and
+       fails the test when the wait is above the release bound of the
+       specification. It runs in every top-level test.
    * - Progress watchdog
      - Fails the test when no record, grant or dispatch happens for a
        set number of cycles while work is pending.
@@ -162,6 +167,55 @@ wrong-port completion on each port and of a request of a thread that is
 not running against the rise of ``irq_o`` (two cycles after the event),
 twice each, and every later event must then raise ``irq_o``, set its
 bit and fill its log place in the cycles the model gives.
+
+Release bound at the ports
+--------------------------
+
+The specification bounds the time a finished head stays in its list
+(section Release engine), but the ports show neither the cycle in which
+a packet becomes a finished head nor the cycle in which it leaves its
+list. The head-bound monitor (``dv/tb/adc_tb_bound.svh``) therefore
+starts each packet's wait at the latest cycle the ports allow and ends
+it at the packet's first record, so it can only measure a wait shorter
+than the true one. For a packet P of domain A with effective domain E
+(its re-tag target, or A itself) the start is the latest of these
+cycles:
+
+* the cycle after P's completion handshake, or after its expiry cycle,
+* the latest first record of any packet dispatched into A or E,
+* the latest first record of a packet older than P re-tagged into A or
+  E,
+* the latest flush drop of A or E, which restarts the wait.
+
+Younger packets in these sets can only move the start later. If a
+packet of A older than P is still open when P's record is taken, it has
+left A by a re-tag in a cycle the ports do not show, and P is not
+measured.
+
+The wait counts the cycles after the start, up to and including the
+record, in which ``m_enq_tready_i`` is high, less one for every applied
+expiry and one for every record with a copy number above 0, which holds
+the arbiter. It must not exceed ``HEAD_BOUND`` (2 x NUM_THREADS + 8,
+the specification's figure, set in that one constant) plus 8 cycles.
+Two of these are the path from the completion to the record of an idle
+release, and six are the beats of unicast records that can wait ahead
+of it in the arbiter's queue, skid and output beat.
+
+A re-tag that goes through the inserter leaves A without a record. When
+the packet right behind it in A is done without a re-tag and its record
+comes first, that record shows that the re-tag has left. The monitor
+then measures from the later of the two starts and allows twice the
+bound, one for the re-tag to leave and one for the packet behind it.
+The re-tag's start also takes the records of older re-tags into its
+target, because a pending one holds it back, and the pair is not
+measured while such an older re-tag has no record yet.
+
+For example, head H of domain 40 completes in cycle 1,000 and no older
+packet of 40 or older re-tag into 40 is open. Its record is taken in
+cycle 1,120, ``m_enq_tready_i`` was low in 30 of the cycles from 1,002
+to 1,120 and one expiry was applied. The wait is 119 - 30 - 1 = 88
+cycles. ``MEASURE head_wait_max`` gives the longest wait of each test
+and ``MEASURE retag_leave_wait_max`` the longest of the second kind.
 
 Port digest
 ~~~~~~~~~~~
@@ -624,6 +678,28 @@ measures the targets, and the second the errors, semaphores and resets.
        backpressure. ``make test`` runs it with 20,000 packets in the
        egress build, and ``make test-long`` with one million packets in
        each build, outside the per-landing runs.
+   * - ``bound_retag_stream``
+     - First a head alone in its domain completes while the record
+       stream is held and lone packets of 16 other domains fill the
+       arbiter, and eight younger re-tags into its domain complete
+       before the stream is let go. Then a head alone in another domain
+       completes while packets of other domains, all younger than it,
+       complete exactly one every 4 cycles (3 to 6 for one seed in
+       four) with a re-tag into its domain, until 128 cycles past the
+       bound. The head-bound monitor judges both heads and every
+       re-tag, and the test reports the heads' waits.
+   * - ``bound_inserter_race``
+     - 24 to 48 rival domains each hold a re-tag head into one of eight
+       targets whose older holder keeps running, so every re-tag goes
+       through the inserter. A new re-tag joins a rival every 3 or 4
+       cycles and new holders take over every 96 to 160 cycles, beside
+       background traffic. Two heads of interest, in a domain numbered
+       below the rivals and one above, re-tag into targets of their own.
+       Each reaches the mask when an older plain packet of its domain
+       completes, and a plain packet waits behind it. The test reports
+       the wait of each pair (section Release bound at the ports). It
+       starts with the same held head as ``bound_retag_stream``, so that
+       each passing test reaches both cover points of the bound.
 
 Parity errors are injected in the tracker and semaphore unit
 testbenches (``tb_trk parity_head``, ``parity_domain``,
@@ -728,7 +804,9 @@ to a unit.
    * - Release
      - A chain of 8 ended by ``CHAIN_LIMIT``. An expiry preempting a
        chain. An expired head paired with its successor. Two releases in
-       one cycle.
+       one cycle. A finished head waiting while two or more younger
+       re-tags into its domain complete. A re-tag head leaving its domain
+       while two or more other re-tags need the inserter.
    * - Re-tag
      - A re-tag released at once. A re-tag through the inserter landing
        at the head, in the middle and at the tail of the target. A
@@ -792,6 +870,11 @@ Targets and how they are measured
    * - No order violation, loss or duplicate
      - Scoreboard errors over one million packets.
      - ``long``
+   * - Finished head within 2 x NUM_THREADS + 8 cycles
+     - The head-bound monitor's wait of every packet (section Release
+       bound at the ports). The maximum is reported.
+     - every top-level test, ``bound_retag_stream``,
+       ``bound_inserter_race``
 
 The figures are reported by the tests that ``make test`` runs, except
 the million-packet run, and are given in the README.
@@ -954,6 +1037,15 @@ information. Verilator ignores
        the test has faulted, against the cycle in which the tracker's
        ``rel_o`` hands its ``REC_DROP_FLUSH`` to the arbiter, which is
        the revoke cycle of the specification
+   * - A finished head behind younger re-tags, and a re-tag head beside
+       a busy inserter
+     - ``cg_head_bound.cp_younger_retags.two_or_more``,
+       ``cg_head_bound.cp_inserter_busy.twice_or_more``
+     - The head-bound monitor: completions of younger re-tags into the
+       head's effective domain during its wait, and completions of other
+       re-tags whose target had an older packet open, from four cycles
+       before a re-tag head became finished to the record that showed it
+       had left
 
 Two of these are inferred by the testbench rather than read from a
 design signal. The tracker has no port that tells a chained commit, so

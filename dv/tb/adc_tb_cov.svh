@@ -222,6 +222,18 @@ covergroup cg_flush_window with function sample(bit completion, int place);
   }
 endgroup
 
+// Finished heads with younger re-tags into their domain completing while they waited, and
+// re-tag heads that left while other re-tags needed the inserter, both as the head-bound
+// monitor counts them from the ports
+covergroup cg_head_bound with function sample(bit retag_head, int unsigned count);
+  cp_younger_retags: coverpoint count iff (!retag_head) {
+    bins two_or_more = {[2 : $]};
+  }
+  cp_inserter_busy: coverpoint count iff (retag_head) {
+    bins twice_or_more = {[2 : $]};
+  }
+endgroup
+
 cg_outcome       cov_outcome = new();
 cg_expiry_race   cov_expiry_race = new();
 cg_timeout_sem   cov_timeout_sem = new();
@@ -240,6 +252,7 @@ cg_grant_end     cov_grant_end = new();
 cg_stale_grant   cov_stale_grant = new();
 cg_pair_parity   cov_pair_parity = new();
 cg_flush_window  cov_flush_window = new();
+cg_head_bound    cov_head_bound = new();
 
 // Sampler state
 cycle_t      cov_expiry_cycle[NUM_THREADS];
@@ -533,4 +546,7 @@ always @(tick) begin
       end
     if (events != 0) cov_error_burst.sample(events);
   end
+
+  while (env.model.bound.cover_insertions.size() != 0) cov_head_bound.sample(0, env.model.bound.cover_insertions.pop_front());
+  while (env.model.bound.cover_busy.size() != 0) cov_head_bound.sample(1, env.model.bound.cover_busy.pop_front());
 end

@@ -165,6 +165,7 @@ class adc_tb_env;
     model.now = cycle;
     check_quiet_in_reset();
     if (vif.rst_ni) digest_ports();
+    model.bound.tick(cycle, vif.m_enq_tready, vif.m_enq_tvalid && vif.m_enq_tready, vif.m_enq_tdata, vif.m_enq_tkeep);
 
     source.sample(cycle);
     if (vif.dsp_valid) model.note_presented(vif.dsp_data);

@@ -179,9 +179,14 @@ class adc_log_entry;
   endfunction
 endclass
 
+typedef class adc_head_bound;
+
 class adc_ref_model;
   adc_tb_cfg cfg;
   cycle_t now;
+
+  // Release bound of finished heads, judged from the ports
+  adc_head_bound bound;
 
   // Packets
   adc_packet by_id[int unsigned];
@@ -268,9 +273,11 @@ class adc_ref_model;
 
   function new(adc_tb_cfg cfg);
     this.cfg = cfg;
+    bound = new(this);
   endfunction
 
   function void reset();
+    bound.reset();
     by_id.delete();
     foreach (by_thread[t]) by_thread[t] = null;
     foreach (waiting[c]) waiting[c].delete();
@@ -659,6 +666,7 @@ class adc_ref_model;
     adc_tb_report::trace($sformatf("dispatch %s", packet.name()));
     inflight++;
     if (inflight > inflight_max) inflight_max = inflight;
+    bound.on_dispatch(packet);
     return packet;
   endfunction
 
@@ -749,6 +757,7 @@ class adc_ref_model;
           if (packet.retag) retag_count++;
           open_retag(packet);
         end
+        bound.on_completion(packet, cycle);
         return packet;
       end
 
@@ -809,6 +818,7 @@ class adc_ref_model;
     packet.expiry_cycle = cycle;
     mark_passed(packet, cycle);
     log_exact(ERR_TIMEOUT, packet.thread, packet.domain(), LOG_SRC_TIMEOUT);
+    bound.on_expiry(packet, cycle);
   endfunction
 
   function int unsigned limit_at(cycle_t cycle);
@@ -1021,6 +1031,7 @@ class adc_ref_model;
       check_order(packet, fate);
       packet.released = 1;
       close_domain(packet);
+      bound.on_first_record(packet, cycle);
     end else begin
       fate = (packet.state == PKT_DONE) ? FATE_COMPLETED : FATE_TIMEOUT;
     end

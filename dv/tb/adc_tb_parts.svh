@@ -98,6 +98,8 @@ task automatic run_part();
   endcase
 `elsif ADC_TB_PART_release
   run_release_test(found);
+`elsif ADC_TB_PART_bound
+  run_bound_test(found);
 `else
   run_test();
 `endif

@@ -56,6 +56,7 @@ package adc_tb_pkg;
 
   `include "adc_tb_cfg.svh"
   `include "adc_tb_model.svh"
+  `include "adc_tb_bound.svh"
   `include "adc_tb_semchk.svh"
   `include "adc_tb_agents.svh"
   `include "adc_tb_env.svh"

@@ -5,6 +5,11 @@ function automatic void finish_test(string reason);
   if (test_done) return;
   test_done = 1;
   if (reason != "") adc_tb_report::error(reason);
+  measure("head_wait_max", $sformatf("%0d (%s)", env.model.bound.wait_max, env.model.bound.wait_max_name));
+  measure("head_waits_measured", $sformatf("%0d, up to %0d younger re-tags during one, up to %0d re-tags for the inserter beside one",
+                                           env.model.bound.measured, env.model.bound.insertions_max, env.model.bound.busy_max));
+  if (env.model.bound.pairs != 0)
+    measure("retag_leave_wait_max", $sformatf("%0d over %0d re-tags", env.model.bound.pair_max, env.model.bound.pairs));
   measure("port_digest", $sformatf("%016h", env.port_digest));
   if (adc_tb_report::errors == 0) begin
     $display("TEST %s PASS", test_name);
