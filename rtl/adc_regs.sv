@@ -80,6 +80,7 @@ module adc_regs
   localparam int unsigned CNT_SLOT_W = $clog2(CNT_SLOTS);
   localparam int unsigned INC_W = 3;
   localparam int unsigned LOG_OVERFLOW_BIT = 8;
+  localparam int unsigned QREL_THREAD_W = 8;
 
   // Write selects of the single registers
   localparam int unsigned SEL_CTRL = 0;
@@ -304,10 +305,12 @@ module adc_regs
   // Configuration writes
   always_comb begin
     dispatch_en_d = dispatch_en_q;
-    starve_d      = starve_q;
-    wdog_d        = wdog_q;
-    irq_enable_d  = irq_enable_q;
-    qrel_valid_d  = write && sel_q[SEL_QREL];
+    starve_d = starve_q;
+    wdog_d = wdog_q;
+    irq_enable_d = irq_enable_q;
+    // A thread number the build does not have names no quarantined thread.
+    qrel_valid_d = write && sel_q[SEL_QREL] &&
+        ({1'b0, apb_pwdata_i[QREL_THREAD_W-1:0]} < (QREL_THREAD_W + 1)'(NUM_THREADS));
     qrel_thread_d = qrel_valid_d ? apb_pwdata_i[THREAD_W-1:0] : qrel_thread_q;
 
     if (write && sel_q[SEL_CTRL] && apb_pstrb_i[0]) begin
@@ -515,6 +518,7 @@ module adc_regs
   `ADC_NEVER(a_pop_with_capture, log_pop_d && capture)
   `ADC_KNOWN(a_prdata_known, apb_pready_o, {apb_prdata_o, apb_pslverr_o})
   `ADC_ASSERT(a_irq_level, irq_o == |(irq_status_q & irq_enable_q))
+  `ADC_ASSERT(a_qrel_in_build, qrel_valid_q |-> (32'(qrel_thread_q) < NUM_THREADS))
 
   `ADC_COVER(c_write_with_increment, counter_write_q != '0 && (inc_q[slot_index] != '0))
   `ADC_COVER(c_counter_carry_out, count_carry[SLOT_DISPATCH][STRB_W-1])

@@ -351,7 +351,7 @@ module tb_regs;
       model_ready = psel && !model_ready;
 
       // Register updates
-      model_qrel_valid = write && (index == IDX_QREL);
+      model_qrel_valid = write && (index == IDX_QREL) && (int'(pwdata[7:0]) < NUM_THREADS);
       if (model_qrel_valid) model_qrel_thread = pwdata[7:0];
       for (int i = 0; i < REG_COUNT; i++) begin
         case (regs[i].kind)
