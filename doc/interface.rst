@@ -673,7 +673,9 @@ The register interface is an APB4 slave synchronous to ``clk_i``.
      - out
      - 1
      - High in the access phase of every access. Low while the register
-       logic is in reset.
+       logic is in reset and in the first cycle after it, so an access
+       whose setup phase falls before the block leaves reset completes
+       in the second cycle out of reset.
    * - ``apb_prdata_o``
      - out
      - 32
@@ -879,10 +881,12 @@ egress build (``EGRESS`` 1, ``MAX_COPIES`` 8, ``QUEUES`` 256).
 
 ``THREADS`` and ``QUAR_COUNT`` show live counts. ``IN_FLIGHT`` counts
 the threads that are running or done, ``FREE`` the threads in the free
-pool whether enabled or not, and ``COUNT`` the quarantined threads.
-``IN_FLIGHT`` and ``COUNT`` lag the thread state by two cycles and
-``FREE`` by one. The
-reset column gives their value after reset with no traffic.
+pool whether enabled or not, and ``COUNT`` the quarantined threads. The
+counts follow the port events with a lag. An expiry in cycle E shows in
+``IN_FLIGHT`` and ``COUNT`` from E + 4. A ``QUAR_RELEASE`` write with
+its access phase in cycle w, for a thread whose drop has already been
+released, shows in ``COUNT`` and ``FREE`` from w + 4. The reset column
+gives their value after reset with no traffic.
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -906,9 +910,10 @@ Register fields
    Watchdog limit in cycles. A thread whose dispatch handshake is in
    cycle D expires in cycle D + ``LIMIT`` unless its completion
    handshake comes first. Limits of 1 and 2 act as 3. 0 disables the
-   watchdog. The watchdog uses a new value from the third cycle after
-   the write. The reset value is 65,536 cycles, about 136 µs. The
-   specification gives the rule when the limit changes.
+   watchdog. A new value can make threads due from the fourth cycle
+   after the access phase of the write. The reset value is 65,536
+   cycles, about 136 µs. The specification gives the rule when the
+   limit changes.
 
 ``QUAR_RELEASE.THREAD``
    A write releases the quarantined thread ``THREAD`` on behalf of
@@ -920,7 +925,9 @@ Register fields
    when ``ERRLOG_STATUS.OVERFLOW`` goes from 0 to 1, so after clearing
    it software must also clear ``OVERFLOW`` to be told of the next
    overflow. Writing 1 clears a bit. A bit is set one cycle after its
-   event, and a set in the same cycle as the clearing write wins.
+   event, and a set in the same cycle as the clearing write wins. For an
+   event in cycle E that overflows the log, a read finds ``OVERFLOW``
+   from E + 1, the event's own bit from E + 2 and bit 16 from E + 3.
 
 ``IRQ_ENABLE``
    Bit k enables ``IRQ_STATUS`` bit k onto ``irq_o``.
@@ -943,7 +950,9 @@ Register fields
    ``ERRLOG_DATA`` and ``COUNT`` from the cycle after its event.
    ``OVERFLOW`` is set when an error event could not be logged, because
    the log was full or because more than two events came in one cycle.
-   It stays set until a 1 is written to it.
+   It stays set until a 1 is written to it. An overflow in the access
+   phase of the clearing write sets it again. The event wins, as it
+   does in ``IRQ_STATUS``.
 
 ``THREAD_EN[k]``
    Bit i enables thread 32k + i for dispatch. A cleared bit stops the
@@ -957,7 +966,8 @@ Register fields
 
 Counters
    Every counter is 32 bits, wraps, and can be written. A counter moves
-   one cycle after the event it counts. The dispatch counters count
+   one cycle after the event it counts, and ``CNT_SEM_GRANT`` moves two
+   cycles after its grant handshake. The dispatch counters count
    dispatch handshakes per class. The record counters count records in
    the beats handshaken on the record stream, so a beat with two records
    adds up to two. ``CNT_SEM_GRANT`` counts grant handshakes with status
@@ -1292,7 +1302,8 @@ the statement that the order between them is free.
        ``GNT_ERR_PARITY``.
    * - APB write to a counter in the cycle it increments
      - The written value wins and that cycle's increment is lost. The
-       increment lands one cycle after the event it counts.
+       increment lands one cycle after the event it counts, or two
+       cycles after the grant handshake for ``CNT_SEM_GRANT``.
    * - APB write 1 to an ``IRQ_STATUS`` bit in the cycle an event sets it
      - The bit stays set.
    * - ``ERRLOG_POP`` acting in a cycle that logs new events
@@ -1316,10 +1327,12 @@ the statement that the order between them is free.
        is free or carries a new stamp) and a register release is
        ignored.
    * - ``QUAR_RELEASE`` written around the expiry of its thread
-     - A release that reaches the tracker before the expiry has been
+     - A write reaches the tracker in the cycle after its access phase.
+       A release that reaches the tracker before the expiry has been
        applied, or in the same cycle, finds the thread running and is
-       ignored. The thread then waits for its late completion or another
-       register release.
+       ignored, so a write whose access phase is in the expiry cycle or
+       earlier has no effect. The thread then waits for its late
+       completion or another register release.
    * - ``QUAR_RELEASE`` before the thread's drop is released
      - Only the flag is set. The thread stays out of the pool until its
        drop is released.
@@ -1334,9 +1347,9 @@ the statement that the order between them is free.
      - Every descriptor that the dispatcher has already taken is still
        linked and presented. No further descriptor is taken.
    * - ``WDOG_LIMIT`` lowered below the elapsed time of running threads
-     - Each such thread becomes due three cycles after the write and
-       they expire one per cycle, lowest thread first. No expiry is
-       skipped.
+     - Each such thread becomes due in the fourth cycle after the access
+       phase of the write, and they expire one per cycle, lowest thread
+       first. No expiry is skipped.
    * - ``WDOG_LIMIT`` set to 0, then to a limit again
      - No thread becomes due while it is 0, but threads already due
        still expire. Threads keep their dispatch cycle and are checked

@@ -352,11 +352,6 @@ Verification not yet done
        a thread's end reaches the semaphore unit. After that, every
        entry that was read is still matched, and every counter is
        compared exactly.
-   * - ``IRQ_STATUS`` bit 16 is taken as set two cycles after the
-       overflowing event.
-     - The interface sets the bit when ``OVERFLOW`` goes from 0 to 1,
-       and the register tests take it one cycle after ``OVERFLOW``
-       rises, which is one of two readings of the interface.
    * - The grant to another thread that follows a thread end has no
        stated cycle.
      - The interface gives the cycle in which the unit sees a completion

@@ -831,20 +831,20 @@ No port accepts a transfer while the logic behind it is in reset or the
 domain table is initializing. The stream ports, completion ports and
 semaphore request and release channels keep their ready low, and the
 dispatch bus, grant channel and record stream keep their valid low.
-``apb_pready_o`` is low while the register logic is in reset.
+``apb_pready_o`` is low while the register logic is in reset and in
+the first cycle after the block leaves reset.
 
-An APB access started in the first cycle after ``rst_ni`` rises is held
-with wait states until the register logic leaves reset, and then
-completes normally with reset values (``STATUS`` reads 0 while the
-table initializes). This is the only case in which the block inserts
-wait states. Registers accept every access while the domain table
-initializes. A descriptor, completion or semaphore message offered in
-the first cycle after reset is held by its source, as the handshake
-requires, and taken once ``INIT_DONE`` is set. A
-completion or semaphore message taken then finds no running thread. A
+An APB access whose setup phase falls before the block leaves reset is
+held with wait states. ``apb_pready_o`` is low in the first cycle out of
+reset, and the access completes in the second with reset values
+(``STATUS`` reads 0 while the table initializes). This is the only case
+in which the block inserts wait states. Registers accept every access
+while the domain table initializes. A descriptor, completion or
+semaphore message offered in the first cycle after reset is held by its
+source, as the handshake requires, and taken once ``INIT_DONE`` is set.
+A completion or semaphore message taken then finds no running thread. A
 completion is logged as ``ERR_UNKNOWN``, a request is answered with
-``GNT_ERR_THREAD`` and a release or skip is logged as
-``ERR_SEM_STALE``.
+``GNT_ERR_THREAD`` and a release or skip is logged as ``ERR_SEM_STALE``.
 
 Builds
 ------
