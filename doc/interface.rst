@@ -903,8 +903,10 @@ Register fields
 
 ``STARVE_LIMIT.LIMIT``
    A waiting data descriptor is dispatched next once this many control
-   or timer descriptors have been dispatched ahead of it. With 0 a
-   waiting data descriptor always goes next.
+   or timer descriptors have been dispatched since it became the head of
+   the data queue. The count starts again at every data dispatch, so each
+   waiting data descriptor waits for its own count. With 0 a waiting
+   data descriptor always goes next.
 
 ``WDOG_LIMIT.LIMIT``
    Watchdog limit in cycles. A thread whose dispatch handshake is in
@@ -956,10 +958,11 @@ Register fields
 
 ``THREAD_EN[k]``
    Bit i enables thread 32k + i for dispatch. A cleared bit stops the
-   thread from being dispatched from the second cycle after the write,
-   and a set bit makes it eligible from the third cycle. A disabled
-   thread that is in flight finishes normally and then stays in the
-   free pool without being chosen.
+   thread from being dispatched from the second cycle after the access
+   phase of the write, and its core's count in the load balancing drops
+   from the third. A set bit makes the thread eligible from the third
+   cycle. A disabled thread that is in flight finishes normally and then
+   stays in the free pool without being chosen.
 
 ``QUAR_STATUS[k]``
    Bit i is set while thread 32k + i is quarantined.
@@ -1194,8 +1197,9 @@ the statement that the order between them is free.
      - Linked in dispatch order at one per cycle.
    * - Descriptors waiting on several streams
      - Control first, then timer, then data, except that a data
-       descriptor goes next once ``STARVE_LIMIT`` others have gone ahead
-       of it. The order within one stream is kept.
+       descriptor goes next once ``STARVE_LIMIT`` others have been
+       dispatched since it became the head of the data queue. The order
+       within one stream is kept.
    * - ``m_enq_tready_i`` held low
      - The beat is held. Releases collect in the arbiter's queue, and
        the release engine stops only when the queue cannot take two more.

@@ -96,7 +96,7 @@ A descriptor enters through one of the three stream ports and waits in
 that port's queue. The class arbiter picks one descriptor per cycle:
 control first, then timer, then data, except that a data descriptor
 goes next once ``STARVE_LIMIT`` descriptors of the other classes have
-been dispatched while it waited.
+been dispatched since it became the head of the data queue.
 
 The dispatcher gives it a thread from the free pool, a 256-bit mask of
 free threads masked by ``THREAD_EN``. It prefers the core with the most
@@ -232,14 +232,17 @@ tracker's domain lookup. It rotates a one-hot select of the entry to
 send and is registered, and the buffer counts take it one cycle later.
 None of this changes the timing at the dispatcher's ports.
 
-A user sees the following rule. For a dispatch in cycle t, each core
-counts its threads that were eligible at the start of cycle t - 1, less
-the thread dispatched in cycle t - 1, if there was one. The dispatcher
-takes the core with the highest count. Among cores with that count it
-takes the first one after the core of the previous dispatch, in
-ascending order and wrapping from the last core to core 0. After reset
-the search starts at core 0. Within the chosen core it takes the
-lowest-numbered thread that was counted.
+A user sees the following rule, in which t is the cycle in which the
+dispatcher takes the descriptor from its input queue. That is the cycle
+after the descriptor's stream handshake when the queue was empty, and
+the dispatch bus shows the dispatch from t + 5 at the earliest. For a
+dispatch in cycle t, each core counts its threads that were eligible at
+the start of cycle t - 1, less the thread dispatched in cycle t - 1, if
+there was one. The dispatcher takes the core with the highest count.
+Among cores with that count it takes the first one after the core of the
+previous dispatch, in ascending order and wrapping from the last core to
+core 0. After reset the search starts at core 0. Within the chosen core
+it takes the lowest-numbered thread that was counted.
 
 For example, suppose that at the start of cycle t - 1 cores 0 to 3 have
 2, 4, 4 and 3 eligible threads, and the last dispatch, some cycles
@@ -261,7 +264,8 @@ one cycle later than they reach the pool itself.
      - Cycle r + 2
    * - A ``THREAD_EN`` write clears a thread's bit, access phase in
        cycle w
-     - Cycle w + 2. The thread is not dispatched from then on.
+     - Cycle w + 2 for the thread itself, which is not dispatched from
+       then on. Its core's count drops from cycle w + 3.
    * - A ``THREAD_EN`` write sets a thread's bit, access phase in cycle w
      - Cycle w + 3
    * - Reset
