@@ -458,10 +458,16 @@ free semaphore with an empty queue is valid on the port five cycles
 after the request handshake at the earliest. Grants to one thread leave
 in the order of its requests, while grants to different threads may
 interleave. The one exception is the error grant of a second request
-for another semaphore, which can leave ahead of the grant of the
-thread's first request while that one still waits. The rules for
-granting are in the specification, section Ordered semaphores, and in
-:doc:`semaphores`.
+for another semaphore. It can leave ahead of the grant of the thread's
+first request while that one still waits, and ahead of the error grant
+that a skip owes for the first request when the skip cancels it. The
+rules for granting are in the specification, section Ordered
+semaphores, and in :doc:`semaphores`.
+
+A request is pending up to the cycle in which its grant or error grant
+is made, and that grant is shown in the next cycle at the earliest. A
+request of the same thread taken in that cycle or later is therefore
+not a second pending request.
 
 Grants around a thread end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -514,6 +520,11 @@ in which a delivered grant is shown.
      - The grant is made before the end and shown in *c* + 5. The
        semaphore is released or revoked with the thread's others.
 
+The table holds for ordered requests too. The pass that a completion or
+expiry makes reaches the semaphore unit together with the end, so an
+ordered request with *e* = *c* - 1 is cancelled as the table says
+rather than rejected as a request after passing.
+
 For example, a thread requests semaphore 5 in cycle 100 and completes
 in cycle 102. Its ``GNT_OK`` is shown in cycle 105, even though the
 thread counts as ended from cycle 104, and ``CNT_SEM_AUTO_RELEASE``
@@ -522,6 +533,12 @@ follow. If ``sem_gnt_ready_i`` is low from cycle 103 to 160, the grant
 stays on the channel until 161, and a new packet dispatched on the same
 thread meanwhile can request semaphore 5 and be granted behind it. The
 core tells the two grants apart by ``seq``.
+
+A request that the ended packet left in a semaphore's queue stays there
+as a cancelled entry until the unit takes it out, in a cycle that the
+ports do not show. A request of the thread's next packet waits until
+that entry has left its queue. Until then the order of the new request
+against other threads' requests for its semaphore is free.
 
 A revoke by a flush reaches the unit no later than the first beat of the
 flush drop on the record stream, which is the only cycle the ports
@@ -1069,7 +1086,8 @@ owner.
      - A second pending request, a request for a semaphore already
        held, an ordered request after passing, a skip that cancels a
        waiting ordered request, or a release of a semaphore that is not
-       held.
+       held. For the skip, ``AUX`` is the semaphore of the cancelled
+       request.
    * - 14
      - ``ERR_SEM_REVOKE``
      - semaphore
@@ -1244,7 +1262,11 @@ the statement that the order between them is free.
        completion handshake or expiry cycle gets ``GNT_ERR_THREAD``, and
        such a release or skip is logged as ``ERR_SEM_STALE``. An earlier
        message is handled as from a running thread. A pending request is
-       cancelled without a grant.
+       cancelled without a grant. A skip taken in the cycle after the
+       completion handshake or expiry cycle is applied as from a running
+       thread that has not passed, and can cancel a waiting ordered
+       request, which is logged as ``ERR_SEM_REQUEST`` and gets no
+       grant.
    * - Semaphore release, skip or request of a running thread whose
        domain is being flushed
      - From the cycle of the beat that carries the thread's flush drop,

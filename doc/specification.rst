@@ -469,14 +469,27 @@ while it holds its turn and then skip or complete.
 The tracker keeps a turn flag and a passed flag per thread. A new entry
 gets the turn at once when its domain is empty, or when its predecessor
 has the turn and has passed. The head always has the turn. A small turn
-engine moves the turn one step along the list per cycle when a thread
-with the turn passes. Whenever a release, a link or a re-tag insertion
-gives the turn to a thread that has already passed, a new turn event is
-raised for it, so the turn keeps moving. Each step of the turn engine
-checks again that its thread is still in the same list with the same
-stamp and still has the turn, and is dropped otherwise, because a
-thread can be released and dispatched again before an old step is
-taken.
+engine moves the turn one step along the list when a thread with the
+turn passes. Whenever a release, a link or a re-tag insertion gives the
+turn to a thread that has already passed, a new turn event is raised for
+it, so the turn keeps moving. Each step of the turn engine checks again
+that its thread is still in the same list with the same stamp and still
+has the turn, and is dropped otherwise, because a thread can be released
+and dispatched again before an old step is taken.
+
+The turn reaches a thread a few cycles after the pass that frees it.
+Say the last older thread of a domain passes in cycle p while the
+tracker and the semaphore unit are otherwise idle. The next thread of
+the domain then has its turn from cycle p + 4 after a completion or an
+expiry (p + 3 when the release engine releases the completed thread as
+the domain's head at once) and from p + 5 after a skip. A waiting
+ordered request of that thread joins its queue four cycles after the
+turn at the earliest (p + 8 after a completion or expiry, p + 9 after
+a skip). Each older thread between the two that passed earlier and is
+still listed adds up to two cycles, one step of the turn engine. The
+engine takes one step per cycle for all domains, round-robin over the
+threads that owe one, so under load a step can also wait for up to 255
+steps of other threads.
 
 The turn engine is described in :doc:`tracker`.
 
