@@ -739,10 +739,15 @@ Offsets are in bytes. Every register is 32 bits wide and unlisted bits
 read as zero.
 
 The sizes can be reduced for verification (``rtl/adc_reduced.f`` gives
-32 threads, 256 domains and 8 semaphores). The register map and every
-field position stay the same in such a build. Bits of ``THREAD_EN`` and
-``QUAR_STATUS`` for threads that do not exist read 0 and ignore writes,
-and ``THREAD`` and ``AUX`` fields are zero-extended.
+32 threads, 256 domains and 8 semaphores). The register map keeps its
+layout in such a build. Bits of ``THREAD_EN`` and ``QUAR_STATUS`` for
+threads that do not exist read 0 and ignore writes, and ``THREAD`` and
+``AUX`` fields are zero-extended. The port structures keep their field
+order at the build's widths, so every field above a narrowed thread,
+domain or semaphore field moves down and the structure is narrower. For
+example, the descriptor takes the low 124 bits of the 128-bit stream
+word. Completion port 0 carries the lower half of the threads (0 to 15)
+and port 1 the upper half.
 
 .. list-table::
    :header-rows: 1

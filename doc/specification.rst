@@ -435,7 +435,8 @@ effect.
    younger packet of B that was still in flight at that moment.
 #. Re-tag hold. A record of packet Z in domain B comes after the records
    of every older packet X re-tagged to B whose completion handshake was
-   in a strictly earlier cycle than Z's.
+   in a strictly earlier cycle than Z's. A packet that expires counts as
+   completed in its expiry cycle.
 #. Domains are independent. Records of different domains may interleave
    in any order, and a domain that is waiting never holds back another.
 #. Copies. The records of one packet are consecutive on the stream, in
@@ -936,10 +937,15 @@ Memories
 
 Arrays over 4,096 bits are mapped onto the ASAP7 ``fakeregfile_128x64``
 macros, packing several entries per word with the write mask, so every
-tracker RAM is a macro. The sequence RAM takes two macros, one entry
-per word, because an entry of 33 bits with its parity does not fit twice
-in 64 bits. The semaphore table is read in full every cycle and is kept
-in flops with its own parity bit per entry.
+tracker RAM is a macro. In the simulation model of the macro, a write on
+a rising ``wclk`` with ``wen_in`` high stores the bits whose
+``wmask_in`` bit is 1, a read on a rising ``rclk`` with ``ren_in`` high
+registers the word on ``rdata_out``, which holds it until the next read,
+and a read and a write of one word on the same edge return the old word.
+The sequence RAM takes two macros, one entry per word, because an entry
+of 33 bits with its parity does not fit twice in 64 bits. The semaphore
+table is read in full every cycle and is kept in flops with its own
+parity bit per entry.
 
 Targets
 -------
