@@ -458,10 +458,16 @@ free semaphore with an empty queue is valid on the port five cycles
 after the request handshake at the earliest. Grants to one thread leave
 in the order of its requests, while grants to different threads may
 interleave. The one exception is the error grant of a second request
-for another semaphore, which can leave ahead of the grant of the
-thread's first request while that one still waits. The rules for
-granting are in the specification, section Ordered semaphores, and in
-:doc:`semaphores`.
+for another semaphore. It can leave ahead of the grant of the thread's
+first request while that one still waits, and ahead of the error grant
+that a skip owes for the first request when the skip cancels it. The
+rules for granting are in the specification, section Ordered
+semaphores, and in :doc:`semaphores`.
+
+A request is pending up to the cycle in which its grant or error grant
+is made, and that grant is shown in the next cycle at the earliest. A
+request of the same thread taken in that cycle or later is therefore
+not a second pending request.
 
 Grants around a thread end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -514,6 +520,11 @@ in which a delivered grant is shown.
      - The grant is made before the end and shown in *c* + 5. The
        semaphore is released or revoked with the thread's others.
 
+The table holds for ordered requests too. The pass that a completion or
+expiry makes reaches the semaphore unit together with the end, so an
+ordered request with *e* = *c* - 1 is cancelled as the table says
+rather than rejected as a request after passing.
+
 For example, a thread requests semaphore 5 in cycle 100 and completes
 in cycle 102. Its ``GNT_OK`` is shown in cycle 105, even though the
 thread counts as ended from cycle 104, and ``CNT_SEM_AUTO_RELEASE``
@@ -522,6 +533,12 @@ follow. If ``sem_gnt_ready_i`` is low from cycle 103 to 160, the grant
 stays on the channel until 161, and a new packet dispatched on the same
 thread meanwhile can request semaphore 5 and be granted behind it. The
 core tells the two grants apart by ``seq``.
+
+A request that the ended packet left in a semaphore's queue stays there
+as a cancelled entry until the unit takes it out, in a cycle that the
+ports do not show. A request of the thread's next packet waits until
+that entry has left its queue. Until then the order of the new request
+against other threads' requests for its semaphore is free.
 
 A revoke by a flush reaches the unit no later than the first beat of the
 flush drop on the record stream, which is the only cycle the ports
@@ -673,7 +690,9 @@ The register interface is an APB4 slave synchronous to ``clk_i``.
      - out
      - 1
      - High in the access phase of every access. Low while the register
-       logic is in reset.
+       logic is in reset and in the first cycle after it, so an access
+       whose setup phase falls before the block leaves reset completes
+       in the second cycle out of reset.
    * - ``apb_prdata_o``
      - out
      - 32
@@ -720,10 +739,15 @@ Offsets are in bytes. Every register is 32 bits wide and unlisted bits
 read as zero.
 
 The sizes can be reduced for verification (``rtl/adc_reduced.f`` gives
-32 threads, 256 domains and 8 semaphores). The register map and every
-field position stay the same in such a build. Bits of ``THREAD_EN`` and
-``QUAR_STATUS`` for threads that do not exist read 0 and ignore writes,
-and ``THREAD`` and ``AUX`` fields are zero-extended.
+32 threads, 256 domains and 8 semaphores). The register map keeps its
+layout in such a build. Bits of ``THREAD_EN`` and ``QUAR_STATUS`` for
+threads that do not exist read 0 and ignore writes, and ``THREAD`` and
+``AUX`` fields are zero-extended. The port structures keep their field
+order at the build's widths, so every field above a narrowed thread,
+domain or semaphore field moves down and the structure is narrower. For
+example, the descriptor takes the low 124 bits of the 128-bit stream
+word. Completion port 0 carries the lower half of the threads (0 to 15)
+and port 1 the upper half.
 
 .. list-table::
    :header-rows: 1
@@ -879,10 +903,12 @@ egress build (``EGRESS`` 1, ``MAX_COPIES`` 8, ``QUEUES`` 256).
 
 ``THREADS`` and ``QUAR_COUNT`` show live counts. ``IN_FLIGHT`` counts
 the threads that are running or done, ``FREE`` the threads in the free
-pool whether enabled or not, and ``COUNT`` the quarantined threads.
-``IN_FLIGHT`` and ``COUNT`` lag the thread state by two cycles and
-``FREE`` by one. The
-reset column gives their value after reset with no traffic.
+pool whether enabled or not, and ``COUNT`` the quarantined threads. The
+counts follow the port events with a lag. An expiry in cycle E shows in
+``IN_FLIGHT`` and ``COUNT`` from E + 4. A ``QUAR_RELEASE`` write with
+its access phase in cycle w, for a thread whose drop has already been
+released, shows in ``COUNT`` and ``FREE`` from w + 4. The reset column
+gives their value after reset with no traffic.
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -899,16 +925,19 @@ Register fields
 
 ``STARVE_LIMIT.LIMIT``
    A waiting data descriptor is dispatched next once this many control
-   or timer descriptors have been dispatched ahead of it. With 0 a
-   waiting data descriptor always goes next.
+   or timer descriptors have been dispatched since it became the head of
+   the data queue. The count starts again at every data dispatch, so each
+   waiting data descriptor waits for its own count. With 0 a waiting
+   data descriptor always goes next.
 
 ``WDOG_LIMIT.LIMIT``
    Watchdog limit in cycles. A thread whose dispatch handshake is in
    cycle D expires in cycle D + ``LIMIT`` unless its completion
    handshake comes first. Limits of 1 and 2 act as 3. 0 disables the
-   watchdog. The watchdog uses a new value from the third cycle after
-   the write. The reset value is 65,536 cycles, about 136 µs. The
-   specification gives the rule when the limit changes.
+   watchdog. A new value can make threads due from the fourth cycle
+   after the access phase of the write. The reset value is 65,536
+   cycles, about 136 µs. The specification gives the rule when the
+   limit changes.
 
 ``QUAR_RELEASE.THREAD``
    A write releases the quarantined thread ``THREAD`` on behalf of
@@ -920,7 +949,9 @@ Register fields
    when ``ERRLOG_STATUS.OVERFLOW`` goes from 0 to 1, so after clearing
    it software must also clear ``OVERFLOW`` to be told of the next
    overflow. Writing 1 clears a bit. A bit is set one cycle after its
-   event, and a set in the same cycle as the clearing write wins.
+   event, and a set in the same cycle as the clearing write wins. For an
+   event in cycle E that overflows the log, a read finds ``OVERFLOW``
+   from E + 1, the event's own bit from E + 2 and bit 16 from E + 3.
 
 ``IRQ_ENABLE``
    Bit k enables ``IRQ_STATUS`` bit k onto ``irq_o``.
@@ -943,21 +974,25 @@ Register fields
    ``ERRLOG_DATA`` and ``COUNT`` from the cycle after its event.
    ``OVERFLOW`` is set when an error event could not be logged, because
    the log was full or because more than two events came in one cycle.
-   It stays set until a 1 is written to it.
+   It stays set until a 1 is written to it. An overflow in the access
+   phase of the clearing write sets it again. The event wins, as it
+   does in ``IRQ_STATUS``.
 
 ``THREAD_EN[k]``
    Bit i enables thread 32k + i for dispatch. A cleared bit stops the
-   thread from being dispatched from the second cycle after the write,
-   and a set bit makes it eligible from the third cycle. A disabled
-   thread that is in flight finishes normally and then stays in the
-   free pool without being chosen.
+   thread from being dispatched from the second cycle after the access
+   phase of the write, and its core's count in the load balancing drops
+   from the third. A set bit makes the thread eligible from the third
+   cycle. A disabled thread that is in flight finishes normally and then
+   stays in the free pool without being chosen.
 
 ``QUAR_STATUS[k]``
    Bit i is set while thread 32k + i is quarantined.
 
 Counters
    Every counter is 32 bits, wraps, and can be written. A counter moves
-   one cycle after the event it counts. The dispatch counters count
+   one cycle after the event it counts, and ``CNT_SEM_GRANT`` moves two
+   cycles after its grant handshake. The dispatch counters count
    dispatch handshakes per class. The record counters count records in
    the beats handshaken on the record stream, so a beat with two records
    adds up to two. ``CNT_SEM_GRANT`` counts grant handshakes with status
@@ -1056,7 +1091,8 @@ owner.
      - A second pending request, a request for a semaphore already
        held, an ordered request after passing, a skip that cancels a
        waiting ordered request, or a release of a semaphore that is not
-       held.
+       held. For the skip, ``AUX`` is the semaphore of the cancelled
+       request.
    * - 14
      - ``ERR_SEM_REVOKE``
      - semaphore
@@ -1184,8 +1220,9 @@ the statement that the order between them is free.
      - Linked in dispatch order at one per cycle.
    * - Descriptors waiting on several streams
      - Control first, then timer, then data, except that a data
-       descriptor goes next once ``STARVE_LIMIT`` others have gone ahead
-       of it. The order within one stream is kept.
+       descriptor goes next once ``STARVE_LIMIT`` others have been
+       dispatched since it became the head of the data queue. The order
+       within one stream is kept.
    * - ``m_enq_tready_i`` held low
      - The beat is held. Releases collect in the arbiter's queue, and
        the release engine stops only when the queue cannot take two more.
@@ -1230,7 +1267,11 @@ the statement that the order between them is free.
        completion handshake or expiry cycle gets ``GNT_ERR_THREAD``, and
        such a release or skip is logged as ``ERR_SEM_STALE``. An earlier
        message is handled as from a running thread. A pending request is
-       cancelled without a grant.
+       cancelled without a grant. A skip taken in the cycle after the
+       completion handshake or expiry cycle is applied as from a running
+       thread that has not passed, and can cancel a waiting ordered
+       request, which is logged as ``ERR_SEM_REQUEST`` and gets no
+       grant.
    * - Semaphore release, skip or request of a running thread whose
        domain is being flushed
      - From the cycle of the beat that carries the thread's flush drop,
@@ -1292,7 +1333,8 @@ the statement that the order between them is free.
        ``GNT_ERR_PARITY``.
    * - APB write to a counter in the cycle it increments
      - The written value wins and that cycle's increment is lost. The
-       increment lands one cycle after the event it counts.
+       increment lands one cycle after the event it counts, or two
+       cycles after the grant handshake for ``CNT_SEM_GRANT``.
    * - APB write 1 to an ``IRQ_STATUS`` bit in the cycle an event sets it
      - The bit stays set.
    * - ``ERRLOG_POP`` acting in a cycle that logs new events
@@ -1316,10 +1358,12 @@ the statement that the order between them is free.
        is free or carries a new stamp) and a register release is
        ignored.
    * - ``QUAR_RELEASE`` written around the expiry of its thread
-     - A release that reaches the tracker before the expiry has been
+     - A write reaches the tracker in the cycle after its access phase.
+       A release that reaches the tracker before the expiry has been
        applied, or in the same cycle, finds the thread running and is
-       ignored. The thread then waits for its late completion or another
-       register release.
+       ignored, so a write whose access phase is in the expiry cycle or
+       earlier has no effect. The thread then waits for its late
+       completion or another register release.
    * - ``QUAR_RELEASE`` before the thread's drop is released
      - Only the flag is set. The thread stays out of the pool until its
        drop is released.
@@ -1334,9 +1378,9 @@ the statement that the order between them is free.
      - Every descriptor that the dispatcher has already taken is still
        linked and presented. No further descriptor is taken.
    * - ``WDOG_LIMIT`` lowered below the elapsed time of running threads
-     - Each such thread becomes due three cycles after the write and
-       they expire one per cycle, lowest thread first. No expiry is
-       skipped.
+     - Each such thread becomes due in the fourth cycle after the access
+       phase of the write, and they expire one per cycle, lowest thread
+       first. No expiry is skipped.
    * - ``WDOG_LIMIT`` set to 0, then to a limit again
      - No thread becomes due while it is 0, but threads already due
        still expire. Threads keep their dispatch cycle and are checked

@@ -96,7 +96,7 @@ A descriptor enters through one of the three stream ports and waits in
 that port's queue. The class arbiter picks one descriptor per cycle:
 control first, then timer, then data, except that a data descriptor
 goes next once ``STARVE_LIMIT`` descriptors of the other classes have
-been dispatched while it waited.
+been dispatched since it became the head of the data queue.
 
 The dispatcher gives it a thread from the free pool, a 256-bit mask of
 free threads masked by ``THREAD_EN``. It prefers the core with the most
@@ -232,14 +232,17 @@ tracker's domain lookup. It rotates a one-hot select of the entry to
 send and is registered, and the buffer counts take it one cycle later.
 None of this changes the timing at the dispatcher's ports.
 
-A user sees the following rule. For a dispatch in cycle t, each core
-counts its threads that were eligible at the start of cycle t - 1, less
-the thread dispatched in cycle t - 1, if there was one. The dispatcher
-takes the core with the highest count. Among cores with that count it
-takes the first one after the core of the previous dispatch, in
-ascending order and wrapping from the last core to core 0. After reset
-the search starts at core 0. Within the chosen core it takes the
-lowest-numbered thread that was counted.
+A user sees the following rule, in which t is the cycle in which the
+dispatcher takes the descriptor from its input queue. That is the cycle
+after the descriptor's stream handshake when the queue was empty, and
+the dispatch bus shows the dispatch from t + 5 at the earliest. For a
+dispatch in cycle t, each core counts its threads that were eligible at
+the start of cycle t - 1, less the thread dispatched in cycle t - 1, if
+there was one. The dispatcher takes the core with the highest count.
+Among cores with that count it takes the first one after the core of the
+previous dispatch, in ascending order and wrapping from the last core to
+core 0. After reset the search starts at core 0. Within the chosen core
+it takes the lowest-numbered thread that was counted.
 
 For example, suppose that at the start of cycle t - 1 cores 0 to 3 have
 2, 4, 4 and 3 eligible threads, and the last dispatch, some cycles
@@ -261,7 +264,8 @@ one cycle later than they reach the pool itself.
      - Cycle r + 2
    * - A ``THREAD_EN`` write clears a thread's bit, access phase in
        cycle w
-     - Cycle w + 2. The thread is not dispatched from then on.
+     - Cycle w + 2 for the thread itself, which is not dispatched from
+       then on. Its core's count drops from cycle w + 3.
    * - A ``THREAD_EN`` write sets a thread's bit, access phase in cycle w
      - Cycle w + 3
    * - Reset
@@ -431,7 +435,8 @@ effect.
    younger packet of B that was still in flight at that moment.
 #. Re-tag hold. A record of packet Z in domain B comes after the records
    of every older packet X re-tagged to B whose completion handshake was
-   in a strictly earlier cycle than Z's.
+   in a strictly earlier cycle than Z's. A packet that expires counts as
+   completed in its expiry cycle.
 #. Domains are independent. Records of different domains may interleave
    in any order, and a domain that is waiting never holds back another.
 #. Copies. The records of one packet are consecutive on the stream, in
@@ -465,14 +470,27 @@ while it holds its turn and then skip or complete.
 The tracker keeps a turn flag and a passed flag per thread. A new entry
 gets the turn at once when its domain is empty, or when its predecessor
 has the turn and has passed. The head always has the turn. A small turn
-engine moves the turn one step along the list per cycle when a thread
-with the turn passes. Whenever a release, a link or a re-tag insertion
-gives the turn to a thread that has already passed, a new turn event is
-raised for it, so the turn keeps moving. Each step of the turn engine
-checks again that its thread is still in the same list with the same
-stamp and still has the turn, and is dropped otherwise, because a
-thread can be released and dispatched again before an old step is
-taken.
+engine moves the turn one step along the list when a thread with the
+turn passes. Whenever a release, a link or a re-tag insertion gives the
+turn to a thread that has already passed, a new turn event is raised for
+it, so the turn keeps moving. Each step of the turn engine checks again
+that its thread is still in the same list with the same stamp and still
+has the turn, and is dropped otherwise, because a thread can be released
+and dispatched again before an old step is taken.
+
+The turn reaches a thread a few cycles after the pass that frees it.
+Say the last older thread of a domain passes in cycle p while the
+tracker and the semaphore unit are otherwise idle. The next thread of
+the domain then has its turn from cycle p + 4 after a completion or an
+expiry (p + 3 when the release engine releases the completed thread as
+the domain's head at once) and from p + 5 after a skip. A waiting
+ordered request of that thread joins its queue four cycles after the
+turn at the earliest (p + 8 after a completion or expiry, p + 9 after
+a skip). Each older thread between the two that passed earlier and is
+still listed adds up to two cycles, one step of the turn engine. The
+engine takes one step per cycle for all domains, round-robin over the
+threads that owe one, so under load a step can also wait for up to 255
+steps of other threads.
 
 The turn engine is described in :doc:`tracker`.
 
@@ -831,20 +849,20 @@ No port accepts a transfer while the logic behind it is in reset or the
 domain table is initializing. The stream ports, completion ports and
 semaphore request and release channels keep their ready low, and the
 dispatch bus, grant channel and record stream keep their valid low.
-``apb_pready_o`` is low while the register logic is in reset.
+``apb_pready_o`` is low while the register logic is in reset and in
+the first cycle after the block leaves reset.
 
-An APB access started in the first cycle after ``rst_ni`` rises is held
-with wait states until the register logic leaves reset, and then
-completes normally with reset values (``STATUS`` reads 0 while the
-table initializes). This is the only case in which the block inserts
-wait states. Registers accept every access while the domain table
-initializes. A descriptor, completion or semaphore message offered in
-the first cycle after reset is held by its source, as the handshake
-requires, and taken once ``INIT_DONE`` is set. A
-completion or semaphore message taken then finds no running thread. A
+An APB access whose setup phase falls before the block leaves reset is
+held with wait states. ``apb_pready_o`` is low in the first cycle out of
+reset, and the access completes in the second with reset values
+(``STATUS`` reads 0 while the table initializes). This is the only case
+in which the block inserts wait states. Registers accept every access
+while the domain table initializes. A descriptor, completion or
+semaphore message offered in the first cycle after reset is held by its
+source, as the handshake requires, and taken once ``INIT_DONE`` is set.
+A completion or semaphore message taken then finds no running thread. A
 completion is logged as ``ERR_UNKNOWN``, a request is answered with
-``GNT_ERR_THREAD`` and a release or skip is logged as
-``ERR_SEM_STALE``.
+``GNT_ERR_THREAD`` and a release or skip is logged as ``ERR_SEM_STALE``.
 
 Builds
 ------
@@ -919,10 +937,15 @@ Memories
 
 Arrays over 4,096 bits are mapped onto the ASAP7 ``fakeregfile_128x64``
 macros, packing several entries per word with the write mask, so every
-tracker RAM is a macro. The sequence RAM takes two macros, one entry
-per word, because an entry of 33 bits with its parity does not fit twice
-in 64 bits. The semaphore table is read in full every cycle and is kept
-in flops with its own parity bit per entry.
+tracker RAM is a macro. In the simulation model of the macro, a write on
+a rising ``wclk`` with ``wen_in`` high stores the bits whose
+``wmask_in`` bit is 1, a read on a rising ``rclk`` with ``ren_in`` high
+registers the word on ``rdata_out``, which holds it until the next read,
+and a read and a write of one word on the same edge return the old word.
+The sequence RAM takes two macros, one entry per word, because an entry
+of 33 bits with its parity does not fit twice in 64 bits. The semaphore
+table is read in full every cycle and is kept in flops with its own
+parity bit per entry.
 
 Targets
 -------
