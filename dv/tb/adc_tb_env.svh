@@ -104,7 +104,8 @@ class adc_tb_env;
     case (txn.addr)
       REG_WDOG_LIMIT:
         model.set_limit(strobe_merge(model.limit_value[$], txn.data, txn.strb) & 32'hF_FFFF, txn.done_cycle);
-      REG_QUAR_RELEASE: model.on_quar_release(thread_t'(txn.data), txn.done_cycle);
+      // A number the build has no thread for names no quarantined thread, whatever its low bits
+      REG_QUAR_RELEASE: if (txn.data[7:0] < NUM_THREADS) model.on_quar_release(thread_t'(txn.data[7:0]), txn.done_cycle);
       REG_ERRLOG_POP: model.window_pop(txn.done_cycle);
       REG_ERRLOG_STATUS: if (txn.strb[1] && txn.data[8]) model.window_clear(txn.done_cycle);
       REG_CTRL: if (txn.strb[0]) begin

@@ -186,9 +186,10 @@ class adc_sem_checker;
     model.log_event(1 << kind, thread, aux, optional, source, group);
   endfunction
 
+  // A rejected request queues nothing, so it does not count even while its error grant waits
   function bit has_pending(adc_packet packet, cycle_t cycle);
     foreach (pending[i])
-      if (pending[i].packet == packet && !pending[i].granted && pending[i].cancel_cycle < 0) return 1;
+      if (pending[i].packet == packet && !pending[i].granted && pending[i].cancel_cycle < 0 && pending[i].outcome == EXPECT_OK) return 1;
     return 0;
   endfunction
 
@@ -259,13 +260,23 @@ class adc_sem_checker;
     adc_sem_request entry;
     int index;
     cycle_t ended;
+    // A GNT_OK answers an accepted request, even one made after a rejected request for the
+    // same semaphore whose error grant has not left yet
     index = -1;
-    foreach (pending[i])
-      if (!pending[i].granted && pending[i].req.thread == gnt.thread && pending[i].req.seq == gnt.seq &&
-          pending[i].req.sem == gnt.sem) begin
-        index = i;
-        break;
-      end
+    if (gnt.status == GNT_OK)
+      foreach (pending[i])
+        if (!pending[i].granted && pending[i].req.thread == gnt.thread && pending[i].req.seq == gnt.seq &&
+            pending[i].req.sem == gnt.sem && pending[i].outcome == EXPECT_OK) begin
+          index = i;
+          break;
+        end
+    if (index < 0)
+      foreach (pending[i])
+        if (!pending[i].granted && pending[i].req.thread == gnt.thread && pending[i].req.seq == gnt.seq &&
+            pending[i].req.sem == gnt.sem) begin
+          index = i;
+          break;
+        end
     if (index < 0) begin
       error($sformatf("grant %s to thread %0d seq %0d semaphore %0d without a request", gnt.status.name(), gnt.thread, gnt.seq, gnt.sem));
       return;
