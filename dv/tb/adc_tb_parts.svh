@@ -100,6 +100,8 @@ task automatic run_part();
   run_release_test(found);
 `elsif ADC_TB_PART_bound
   run_bound_test(found);
+`elsif ADC_TB_PART_ports
+  run_ports_test(found);
 `else
   run_test();
 `endif

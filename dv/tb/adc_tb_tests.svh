@@ -379,6 +379,7 @@ endfunction
 `include "adc_tb_tests_errwin.svh"
 `include "adc_tb_tests_window.svh"
 `include "adc_tb_tests_bound.svh"
+`include "adc_tb_tests_ports.svh"
 
 task automatic run_test();
   case (test_name)
@@ -410,6 +411,7 @@ task automatic run_test();
       if (!found) run_grant_test(found);
       if (!found) run_errwin_test(found);
       if (!found) run_bound_test(found);
+      if (!found) run_ports_test(found);
       if (!found) finish_test($sformatf("unknown test %s", test_name));
     end
   endcase
