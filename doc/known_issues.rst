@@ -148,6 +148,61 @@ so that they run in every CI run without failing it.
        2,463 cycles later, and ``sem_ordered_reuse`` one of domain 0
        followed 2,007 cycles later. These two waits have not been
        traced.
+   * - ``sem_err_grant_order`` (ingress, egress, on the simulator and
+       on Verilator)
+     - Thread B's request for semaphore 3, rejected as a second pending
+       request in c + 3, gets its ``GNT_ERR_REQUEST`` only after thread C
+       lets semaphore 1 go, about 60 cycles later, while B's ``GNT_OK``
+       for its new request of c + 14 leaves in c + 19. The interface
+       (Semaphore channels) has grants to one thread leave in the order
+       of its requests, and allows an error grant to leave early, never
+       late. B's error grant waits in the error grant buffer behind A's,
+       which is held back while A's first request for semaphore 1 waits.
+   * - ``sem_err_grant_progress`` (ingress, egress, on the simulator and
+       on Verilator)
+     - Three threads queued behind the owner of semaphore 1 each ask for
+       it again, and their three held-back error grants leave the buffer
+       one free entry, so ``sem_req_ready_o`` stays low. The owner's
+       request for semaphore 2 is never taken in 3,000 cycles, and with
+       the watchdog off nothing ends the wait. The semaphore unit's
+       rules say that every waiting step makes progress and every
+       request yields exactly one grant.
+   * - ``expiry_successor_retag`` (ingress, ingress_reduced,
+       egress_reduced, on the simulator, and ingress and
+       ingress_reduced on Verilator)
+     - The finished successor S of an expired head leaves 66 to 73
+       cycles after the expiry at full size when packet X of another
+       domain, younger than S, completes with a re-tag into S's domain
+       from three cycles before the expiry to the expiry cycle itself.
+       At reduced size S leaves after 23 and 33 cycles with X three and
+       two cycles ahead of the expiry. The specification (Watchdog)
+       gives 16 cycles under any load while no older re-tag into the
+       domain is pending, and X is younger. With X completing one to
+       four cycles after the expiry, S leaves in four cycles.
+   * - ``retag_successor_latency`` (ingress, egress, on the simulator
+       and on Verilator)
+     - A successor S that completed with a re-tag, to an empty domain or
+       to its own, leaves six cycles after its head's completion in cycle
+       c, with the head in c + 3 and nothing else in flight. The
+       enqueue latency target (specification, Targets) allows c + 5 for
+       the second packet freed by one completion.
+   * - ``retag_parked_hold`` (ingress, egress and both reduced builds,
+       on the simulator, and ingress and ingress_reduced on Verilator)
+     - P, the head of domain D, completes with a re-tag to T while an
+       older re-tag into T waits behind a running head of another domain.
+       P stays at the head of D, so the plain packet Z behind it leaves
+       only after that running head completes, 738 cycles after Z's own
+       completion at full size and 290 at reduced size in this test. The
+       specification (Re-tag) moves P when it reaches the head of D, and
+       rule 5 of the Ordering rules says a waiting domain never holds
+       back another, so Z must leave within 2 x NUM_THREADS + 8 cycles.
+   * - ``quar_release_range`` (ingress_reduced, egress_reduced, on the
+       simulator and on Verilator)
+     - With threads 0, 5 and 31 quarantined, a ``QUAR_RELEASE`` write of
+       32 releases thread 0, 37 releases thread 5 and 255 releases
+       thread 31, so a descriptor is dispatched on thread 0. The build
+       has no thread 32 or above, and the interface ignores a write for
+       a thread that is not quarantined.
 
 Verification not yet done
 -------------------------

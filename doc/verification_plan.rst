@@ -700,6 +700,48 @@ measures the targets, and the second the errors, semaphores and resets.
        the wait of each pair (section Release bound at the ports). It
        starts with the same held head as ``bound_retag_stream``, so that
        each passing test reaches both cover points of the bound.
+   * - ``sem_err_grant_order``
+     - Thread C holds semaphore 1. From cycle c, one request per cycle,
+       thread A asks for 1 twice and thread B asks for 2 and then for 3
+       while 2 is pending. B is granted 2, releases it in c + 13 and
+       asks for 3 again in c + 14. B's ``GNT_ERR_REQUEST`` must leave
+       before its later ``GNT_OK`` while C still holds 1, and once C lets
+       go each thread's grants must come exactly in request order (A's
+       error grant after its ``GNT_OK``).
+   * - ``sem_err_grant_progress``
+     - With the watchdog off, three threads each queue behind the owner
+       of semaphore 1 and then ask for it again. The owner then asks for
+       semaphore 2 before letting 1 go, and that request must be taken
+       and granted within 3,000 cycles. The waiters then take 1 in turn,
+       each with its ``GNT_OK`` ahead of its error grant.
+   * - ``expiry_successor_retag``
+     - Head E and finished successor S in domain 130, X in domain 131
+       (younger than S) and 64 lone packets (29 at reduced size). The
+       limit is set to 4 with every packet older than that, so E on
+       thread 0 expires first, in cycle x. X completes with a re-tag
+       into 130 in one of x - 3 to x + 4, and the lone packets complete
+       two per cycle from X's completion on, many of them after their
+       own expiry. S must leave within 16 cycles of x and ahead of X.
+   * - ``retag_successor_latency``
+     - Head H and successor S alone in the engine. S completes first with
+       a re-tag to an empty domain or to its own, 1 to 20 cycles before
+       H completes in cycle c. H must leave by c + 4 and S by c + 5, in
+       that order.
+   * - ``retag_parked_hold``
+     - G and X in domain H, then P and Z in domain D, with the watchdog
+       off. G keeps running, X completes with a re-tag to the empty
+       domain T, P (the head of D) completes 10 or 12 cycles later with a
+       re-tag to T, and Z 1 to 6 cycles after that with none. Z must
+       leave within 2 x NUM_THREADS + 8 cycles of its completion (plus
+       the eight cycles of the record path) and before G. Once G
+       completes, T must release X and then P.
+   * - ``quar_release_range``
+     - Reduced builds. Threads 0, 5 and 31 expire and stay quarantined.
+       ``QUAR_RELEASE`` is written with 32, 37 and 255, each naming a
+       thread the build does not have whose low bits name a quarantined
+       one. ``QUAR_STATUS`` and ``QUAR_COUNT`` must not change, and a
+       descriptor that only those threads may take must wait. Writes of
+       0 and 31 and a late completion of thread 5 then release them.
 
 Parity errors are injected in the tracker and semaphore unit
 testbenches (``tb_trk parity_head``, ``parity_domain``,
