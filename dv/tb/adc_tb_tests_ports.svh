@@ -16,8 +16,8 @@ port_gnt_t port_gnts[$];
 port_req_t port_open[NUM_THREADS][$];
 bit        port_tracing;
 
-// A free semaphore with a waiter is granted within this many cycles (semaphore unit, Backpressure
-// and progress), and we hold a request that waits for the channel to the same figure
+// A free semaphore with a waiter is granted within this many cycles (semaphore unit, Unit
+// testbench), and we hold a request that waits for the channel to the same figure
 localparam int unsigned SEM_PROGRESS_LIMIT = 3000;
 
 // Grants to one thread leave in the order of its requests. Only an error grant of a request
