@@ -196,13 +196,6 @@ so that they run in every CI run without failing it.
        specification (Re-tag) moves P when it reaches the head of D, and
        rule 5 of the Ordering rules says a waiting domain never holds
        back another, so Z must leave within 2 x NUM_THREADS + 8 cycles.
-   * - ``quar_release_range`` (ingress_reduced, egress_reduced, on the
-       simulator and on Verilator)
-     - With threads 0, 5 and 31 quarantined, a ``QUAR_RELEASE`` write of
-       32 releases thread 0, 37 releases thread 5 and 255 releases
-       thread 31, so a descriptor is dispatched on thread 0. The build
-       has no thread 32 or above, and the interface ignores a write for
-       a thread that is not quarantined.
 
 Verification not yet done
 -------------------------
