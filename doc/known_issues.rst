@@ -167,6 +167,10 @@ so that they run in every CI run without failing it.
        the watchdog off nothing ends the wait. The semaphore unit's
        rules say that every waiting step makes progress and every
        request yields exactly one grant.
+   * - ``sem_err_grant_progress_many`` (ingress, egress_reduced, on the
+       simulator, and ingress on Verilator)
+     - The same with eight waiting threads, whose held-back error grants
+       fill the buffer. The owner's request is never taken.
    * - ``expiry_successor_retag`` (ingress, ingress_reduced,
        egress_reduced, on the simulator, and ingress and
        ingress_reduced on Verilator)

@@ -714,6 +714,9 @@ measures the targets, and the second the errors, semaphores and resets.
        semaphore 2 before letting 1 go, and that request must be taken
        and granted within 3,000 cycles. The waiters then take 1 in turn,
        each with its ``GNT_OK`` ahead of its error grant.
+   * - ``sem_err_grant_progress_many``
+     - The same with eight waiting threads, more than the error grant
+       buffer has entries.
    * - ``expiry_successor_retag``
      - Head E and finished successor S in domain 130, X in domain 131
        (younger than S) and 64 lone packets (29 at reduced size). The

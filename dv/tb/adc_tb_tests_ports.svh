@@ -205,10 +205,10 @@ task automatic test_sem_err_grant_order();
   finish_traffic();
 endtask
 
-// Three threads each queue behind the owner of semaphore 1 and then ask again. The owner then
+// Several threads each queue behind the owner of semaphore 1 and then ask again. The owner then
 // asks for semaphore 2 before it lets 1 go, with the watchdog off, so only the unit's own
 // progress can answer it.
-task automatic test_sem_err_grant_progress();
+task automatic test_sem_err_grant_progress(int unsigned waiters);
   adc_packet threads[$];
   adc_packet owner;
   cycle_t start;
@@ -221,7 +221,7 @@ task automatic test_sem_err_grant_progress();
   cfg.wdog_limit = 0;
   bring_up();
   start_port_trace();
-  spread(bound_domain(80), 4, threads);
+  spread(bound_domain(80), waiters + 1, threads);
   owner = threads[0];
 
   start = cycle + 4;
@@ -230,7 +230,7 @@ task automatic test_sem_err_grant_progress();
   step(8);
 
   start = cycle + 4;
-  for (int i = 1; i < 4; i++) begin
+  for (int i = 1; i <= waiters; i++) begin
     request_at(threads[i], 1, start + 2 * (i - 1));
     request_at(threads[i], 1, start + 2 * (i - 1) + 1);
   end
@@ -247,14 +247,14 @@ task automatic test_sem_err_grant_progress();
                           owner.name(), asked, taken < 0 ? "not taken" : $sformatf("taken in cycle %0d", taken), SEM_PROGRESS_LIMIT));
     return;
   end
-  for (int i = 1; i < 4; i++) begin
+  for (int i = 1; i <= waiters; i++) begin
     check_request_cycle(threads[i], 1, 0, start + 2 * (i - 1), "progress");
     check_request_cycle(threads[i], 1, 1, start + 2 * (i - 1) + 1, "progress");
   end
 
   // Each waiter in turn takes semaphore 1 as the one before it completes
   finish_after(owner, 0, plain_completion(owner, OP_ENQUEUE, 0));
-  for (int i = 1; i < 4; i++) begin
+  for (int i = 1; i <= waiters; i++) begin
     wait_grant(threads[i], 1, GNT_OK, SEM_PROGRESS_LIMIT, "progress");
     wait_grant(threads[i], 1, GNT_ERR_REQUEST, SEM_PROGRESS_LIMIT, "progress");
     finish_after(threads[i], 0, plain_completion(threads[i], OP_ENQUEUE, i));
@@ -265,7 +265,7 @@ task automatic test_sem_err_grant_progress();
   expect_grants(owner, sems, expected, "progress");
   sems = '{1, 1};
   expected = '{GNT_OK, GNT_ERR_REQUEST};
-  for (int i = 1; i < 4; i++) expect_grants(threads[i], sems, expected, "progress");
+  for (int i = 1; i <= waiters; i++) expect_grants(threads[i], sems, expected, "progress");
   finish_traffic();
 endtask
 
@@ -546,7 +546,8 @@ task automatic run_ports_test(output bit found);
   found = 1;
   case (test_name)
     "sem_err_grant_order": test_sem_err_grant_order();
-    "sem_err_grant_progress": test_sem_err_grant_progress();
+    "sem_err_grant_progress": test_sem_err_grant_progress(3);
+    "sem_err_grant_progress_many": test_sem_err_grant_progress(8);
     "expiry_successor_retag": test_expiry_successor_retag();
     "retag_successor_latency": test_retag_successor_latency();
     "retag_parked_hold": test_retag_parked_hold();
