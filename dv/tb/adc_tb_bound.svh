@@ -36,6 +36,10 @@ class adc_head_bound;
   adc_packet   last_of_domain[int unsigned];
   adc_packet   previous_of[int unsigned];
 
+  // A re-tag head leaves its domain also while an older re-tag into its target is pending, so
+  // the packet behind it is judged then too
+  bit          retag_moves;
+
   // Results
   bit          keep_waits;
   int          wait_of[int unsigned];
@@ -297,7 +301,7 @@ class adc_head_bound;
     previous = previous_of[packet.id];
     if (previous.flushed || previous.state != PKT_DONE || !previous.retag || previous.retag_domain == own ||
         previous.first_record_cycle >= 0 || older_open(own, packet, previous) ||
-        older_retag_open(previous.retag_domain, previous))
+        (!retag_moves && older_retag_open(previous.retag_domain, previous)))
       return;
     begin
       cycle_t previous_start;

@@ -102,6 +102,8 @@ task automatic run_part();
   run_bound_test(found);
 `elsif ADC_TB_PART_ports
   run_ports_test(found);
+`elsif ADC_TB_PART_retag
+  run_retag_test(found);
 `else
   run_test();
 `endif
