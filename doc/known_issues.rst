@@ -196,6 +196,38 @@ so that they run in every CI run without failing it.
        specification (Re-tag) moves P when it reaches the head of D, and
        rule 5 of the Ordering rules says a waiting domain never holds
        back another, so Z must leave within 2 x NUM_THREADS + 8 cycles.
+   * - ``retag_web`` (ingress, seed 431, and egress_reduced, seed 434,
+       on the simulator, and ingress_reduced on Verilator)
+     - Re-tag heads stay at the head of their domain while an older
+       re-tag into their target waits, and the packets behind them wait
+       too. In the egress_reduced run packet 229, the head of domain 50,
+       completes with a re-tag to domain 53 while older re-tags into 53
+       wait behind a head of domain 56 that runs until its watchdog
+       expires. The plain packet 233 behind it leaves 721 cycles after
+       both have finished, where the head-bound monitor allows twice the
+       bound plus the record path (152 cycles at 32 threads). In the
+       ingress run such heads park one behind the other in domains 2067
+       and 2068, and packet 383, re-tagged into 2068, leaves 1,058 cycles
+       after it and the parked head 381 of 2068 have finished, above the
+       1,048 that the monitor allows. Seeds 432 and 433 pass on the
+       simulator. Rule 5 of the Ordering rules and the Re-tag section
+       move such a head into its target by stamp.
+   * - ``expiry_retag_race`` (ingress, ingress_reduced and
+       egress_reduced, on the simulator, and ingress_reduced on
+       Verilator)
+     - The finished successor of an expired head leaves 18 to 96 cycles
+       after the expiry at full size and 18 to 23 cycles at reduced size
+       whenever a younger re-tag into its domain completes from four
+       cycles before to four after the expiry. The full-size run stops
+       at its tenth error in round 5. Successors without such a re-tag
+       leave within 16 cycles. The specification (Watchdog) gives 16
+       cycles while no older re-tag into the domain is pending.
+   * - ``retag_chain_latency`` (ingress, egress and ingress_reduced, on
+       the simulator, and ingress_reduced on Verilator)
+     - Each re-tagged successor of a chain freed by one completion costs
+       about three cycles, so the second packet of the chain leaves in
+       c + 6 and the eleventh in c + 25, where the enqueue latency target
+       (specification, Targets) allows c + 5 and c + 14.
 
 Verification not yet done
 -------------------------

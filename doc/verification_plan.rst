@@ -208,7 +208,17 @@ then measures from the later of the two starts and allows twice the
 bound, one for the re-tag to leave and one for the packet behind it.
 The re-tag's start also takes the records of older re-tags into its
 target, because a pending one holds it back, and the pair is not
-measured while such an older re-tag has no record yet.
+measured while such an older re-tag has no record yet. A test of the
+re-tag rule (``retag_web``) sets the monitor's ``retag_moves`` switch,
+and the pair is then measured in that case too, because such a re-tag
+head moves on into its target and waits there.
+
+The same reasoning covers a re-tag of P into E while an older packet of
+E is still open when P's record is taken. That packet has finished with
+a re-tag of its own and left E by it, or the model reports an order
+violation. P is then measured from the latest completion of those older
+packets (and the records of older re-tags into their targets) and is
+allowed twice the bound.
 
 For example, head H of domain 40 completes in cycle 1,000 and no older
 packet of 40 or older re-tag into 40 is open. Its record is taken in
@@ -742,6 +752,35 @@ measures the targets, and the second the errors, semaphores and resets.
        one. ``QUAR_STATUS`` and ``QUAR_COUNT`` must not change, and a
        descriptor that only those threads may take must wait. Writes of
        0 and 31 and a late completion of thread 5 then release them.
+   * - ``retag_web``
+     - 8 to 16 neighbouring domains, four of which take most re-tags
+       and pass some on to the next of them, with re-tags to the own
+       domain. Heads of the targets run 200 to 2,600 cycles or hang under
+       a watchdog limit of 2,000, completions come in bursts on both
+       ports, and the record stream is held on 10% of cycles. From a
+       third of the run on, each target's threads take their own
+       semaphore in ordered mode. The model checks every record, the
+       head-bound monitor also judges the packet behind a re-tag head
+       whose target has an older pending re-tag, and every ordered grant
+       must come within 4 x NUM_THREADS + 64 cycles of the last pass of
+       the requester's older domain mates.
+   * - ``expiry_retag_race``
+     - Ten rounds, each with 6 to 10 domains (2 or 3 at reduced size)
+       holding a hung head and a finished successor, hung heads
+       elsewhere to fill the threads, and movers that re-tag into those
+       domains. Older movers are lone or wait behind a hung head of
+       their own domain, and younger movers are dispatched last. The
+       limit is then lowered so that every thread but the younger movers
+       is due at once, and the movers complete from four cycles before
+       to six after their target head's expiry, which the test predicts
+       from the watchdog rule. A successor without a re-tag must leave
+       within 16 cycles of the expiry unless an older re-tag into its
+       domain may be pending then. The test reports the maximum.
+   * - ``retag_chain_latency``
+     - 48 chains of a head and 1 to 10 finished successors in an idle
+       engine, about half of the successors re-tagged to an empty domain
+       or to their own. The head's completion frees them all, and the
+       k-th packet must leave within 4 + (k - 1) cycles of it.
 
 Parity errors are injected in the tracker and semaphore unit
 testbenches (``tb_trk parity_head``, ``parity_domain``,

@@ -246,6 +246,30 @@ class adc_head_bound;
     previous_of.delete(packet.id);
   endfunction
 
+  // A re-tag into a domain whose older packets are still open. Each of them must have finished
+  // with a re-tag of its own and left by it, which may take the bound, and this packet the
+  // bound after it.
+  function void judge_behind_movers(adc_packet packet, int unsigned effective, cycle_t start, cycle_t taken);
+    int wait_cycles;
+    for (int i = 0; i < model.domain_open[effective].size(); i++) begin
+      adc_packet older;
+      older = model.domain_open[effective][i];
+      if (older.order >= packet.order) break;
+      if (older.flushed || older.state != PKT_DONE || !older.retag || older.retag_domain == effective ||
+          (!retag_moves && older_retag_open(older.retag_domain, older)))
+        return;
+      start = latest(start, older.cmp_cycle + 1);
+      start = latest(start, older_retag_left(older.retag_domain, older.order));
+    end
+    if (start > taken) start = taken;
+    wait_cycles = counted_between(start, taken);
+    pairs++;
+    if (wait_cycles > int'(pair_max)) pair_max = wait_cycles;
+    if (wait_cycles > int'(2 * HEAD_BOUND + HEAD_PORT_SLACK))
+      adc_tb_report::error($sformatf("%s, re-tagged into domain %0d, left %0d cycles after it and the older packets that left that domain by re-tag were finished, above twice the bound of %0d",
+                                     packet.name(), effective, wait_cycles, HEAD_BOUND));
+  endfunction
+
   // The wait of a packet from the latest cycle in which the ports allow it to have become
   // the finished head of its list, to its first record
   function void judge(adc_packet packet, cycle_t taken);
@@ -276,7 +300,9 @@ class adc_head_bound;
     end
 
     // An older packet of the domain left it without a record, at a cycle the ports do not show
-    if (!older_open(own, packet, null)) begin
+    if (!older_open(own, packet, null) && effective != own && older_open(effective, packet, null)) begin
+      judge_behind_movers(packet, effective, start, taken);
+    end else if (!older_open(own, packet, null)) begin
       if (start > taken) start = taken;
       wait_cycles = counted_between(start, taken);
       insertions = insertions_during(effective, packet.order, start, taken);

@@ -581,7 +581,12 @@ task automatic test_retag_chain_latency();
       cmp = plain_completion(chain[i], chance(15) ? OP_DROP : OP_ENQUEUE, chain[i].id % cfg.num_queues());
       if (chance(50)) begin
         cmp.retag = 1;
-        cmp.retag_domain = domain_t'(chance(30) ? domain : bound_domain(2000 + next_domain++));
+        if (chance(30)) begin
+          cmp.retag_domain = domain_t'(domain);
+        end else begin
+          cmp.retag_domain = domain_t'(bound_domain(2000 + next_domain));
+          next_domain++;
+        end
         retags++;
       end
       finish_after(chain[i], $urandom_range(20, 0), cmp);
