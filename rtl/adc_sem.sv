@@ -58,7 +58,6 @@ module adc_sem
   logic                   report_lost;
   logic [ERR_COUNT_W-1:0] reject_count;
 
-  assign sem_req_ready_o = accept_i && !req_hold_q && (reject_count <= ERR_COUNT_W'(ERR_GRANTS - 2));
   assign sem_rel_ready_o = accept_i && !rel_hold_q;
 
   logic        req_valid_q;
@@ -69,6 +68,11 @@ module adc_sem
   sem_op_e     rel_op_q;
   thread_end_t end_q        [END_SLOTS];
   logic        join_lost;
+
+  // A request taken now is checked in the next cycle, behind the one checked now, and either may
+  // add an error grant
+  assign sem_req_ready_o = accept_i && !req_hold_q
+      && ((reject_count + ERR_COUNT_W'(req_valid_q)) < ERR_COUNT_W'(ERR_GRANTS));
 
   // A join or log entry that lost its slot gets it back by holding its channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -482,6 +486,8 @@ module adc_sem
       .reject_push_i  (req_reject),
       .reject_i       (reject_entry),
       .reject_count_o (reject_count),
+      .accept_valid_i (req_ok),
+      .accept_thread_i(req_thread),
       .pop_try_o      (pop_try),
       .pop_valid_o    (pop_valid),
       .pop_sem_o      (pop_sem),

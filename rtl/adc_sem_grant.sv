@@ -4,7 +4,8 @@
 // waiter, the error grants of rejected requests, and the owed error grants. The grant is
 // performed in the next cycle and goes into a four-entry output buffer. The sequence numbers of
 // accepted requests are kept in a RAM and read at the perform stage, so a grant from a queue or
-// an owed grant gets its number one cycle after it enters the buffer.
+// an owed grant gets its number one cycle after it enters the buffer. Error grants of rejected
+// requests wait in a small buffer and leave oldest first among those allowed to leave.
 module adc_sem_grant
   import adc_pkg::*;
   import adc_sem_pkg::*;
@@ -41,6 +42,10 @@ module adc_sem_grant
     input  logic                      reject_push_i,
     input  reject_t                   reject_i,
     output logic    [ERR_COUNT_W-1:0] reject_count_o,
+
+    // Request accepted in this cycle, whose grants wait for the older error grants of its thread
+    input logic    accept_valid_i,
+    input thread_t accept_thread_i,
 
     // Pop of the selected queue, and the attempt before the checks of the entry
     output logic    pop_try_o,
@@ -101,11 +106,11 @@ module adc_sem_grant
   out_grant_t                     out_data;
   out_grant_t                     out_head;
   logic                           out_pop;
-  logic                           reject_empty;
-  reject_t                        reject_head;
-  logic                           reject_fresh_q;
-  logic                           reject_hold_q;
   logic                           reject_take;
+  logic                           reject_any;
+  sem_gnt_t                       reject_out;
+  logic                           head_gated;
+  logic                           owed_gated;
 
   logic                           grant_valid_q;
   logic         [    SOURCES-1:0] grant_source_q;
@@ -143,14 +148,9 @@ module adc_sem_grant
   end
 
   assign source_req[SRC_SEM] = sem_valid;
-  // A reject of a second request for the semaphore of a pending request carries the same
-  // semaphore and sequence number as the grant of the first, so it is held until the first is
-  // answered. The hold is registered from the head of the buffer to keep the thread-wide read of
-  // the pending state off the select path, so such a reject waits one more cycle when it becomes
-  // the head. No reject is selected while another one is in flight.
-  assign source_req[SRC_REJECT] = !reject_empty
-      && !(reject_head.behind && (reject_fresh_q || reject_hold_q))
-      && !(grant_valid_q && grant_source_q[SRC_REJECT]);
+  // No reject is selected while another one is in flight, so the buffer holds still between the
+  // select and the perform of its entry.
+  assign source_req[SRC_REJECT] = reject_any && !(grant_valid_q && grant_source_q[SRC_REJECT]);
   assign source_req[SRC_OWED] = owed_valid;
   assign select_go = (out_count <= OUT_COUNT_W'(OUT_GRANTS - 2)) && (|source_req);
 
@@ -253,14 +253,16 @@ module adc_sem_grant
     end
   end
 
+  // A grant of a thread that still has an older error grant in the reject buffer gives up its
+  // slot, so the error grant leaves first.
   assign head_live = ((grant_head_sel & queued_i) != '0) && !ends_now(grant_head_q, end_i);
   assign grant_pop = grant_valid_q && grant_source_q[SRC_SEM]
-      && ((pop_entry_ok & grant_sem_hot_q) != '0);
+      && ((pop_entry_ok & grant_sem_hot_q) != '0) && !head_gated;
   assign grant_live = grant_pop && head_live;
   assign owed_live = grant_valid_q && grant_source_q[SRC_OWED] && owed_i[grant_thread_q]
       && !ends_now(
       grant_thread_q, end_i
-  );
+  ) && !owed_gated;
   assign reject_take = grant_valid_q && grant_source_q[SRC_REJECT];
 
   assign pop_try_o = grant_valid_q && grant_source_q[SRC_SEM];
@@ -287,7 +289,7 @@ module adc_sem_grant
       out_data.grant.sem    = grant_sem_q;
       out_data.grant.thread = grant_head_q;
     end else if (grant_source_q[SRC_REJECT]) begin
-      out_data.grant = reject_head.grant;
+      out_data.grant = reject_out;
     end else begin
       out_data.late_seq     = 1'b1;
       out_data.grant.status = pend_parity_i[grant_thread_q] ? GNT_ERR_PARITY : GNT_ERR_REQUEST;
@@ -296,34 +298,125 @@ module adc_sem_grant
     end
   end
 
-  // Error grants of rejected requests, in request order
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reject_fresh_q <= 1'b0;
-      reject_hold_q  <= 1'b0;
-    end else begin
-      reject_fresh_q <= reject_take || (reject_push_i && reject_empty);
-      reject_hold_q  <= reject_head.behind && pending_i[reject_head.grant.thread];
+  // Error grants of rejected requests. The buffer is kept in age order, entry 0 the oldest, and
+  // closes up behind a taken entry. A reject of a second request for the semaphore of a pending
+  // request carries the same semaphore and sequence number as the grant of the first, so its
+  // entry is held until the first is answered. The hold is released once the thread is seen
+  // without a pending request and is not set again, because a later request of the thread waits
+  // for this entry. Entries that are not held leave oldest first.
+  //
+  // An entry also records whether a later request of its thread was accepted while it waited.
+  // The grants of that request are not performed while such an entry is stored.
+  reject_t                   reject_q         [ERR_GRANTS];
+  logic    [ ERR_GRANTS-1:0] reject_valid_q;
+  logic    [ ERR_GRANTS-1:0] reject_hold_q;
+  logic    [ ERR_GRANTS-1:0] reject_gates_q;
+  logic    [ ERR_GRANTS-1:0] reject_ready;
+  logic    [ ERR_GRANTS-1:0] reject_gate_head;
+  logic    [ ERR_GRANTS-1:0] reject_gate_owed;
+  logic    [ERR_INDEX_W-1:0] reject_pick;
+  logic    [ERR_INDEX_W-1:0] reject_pick_q;
+  logic    [ERR_COUNT_W-1:0] reject_count;
+
+  always_comb begin
+    reject_pick  = '0;
+    reject_count = '0;
+    for (int i = ERR_GRANTS - 1; i >= 0; i--) begin
+      reject_ready[i] = reject_valid_q[i] && !reject_hold_q[i];
+      if (reject_ready[i]) begin
+        reject_pick = ERR_INDEX_W'(i);
+      end
+    end
+    for (int i = 0; i < ERR_GRANTS; i++) begin
+      reject_count += ERR_COUNT_W'(reject_valid_q[i]);
+      reject_gate_head[i] = reject_valid_q[i] && reject_gates_q[i]
+          && grant_head_high_q[HIGH_W'(reject_q[i].grant.thread>>LOW_W)]
+          && grant_head_low_q[reject_q[i].grant.thread[LOW_W-1:0]];
+      reject_gate_owed[i] = reject_valid_q[i] && reject_gates_q[i]
+          && (reject_q[i].grant.thread == grant_thread_q);
     end
   end
 
-  adc_fifo #(
-      .WIDTH($bits(reject_t)),
-      .DEPTH(ERR_GRANTS)
-  ) u_reject_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (reject_push_i),
-      .data_i (reject_i),
-      // The ready rule keeps two places free, so the full flag is not needed.
-      /* verilator lint_off PINCONNECTEMPTY */
-      .full_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .pop_i  (reject_take),
-      .data_o (reject_head),
-      .empty_o(reject_empty),
-      .count_o(reject_count_o)
-  );
+  assign reject_any = reject_ready != '0;
+
+`ifndef SYNTHESIS
+  logic reject_marked_held;
+
+  always_comb begin
+    reject_marked_held = 1'b1;
+    for (int i = 0; i < ERR_GRANTS; i++) begin
+      if (reject_valid_q[i] && reject_hold_q[i] && !reject_q[i].behind) begin
+        reject_marked_held = 1'b0;
+      end
+    end
+  end
+`endif
+  assign reject_out = reject_q[reject_pick_q].grant;
+  assign reject_count_o = reject_count;
+  assign head_gated = reject_gate_head != '0;
+  assign owed_gated = reject_gate_owed != '0;
+
+  // Next state: the taken entry is removed and the entries above it move down by one, and a push
+  // goes into the first free entry after that.
+  reject_t                   reject_d       [ERR_GRANTS];
+  logic    [ ERR_GRANTS-1:0] reject_valid_d;
+  logic    [ ERR_GRANTS-1:0] reject_hold_d;
+  logic    [ ERR_GRANTS-1:0] reject_gates_d;
+  logic    [ERR_COUNT_W-1:0] reject_fill;
+
+  always_comb begin
+    for (int i = 0; i < ERR_GRANTS; i++) begin
+      reject_d[i] = reject_q[i];
+      reject_valid_d[i] = reject_valid_q[i];
+      reject_hold_d[i] = reject_hold_q[i] && pending_i[reject_q[i].grant.thread];
+      reject_gates_d[i] = reject_gates_q[i]
+          || (accept_valid_i && (reject_q[i].grant.thread == accept_thread_i));
+    end
+    if (reject_take) begin
+      for (int i = 0; i < ERR_GRANTS; i++) begin
+        if (i >= int'(reject_pick_q)) begin
+          if (i + 1 < ERR_GRANTS) begin
+            reject_d[i] = reject_q[i+1];
+            reject_valid_d[i] = reject_valid_q[i+1];
+            reject_hold_d[i] = reject_hold_q[i+1] && pending_i[reject_q[i+1].grant.thread];
+            reject_gates_d[i] = reject_gates_q[i+1]
+                || (accept_valid_i && (reject_q[i+1].grant.thread == accept_thread_i));
+          end else begin
+            reject_valid_d[i] = 1'b0;
+          end
+        end
+      end
+    end
+    reject_fill = reject_count - ERR_COUNT_W'(reject_take);
+    if (reject_push_i) begin
+      for (int i = 0; i < ERR_GRANTS; i++) begin
+        if (ERR_COUNT_W'(i) == reject_fill) begin
+          reject_d[i]       = reject_i;
+          reject_valid_d[i] = 1'b1;
+          reject_hold_d[i]  = reject_i.behind;
+          reject_gates_d[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reject_valid_q <= '0;
+      reject_hold_q  <= '0;
+      reject_gates_q <= '0;
+      reject_pick_q  <= '0;
+    end else begin
+      reject_valid_q <= reject_valid_d;
+      reject_hold_q  <= reject_hold_d;
+      reject_gates_q <= reject_gates_d;
+      reject_pick_q  <= reject_pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    reject_q <= reject_d;
+  end
 
   // Sequence numbers
   logic    seq_read;
@@ -467,7 +560,16 @@ module adc_sem_grant
   `ADC_KNOWN(GrantKnown, sem_gnt_valid_o, sem_gnt_data_o)
   `ADC_ASSERT(OneGrantPerCycle, $onehot0({grant_live, reject_take, owed_live}))
   `ADC_ASSERT(OneSource, grant_valid_q |-> $onehot(grant_source_q))
-  `ADC_NEVER(RejectFromEmpty, reject_take && reject_empty)
+  `ADC_NEVER(RejectFromEmpty, reject_take && !reject_valid_q[reject_pick_q])
+  `ADC_NEVER(RejectHeldTaken, reject_take && reject_hold_q[reject_pick_q])
+  `ADC_NEVER(RejectGap, ((reject_valid_q >> 1) & ~reject_valid_q) != '0)
+  `ADC_NEVER(RejectHeldUnmarked, (reject_valid_q & reject_hold_q) != '0 && !reject_marked_held)
+  // An entry that a later request of its thread waits for is never held, so it leaves without
+  // any further request being taken.
+  `ADC_NEVER(RejectGatingHeld, (reject_valid_q & reject_gates_q & reject_hold_q) != '0)
+  `ADC_NEVER(GatedGrantPerformed, (grant_live && head_gated) || (owed_live && owed_gated))
+  `ADC_COVER(RejectPassesHeld, reject_take && (reject_hold_q != '0))
+  `ADC_COVER(GrantWaitsForReject, grant_valid_q && grant_source_q[SRC_SEM] && head_gated)
   `ADC_NEVER(GrantOfOwned, grant_pop && owned_i[grant_sem_q])
   `ADC_ASSERT(HeadSelect, grant_head_sel == (NUM_THREADS'(1) << grant_head_q))
 

@@ -40,6 +40,7 @@ package adc_sem_pkg;
 
   localparam int unsigned ERR_GRANTS = 4;
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_GRANTS + 1);
+  localparam int unsigned ERR_INDEX_W = $clog2(ERR_GRANTS);
 
   // Whether one of this cycle's thread ends is for the thread
   function automatic logic ends_now(thread_t thread, thread_end_t ends[END_SLOTS]);
