@@ -142,6 +142,7 @@ module tb_sem;
     end_kind_e   end_kind;
     bit          seen;
     bit          reported;
+    longint      errors_before;
   } request_t;
 
   typedef struct {
@@ -187,6 +188,9 @@ module tb_sem;
 
   // Expectations
   grant_t      exp_fifo          [        $];
+  int          exp_fifo_behind   [        $];
+  longint      exp_fifo_number   [        $];
+  longint      errors_pushed     [       NT];
   event_t      exp_reports       [        $];
   bit          exp_err0_valid;
   event_t      exp_err0;
@@ -261,6 +265,11 @@ module tb_sem;
     end
     optional_ids.delete();
     exp_fifo.delete();
+    exp_fifo_behind.delete();
+    exp_fifo_number.delete();
+    for (int t = 0; t < NT; t++) begin
+      errors_pushed[t] = 0;
+    end
     exp_reports.delete();
     exp_err0_valid = 1'b0;
     exp_err1_valid = 1'b0;
@@ -297,7 +306,33 @@ module tb_sem;
     rq[id].end_kind = END_COMPLETE;
     rq[id].seen = 1'b0;
     rq[id].reported = 1'b0;
+    rq[id].errors_before = errors_pushed[thread];
     return id;
+  endfunction
+
+  // Error grant of a rejected request. A second request for the semaphore of the pending one
+  // waits for the answer to that request.
+  function automatic void expect_error_grant(int t, seq_t seq, int s, gnt_status_e status,
+                                             int behind);
+    exp_fifo.push_back(make_grant(t, seq, s, status));
+    exp_fifo_behind.push_back(behind);
+    exp_fifo_number.push_back(errors_pushed[t]);
+    errors_pushed[t]++;
+  endfunction
+
+  // The grant of an accepted request never leaves ahead of an error grant of an earlier request
+  // of its thread
+  function automatic void check_after_errors(int id);
+    int t;
+    t = rq[id].thread;
+    foreach (exp_fifo[i]) begin
+      if (exp_fifo[i].thread == t && exp_fifo_number[i] < rq[id].errors_before) begin
+        fail($sformatf("grant to thread %0d seq %08x ahead of the error grant of an earlier request",
+                       t, rq[id].seq));
+        break;
+      end
+    end
+    checks++;
   endfunction
 
   function automatic void join_queue(int id, longint lo, longint hi);
@@ -477,7 +512,7 @@ module tb_sem;
       t = int'(chk_req.thread);
       s = int'(chk_req.sem);
       if (!chk_req_match || ended_now[t]) begin
-        exp_fifo.push_back(make_grant(t, chk_req.seq, s, GNT_ERR_THREAD));
+        expect_error_grant(t, chk_req.seq, s, GNT_ERR_THREAD, -1);
         exp_err0_valid = 1'b1;
         exp_err0 = make_event(ERR_SEM_THREAD, t, s);
       end else begin
@@ -492,7 +527,8 @@ module tb_sem;
         end
         if (second || (chk_req.mode == SEM_ORDERED && passed_now)
             || (s != parity_sem && owner[s] == t)) begin
-          exp_fifo.push_back(make_grant(t, chk_req.seq, s, GNT_ERR_REQUEST));
+          expect_error_grant(t, chk_req.seq, s, GNT_ERR_REQUEST,
+                             (second && rq[pend[t]].sem == s) ? pend[t] : -1);
           exp_err0_valid = 1'b1;
           exp_err0 = make_event(ERR_SEM_REQUEST, t, s);
         end else if (s == parity_sem) begin
@@ -598,6 +634,7 @@ module tb_sem;
                       owner[s]));
           leave_queue(id);
         end
+        check_after_errors(id);
         rq[id].state = RQ_GRANTED;
         pend[t] = -1;
         exp_reports.push_back(make_event(ERR_PARITY_SEM, 0, s));
@@ -640,6 +677,7 @@ module tb_sem;
         if (rq[id].ordered) begin
           check_ordered(id);
         end
+        check_after_errors(id);
         leave_queue(id);
         rq[id].state = RQ_GRANTED;
         owner[s] = t;
@@ -674,15 +712,27 @@ module tb_sem;
     end
 
     grants_err++;
-    if (exp_fifo.size() > 0 && exp_fifo[0].thread == t && exp_fifo[0].seq == g.seq
-        && exp_fifo[0].sem == s && exp_fifo[0].status == g.status) begin
-      void'(exp_fifo.pop_front());
-      checks++;
-      return;
+    // Error grants of rejected requests leave in request order per thread. One that waits for
+    // the first request of its thread leaves after the answer to it, and later ones may pass it.
+    foreach (exp_fifo[i]) begin
+      if (exp_fifo[i].thread == t) begin
+        if (exp_fifo[i].seq == g.seq && exp_fifo[i].sem == s && exp_fifo[i].status == g.status
+            && !(exp_fifo_behind[i] >= 0 && pend[t] == exp_fifo_behind[i])) begin
+          exp_fifo.delete(i);
+          exp_fifo_behind.delete(i);
+          exp_fifo_number.delete(i);
+          checks++;
+          return;
+        end
+        if (!(exp_fifo_behind[i] >= 0 && pend[t] == exp_fifo_behind[i])) begin
+          break;
+        end
+      end
     end
     id = pend[t];
     if (id >= 0 && rq[id].state == RQ_OWED && rq[id].seq == g.seq && rq[id].sem == s
         && rq[id].owed == g.status) begin
+      check_after_errors(id);
       rq[id].state = RQ_GRANTED;
       pend[t] = -1;
       checks++;
@@ -1758,6 +1808,111 @@ module tb_sem;
     finish_test();
   endtask
 
+  // An error grant held for the first request of its thread holds back no error grant of another
+  // thread, and an error grant never leaves behind the grant of a later request of its thread
+  task automatic test_reject_order();
+    gnt_status_e status;
+    int holder;
+    int first;
+    int second;
+    int i_error;
+    int i_ok;
+    start_test("reject_order");
+    cfg_msg_gap = 0;
+    holder = th(60);
+    first = th(61);
+    second = th(62);
+    dispatch(holder, 0);
+    dispatch(first, 1);
+    dispatch(second, 2);
+    step(4);
+    send_req(holder, thread_seq[holder], sm(1), SEM_UNORDERED);
+    wait_grant(holder, status);
+    expect_true(status == GNT_OK, "holder not granted");
+    step(4);
+
+    // one request per cycle: a marked reject, then an unmarked one of another thread
+    send_req(first, thread_seq[first], sm(1), SEM_UNORDERED);
+    send_req(first, thread_seq[first], sm(1), SEM_UNORDERED);
+    send_req(second, thread_seq[second], sm(2), SEM_UNORDERED);
+    send_req(second, thread_seq[second], sm(3), SEM_UNORDERED);
+    for (int n = 0; n < 40 && count_status(second, GNT_OK) == 0; n++) begin
+      step();
+    end
+    expect_true(count_status(second, GNT_OK) == 1, "second thread not granted");
+    step(5);
+    send_rel(second, thread_seq[second], sm(2), SEM_RELEASE);
+    step(1);
+    send_req(second, thread_seq[second], sm(3), SEM_UNORDERED);
+    step(20);
+    expect_true(count_status(second, GNT_OK) == 2, "second thread not granted again");
+    i_error = -1;
+    i_ok = -1;
+    foreach (grant_log[i]) begin
+      if (grant_log[i].thread == second && grant_log[i].status == GNT_ERR_REQUEST && i_error < 0)
+      begin
+        i_error = i;
+      end
+      if (grant_log[i].thread == second && grant_log[i].status == GNT_OK
+          && grant_log[i].sem == sm(3)) begin
+        i_ok = i;
+      end
+    end
+    expect_true(i_error >= 0 && i_ok >= 0 && i_error < i_ok,
+                "error grant of the rejected request after the grant of a later request");
+    expect_true(count_status(first, GNT_ERR_REQUEST) == 0, "marked error grant left early");
+
+    // the holder lets go, and the first thread's grants follow in request order
+    send_rel(holder, thread_seq[holder], sm(1), SEM_RELEASE);
+    send_rel(second, thread_seq[second], sm(3), SEM_RELEASE);
+    step(20);
+    expect_thread_order(first, '{GNT_OK, GNT_ERR_REQUEST});
+    send_rel(first, thread_seq[first], sm(1), SEM_RELEASE);
+    step(6);
+    finish_test();
+  endtask
+
+  // Error grants held for the first requests of their threads never close the request channel
+  // to the thread that those requests wait for
+  task automatic test_reject_progress();
+    gnt_status_e status;
+    int holder;
+    int waiter[3];
+    start_test("reject_progress");
+    cfg_msg_gap = 0;
+    holder = th(70);
+    dispatch(holder, 0);
+    for (int i = 0; i < 3; i++) begin
+      waiter[i] = th(71 + i);
+      dispatch(waiter[i], 1 + i);
+    end
+    step(4);
+    send_req(holder, thread_seq[holder], sm(1), SEM_UNORDERED);
+    wait_grant(holder, status);
+    expect_true(status == GNT_OK, "holder not granted");
+    for (int i = 0; i < 3; i++) begin
+      send_req(waiter[i], thread_seq[waiter[i]], sm(1), SEM_UNORDERED);
+      send_req(waiter[i], thread_seq[waiter[i]], sm(1), SEM_UNORDERED);
+    end
+    step(12);
+
+    // nested locking: the holder asks for another semaphore before letting go of the first
+    send_req(holder, thread_seq[holder], sm(2), SEM_UNORDERED);
+    wait_grant(holder, status);
+    expect_true(status == GNT_OK, "nested request of the holder not granted");
+    send_rel(holder, thread_seq[holder], sm(2), SEM_RELEASE);
+    send_rel(holder, thread_seq[holder], sm(1), SEM_RELEASE);
+    for (int i = 0; i < 3; i++) begin
+      wait_grant(waiter[i], status);
+      send_rel(waiter[i], thread_seq[waiter[i]], sm(1), SEM_RELEASE);
+    end
+    step(20);
+    for (int i = 0; i < 3; i++) begin
+      expect_thread_order(waiter[i], '{GNT_OK, GNT_ERR_REQUEST});
+    end
+    finish_test();
+  endtask
+
   // Stale and misdirected messages
   task automatic test_stale();
     start_test("stale");
@@ -2282,6 +2437,8 @@ module tb_sem;
     test_ordered_turn();
     test_request_errors();
     test_thread_order();
+    test_reject_order();
+    test_reject_progress();
     test_stale();
     test_end_cancel();
     test_parity();
