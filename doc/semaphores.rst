@@ -318,8 +318,8 @@ one cycle and performed in the next. In each cycle one grant is selected
 from three sources, in round-robin order among those that have one:
 
 * The semaphore candidates, round-robin over the 64 semaphores.
-* The error grants of rejected requests, in request order, from a
-  four-entry buffer.
+* The error grants of rejected requests, oldest first among those that
+  may leave, from a four-entry buffer.
 * Owed error grants, round-robin over threads.
 
 Grants to one thread leave in the order of the thread's requests, with
@@ -328,13 +328,31 @@ leave ahead of a request that still waits in a queue or for its turn.
 A second request for the semaphore of a pending request is where this
 matters, because its error grant carries the same semaphore and
 sequence number as the grant of the first. Such an error grant is
-marked when it enters the buffer and is not selected while the first
-request is pending, that is, until its grant or error grant has been
-performed or its thread has ended. The check is registered, so a marked
-error grant waits one cycle after it reaches the head of the buffer and
-one cycle after the first request is answered. Only the head is
-checked, so no error grant is selected while another one is being
-performed, and the buffer issues at most one every two cycles.
+marked when it enters the buffer and held while the first request is
+pending, that is, until its grant or error grant has been performed or
+its thread has ended. The hold of each entry is registered from the
+pending state of its own thread, so a marked error grant can leave two
+cycles after the first request is answered at the earliest. Once the
+hold is released it is not set again, even if the thread makes a new
+request in the meantime.
+
+The buffer keeps its entries in age order and closes up behind an
+entry that leaves. The select takes the oldest entry that is not held,
+so a held entry never delays the error grant of another thread, or an
+error grant of its own thread for another semaphore. No error grant is
+selected while another one is being performed, so the buffer issues at
+most one every two cycles.
+
+The grants of a later request must not overtake the error grants of
+earlier requests of the same thread either. When a request is accepted,
+every entry of its thread still in the buffer is flagged. The perform
+stage gives up the slot of a ``GNT_OK`` or owed error grant whose
+thread has a flagged entry, and the semaphore or owed grant is selected
+again later. A flagged entry is never held, because its thread had no
+pending request when the new one was accepted, so it leaves on its own.
+For a ``GNT_OK`` the check reads the registered one-hot halves of the
+head, one bit of each per entry, so it adds no compare of the binary
+head ahead of the pop.
 
 For example, a thread sends two unordered requests for a free
 semaphore back to back. The first is checked in cycle *c* and appended
@@ -342,6 +360,15 @@ in *c* + 1, so the semaphore becomes a candidate in *c* + 2. The second
 is rejected in *c* + 1, and without the mark its error grant could be
 selected in *c* + 2 as well and leave first. With the mark it leaves
 after the ``GNT_OK`` of the first.
+
+In a second example, thread 3 holds semaphore 1. Thread 5 requests
+semaphore 1 twice, and its second error grant is held. Thread 8 then
+requests semaphore 2 and, in the next cycle, semaphore 3. The error
+grant of the request for semaphore 3 is not held and leaves at once,
+ahead of the held entry of thread 5. Had thread 8 received ``GNT_OK``
+for semaphore 2, released it and requested semaphore 3 again while that
+error grant still waited, the new ``GNT_OK`` would wait at the perform
+stage until the error grant had left.
 
 For a semaphore, the perform stage pops the head *h* (``head = next[h]``,
 or an empty queue if *h* was the tail), where *h* was read at the
@@ -769,7 +796,10 @@ while it waits, and requests are taken as long as the error grant buffer
 has room. The request channel is held not ready in these cases:
 
 * ``accept_i`` is low (reset and table initialization).
-* The error grant buffer has one free entry or none.
+* The error grant buffer has no free entry, or one free entry while a
+  request is being checked. A request taken in cycle *c* adds its error
+  grant at the end of *c* + 1, so the request checked in *c* must find
+  room too.
 * A join lost its append slot in the previous cycle.
 
 The release channel is held not ready only while ``accept_i`` is low or
@@ -779,7 +809,20 @@ depend on the valid inputs.
 Every waiting step makes progress. A join or log entry that loses its
 slot wins after at most two cycles, a cancelled node leaves its queue
 by the unlink or at the head, and the round-robin selection serves every candidate
-semaphore within 64 selections of the semaphore source.
+semaphore within 64 selections of the semaphore source. An error grant
+that is not held leaves within four selections of the reject source, and
+a grant that gave up its slot for an older error grant of its thread is
+selected again once that has left.
+
+Held error grants take room in the buffer for as long as the requests
+they wait for are pending, and the request channel closes once the
+buffer is full. With three held entries the channel still takes every
+other request, so the owner of the semaphore that they wait for can
+still request another one. Four held entries, from four threads that
+each sent a second request for a semaphore they wait for, close the
+channel until one of those requests is answered. If the owner must take
+a request first, only the end of a thread (an expiry by the watchdog)
+reopens it.
 
 Cases that meet in one cycle
 ----------------------------
@@ -917,8 +960,12 @@ checks are these:
 * Grants to one thread come in request order in the directed cases of
   a double request and of a request followed by an ordered request
   after passing.
-* Error grants of rejected requests come in request order, and every
-  owed and parity grant comes exactly once.
+* Error grants of rejected requests come in request order per thread.
+  One held for the first request of its thread comes after the answer
+  to that request, and later error grants of the thread may pass it.
+* No grant of an accepted request comes ahead of the error grant of an
+  earlier request of its thread.
+* Every owed and parity grant comes exactly once.
 * A free semaphore with a waiter is granted within 3,000 cycles.
 
 The exact join cycle of a request that waited for its turn is the unit's
@@ -949,6 +996,12 @@ parity bit of a word of the sequence RAM.
        semaphores under one turn, ordered request after passing and one
        cycle after a skip, skip and request in one cycle, request of a
        held semaphore.
+   * - ``reject_order``
+     - A held error grant ahead of an error grant of another thread,
+       which leaves first and ahead of that thread's next ``GNT_OK``.
+   * - ``reject_progress``
+     - Three held error grants, and a nested request of the owner of
+       their semaphore, which is taken and granted.
    * - ``stale``
      - Requests, releases and skips with a stale stamp or from threads
        that are not running, and a change in the high bits of ``seq``.
