@@ -356,8 +356,10 @@ module adc_sem_grant
   assign head_gated = reject_gate_head != '0;
   assign owed_gated = reject_gate_owed != '0;
 
-  // Next state: the taken entry is removed and the entries above it move down by one, and a push
-  // goes into the first free entry after that.
+  // Next state: the taken entry is removed and the entries above it move down by one. The first
+  // free entry after that takes the checked request's word in every cycle, and only its valid bit
+  // follows the push, because the push comes late behind the table checks and drove every data
+  // bit of the buffer as a select.
   reject_t                   reject_d       [ERR_GRANTS];
   logic    [ ERR_GRANTS-1:0] reject_valid_d;
   logic    [ ERR_GRANTS-1:0] reject_hold_d;
@@ -388,14 +390,12 @@ module adc_sem_grant
       end
     end
     reject_fill = reject_count - ERR_COUNT_W'(reject_take);
-    if (reject_push_i) begin
-      for (int i = 0; i < ERR_GRANTS; i++) begin
-        if (ERR_COUNT_W'(i) == reject_fill) begin
-          reject_d[i]       = reject_i;
-          reject_valid_d[i] = 1'b1;
-          reject_hold_d[i]  = reject_i.behind;
-          reject_gates_d[i] = 1'b0;
-        end
+    for (int i = 0; i < ERR_GRANTS; i++) begin
+      if (ERR_COUNT_W'(i) == reject_fill) begin
+        reject_d[i]       = reject_i;
+        reject_valid_d[i] = reject_push_i;
+        reject_hold_d[i]  = reject_i.behind;
+        reject_gates_d[i] = 1'b0;
       end
     end
   end
