@@ -337,7 +337,9 @@ hold is released it is not set again, even if the thread makes a new
 request in the meantime.
 
 The buffer keeps its entries in age order and closes up behind an
-entry that leaves. The select takes the oldest entry that is not held,
+entry that leaves. The first free entry takes the word of the request
+being checked in every cycle, and only its valid bit follows the push,
+which comes late behind the table checks. The select takes the oldest entry that is not held,
 so a held entry never delays the error grant of another thread, or an
 error grant of its own thread for another semaphore. No error grant is
 selected while another one is being performed, so the buffer issues at
