@@ -68,22 +68,28 @@ module adc_sem
   sem_op_e     rel_op_q;
   thread_end_t end_q        [END_SLOTS];
   logic        join_lost;
+  logic        req_held_q;
+  logic        req_held_d;
+  logic        req_stall;
 
   // A request taken now is checked in the next cycle, behind the one checked now, and either may
-  // add an error grant
-  assign sem_req_ready_o = accept_i && !req_hold_q
+  // add an error grant. A request of a thread with held error grants may have to wait in the
+  // check register, so nothing is taken while one is checked.
+  assign sem_req_ready_o = accept_i && !req_hold_q && !(req_valid_q && req_held_q)
       && ((reject_count + ERR_COUNT_W'(req_valid_q)) < ERR_COUNT_W'(ERR_GRANTS));
 
   // A join or log entry that lost its slot gets it back by holding its channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
+      req_held_q  <= 1'b0;
       rel_valid_q <= 1'b0;
       end_q       <= '{default: thread_end_t'('0)};
       req_hold_q  <= 1'b0;
       rel_hold_q  <= 1'b0;
     end else begin
-      req_valid_q <= sem_req_valid_i && sem_req_ready_o;
+      req_valid_q <= (sem_req_valid_i && sem_req_ready_o) || req_stall;
+      req_held_q  <= req_held_d;
       rel_valid_q <= sem_rel_valid_i && sem_rel_ready_o;
       end_q       <= thread_end_i;
       req_hold_q  <= join_lost;
@@ -172,6 +178,9 @@ module adc_sem
       req_match_q      <= req_match_in;
       req_turn_q       <= req_turn_in;
       req_passed_q     <= req_passed_in;
+    end else if (req_stall) begin
+      // An end applied while the request waits still rejects it
+      req_match_q <= req_match_q && !ends_now(req_q.thread, end_q);
     end
     if (sem_rel_valid_i && sem_rel_ready_o) begin
       rel_thread_q     <= sem_rel_data_i.thread;
@@ -210,6 +219,8 @@ module adc_sem
   thread_t                     head              [   NUM_SEMS];
   logic         [NUM_SEMS-1:0] parity_fail;
   logic         [NUM_SEMS-1:0] head_moved;
+  thread_mask_t                held;
+  thread_mask_t                held_full;
   thread_mask_t                linked;
   sem_t                        link_sem          [NUM_THREADS];
 
@@ -366,6 +377,10 @@ module adc_sem
   logic                        req_defer;
   logic                        req_wait;
   logic                        req_reject;
+  logic                        req_behind;
+  logic                        req_held_add;
+  logic                        req_push;
+  thread_mask_t                held_next;
   reject_t                     reject_entry;
 
   assign req_thread = req_q.thread;
@@ -374,11 +389,13 @@ module adc_sem
   assign req_match = req_match_q && !ends_now(req_thread, end_q);
   assign req_may_join = !req_ordered || req_turn_q;
 
-  // A skip checked in the same cycle counts first
+  // A skip checked in the same cycle counts first. A thread without a pending request but with
+  // held error grants takes no request until they have been performed, because they read the
+  // thread's semaphore and sequence number.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       req_free[t] = req_valid_q && req_hot_q[t] && req_match_q && !ending[t]
-          && (pend[t] == PEND_NONE)
+          && (pend[t] == PEND_NONE) && !req_held_q
           && !(req_ordered && (req_passed_q || skipped[t] || skip_here[t]));
     end
     for (int s = 0; s < NUM_SEMS; s++) begin
@@ -396,10 +413,30 @@ module adc_sem
   assign req_append = ((req_free & ~linked) != '0) && req_sem_clear && req_may_join;
   assign req_defer = ((req_free & linked) != '0) && req_sem_clear && req_may_join;
   assign req_wait = (req_free != '0) && req_sem_clear && !req_may_join;
-  assign req_reject = req_valid_q && !req_ok;
+  assign req_stall = req_valid_q && req_held_q && ((req_hot_q & pending) == '0);
+  assign req_reject = req_valid_q && !req_ok && !req_stall;
+
+  // A second request for the semaphore of the pending request is answered after that request.
+  // Its error grant is counted for the thread and goes into the buffer only once the count is
+  // full.
+  assign req_behind = req_match && pending[req_thread] && (pend_sem[req_thread] == req_sem);
+  assign req_held_add = req_valid_q && req_behind && !held_full[req_thread];
+  assign req_push = req_reject && !req_held_add;
+
+  // Whether the thread of the next request in the check register has held error grants
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      held_next[t] = held[t] || (req_held_add && req_hot_q[t]);
+    end
+    if (sem_req_valid_i && sem_req_ready_o) begin
+      req_held_d = (held_next & req_hot_in) != '0;
+    end else begin
+      req_held_d = (held_next & req_hot_q) != '0;
+    end
+  end
 
   always_comb begin
-    reject_entry.behind = req_match && pending[req_thread] && (pend_sem[req_thread] == req_sem);
+    reject_entry.behind = req_behind;
     reject_entry.grant.status = req_match ? GNT_ERR_REQUEST : GNT_ERR_THREAD;
     reject_entry.grant.sem = req_sem;
     reject_entry.grant.seq = req_q.seq;
@@ -458,6 +495,7 @@ module adc_sem
   logic    [NUM_SEMS-1:0] revoke_pend;
   logic                   grant_live;
   logic                   owed_live;
+  logic                   due_live;
   thread_t                owed_thread;
   logic                   late_own;
   sem_t                   late_sem;
@@ -476,6 +514,7 @@ module adc_sem
       .queued_i       (queued),
       .owed_i         (owed),
       .pending_i      (pending),
+      .due_i          (held & ~pending),
       .pend_parity_i  (pend_parity),
       .pend_sem_i     (pend_sem),
       .end_i          (end_q),
@@ -483,7 +522,7 @@ module adc_sem
       .seq_write_i    (req_ok),
       .seq_thread_i   (req_thread),
       .seq_i          (req_q.seq),
-      .reject_push_i  (req_reject),
+      .reject_push_i  (req_push),
       .reject_i       (reject_entry),
       .reject_count_o (reject_count),
       .accept_valid_i (req_ok),
@@ -498,6 +537,7 @@ module adc_sem
       .grant_live_o   (grant_live),
       .owed_live_o    (owed_live),
       .owed_thread_o  (owed_thread),
+      .due_live_o     (due_live),
       .late_own_o     (late_own),
       .late_sem_o     (late_sem),
       .late_thread_o  (late_thread),
@@ -527,6 +567,9 @@ module adc_sem
       .owed_thread_i     (owed_thread),
       .append_to_parity_i(append_to_parity),
       .append_thread_i   (append_thread),
+      .held_add_i        (req_held_add),
+      .held_hot_i        (req_hot_q),
+      .held_live_i       (due_live),
       .req_sem_fail_i    (req_sem_fail),
       .req_sem_held_i    (req_sem_held),
       .req_may_join_i    (req_may_join),
@@ -535,7 +578,9 @@ module adc_sem
       .pend_o            (pend),
       .pend_parity_o     (pend_parity),
       .skipped_o         (skipped),
-      .pend_sem_o        (pend_sem)
+      .pend_sem_o        (pend_sem),
+      .held_o            (held),
+      .held_full_o       (held_full)
   );
 
   // Error events, frees and counts
@@ -613,6 +658,14 @@ module adc_sem
               rel_valid_q |-> ((rel_owner_low_q == rel_thread) && (rel_owner_high_q == rel_thread)))
   `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped[rel_thread]))
 
+  // A request that waits for the held error grants of its thread is never overwritten, and no
+  // request is accepted while its thread has some
+  `ADC_NEVER(StalledRequestTaken, req_stall && sem_req_ready_o)
+  `ADC_NEVER(AcceptedWithHeld, req_ok && held[req_thread])
+  `ADC_NEVER(HeldPushedWithRoom, req_push && req_behind && !held_full[req_thread])
+  `ADC_ASSERT(HeldCheckFlag, req_valid_q |-> (req_held_q || !held[req_thread]))
+  `ADC_COVER(RequestWaitsForHeld, req_stall)
+  `ADC_COVER(HeldPushedFull, req_push && req_behind)
   `ADC_COVER(SkipCancels, skip_cancel)
   `ADC_COVER(FourEnds, end_q[0].valid && end_q[1].valid && end_q[2].valid && end_q[3].valid)
   `ADC_COVER(DeferredJoin, req_defer)

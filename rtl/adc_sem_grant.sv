@@ -5,7 +5,9 @@
 // performed in the next cycle and goes into a four-entry output buffer. The sequence numbers of
 // accepted requests are kept in a RAM and read at the perform stage, so a grant from a queue or
 // an owed grant gets its number one cycle after it enters the buffer. Error grants of rejected
-// requests wait in a small buffer and leave oldest first among those allowed to leave.
+// requests wait in a small buffer and leave oldest first among those allowed to leave. The held
+// error grants counted per thread leave through the owed grants once their thread has no
+// pending request.
 module adc_sem_grant
   import adc_pkg::*;
   import adc_sem_pkg::*;
@@ -28,6 +30,7 @@ module adc_sem_grant
     input thread_mask_t queued_i,
     input thread_mask_t owed_i,
     input thread_mask_t pending_i,
+    input thread_mask_t due_i,
     input thread_mask_t pend_parity_i,
     input sem_t         pend_sem_i   [NUM_THREADS],
     input thread_end_t  end_i        [  END_SLOTS],
@@ -60,6 +63,7 @@ module adc_sem_grant
     output logic    grant_live_o,
     output logic    owed_live_o,
     output thread_t owed_thread_o,
+    output logic    due_live_o,
 
     // Grant performed in the previous cycle, whose sequence number is read now, and whether the
     // number failed parity
@@ -125,6 +129,7 @@ module adc_sem_grant
   logic                           grant_pop;
   logic                           grant_live;
   logic                           owed_live;
+  logic                           due_live;
 
   // Select. The choice in flight is kept out, and the output buffer has room for it whatever the
   // ready input does, because only the perform stage pushes. The pickers keep their own pick in
@@ -141,7 +146,7 @@ module adc_sem_grant
     for (int s = 0; s < NUM_SEMS; s++) begin
       sem_cand[s] = !owned_i[s] && waiting_i[s] && !parity_seen_q[s] && !revoke_pend_i[s];
     end
-    owed_cand_d = owed_i & ~ending_i;
+    owed_cand_d = (owed_i & ~ending_i) | due_i;
     if (owed_taken_q) begin
       owed_cand_d[grant_thread_q] = 1'b0;
     end
@@ -263,6 +268,8 @@ module adc_sem_grant
       && !ends_now(
       grant_thread_q, end_i
   ) && !owed_gated;
+  assign due_live = grant_valid_q && grant_source_q[SRC_OWED] && due_i[grant_thread_q]
+      && !owed_gated;
   assign reject_take = grant_valid_q && grant_source_q[SRC_REJECT];
 
   assign pop_try_o = grant_valid_q && grant_source_q[SRC_SEM];
@@ -275,11 +282,17 @@ module adc_sem_grant
   assign grant_live_o = grant_live;
   assign owed_live_o = owed_live;
   assign owed_thread_o = grant_thread_q;
+  assign due_live_o = due_live;
 
   // The word is chosen by the registered source alone and pushed only if live, to keep the
   // liveness checks off the buffer's data. The late registers take it in every cycle, and the
   // log reads them only behind late_valid_q.
-  assign out_push = grant_live || reject_take || owed_live;
+  assign out_push = grant_live || reject_take || owed_live || due_live;
+
+  // A held error grant is always GNT_ERR_REQUEST, and only an owed one takes the parity flag
+  thread_mask_t owed_parity;
+
+  assign owed_parity = pend_parity_i & owed_i;
 
   always_comb begin
     out_data = '0;
@@ -292,7 +305,7 @@ module adc_sem_grant
       out_data.grant = reject_out;
     end else begin
       out_data.late_seq     = 1'b1;
-      out_data.grant.status = pend_parity_i[grant_thread_q] ? GNT_ERR_PARITY : GNT_ERR_REQUEST;
+      out_data.grant.status = owed_parity[grant_thread_q] ? GNT_ERR_PARITY : GNT_ERR_REQUEST;
       out_data.grant.sem    = pend_sem_i[grant_thread_q];
       out_data.grant.thread = grant_thread_q;
     end
@@ -454,7 +467,7 @@ module adc_sem_grant
       late_sem_q    <= '0;
       late_thread_q <= '0;
     end else begin
-      late_valid_q  <= grant_live || owed_live;
+      late_valid_q  <= grant_live || owed_live || due_live;
       late_own_q    <= grant_live;
       late_sem_q    <= out_data.grant.sem;
       late_thread_q <= out_data.grant.thread;
@@ -558,7 +571,8 @@ module adc_sem_grant
 
   `ADC_HANDSHAKE(GrantHeld, sem_gnt_valid_o, sem_gnt_ready_i, sem_gnt_data_o)
   `ADC_KNOWN(GrantKnown, sem_gnt_valid_o, sem_gnt_data_o)
-  `ADC_ASSERT(OneGrantPerCycle, $onehot0({grant_live, reject_take, owed_live}))
+  `ADC_ASSERT(OneGrantPerCycle, $onehot0({grant_live, reject_take, owed_live, due_live}))
+  `ADC_COVER(DuePerformed, due_live)
   `ADC_ASSERT(OneSource, grant_valid_q |-> $onehot(grant_source_q))
   `ADC_NEVER(RejectFromEmpty, reject_take && !reject_valid_q[reject_pick_q])
   `ADC_NEVER(RejectHeldTaken, reject_take && reject_hold_q[reject_pick_q])
@@ -593,8 +607,9 @@ module adc_sem_grant
   `ADC_NEVER(OutPushFull, out_push && out_full)
   `ADC_NEVER(OutPopEmpty, out_pop && out_empty)
   `ADC_NEVER(LateSeqMissing, !out_empty && seq_bypass && !late_valid_q)
-  `ADC_NEVER(SeqWrittenAtGrant,
-             seq_write_i && (grant_live || owed_live) && (seq_read_thread == seq_thread_i))
+  `ADC_NEVER(
+      SeqWrittenAtGrant,
+      seq_write_i && (grant_live || owed_live || due_live) && (seq_read_thread == seq_thread_i))
 
   // A semaphore selected in the cycle its entry first fails parity is never popped, and an entry
   // that failed in the previous cycle is not selected

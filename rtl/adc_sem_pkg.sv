@@ -42,6 +42,10 @@ package adc_sem_pkg;
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_GRANTS + 1);
   localparam int unsigned ERR_INDEX_W = $clog2(ERR_GRANTS);
 
+  // Held error grants counted per thread
+  localparam int unsigned HELD_W = 2;
+  localparam int unsigned HELD_MAX = (1 << HELD_W) - 1;
+
   // Whether one of this cycle's thread ends is for the thread
   function automatic logic ends_now(thread_t thread, thread_end_t ends[END_SLOTS]);
     logic hit;

@@ -1,7 +1,8 @@
 // Per-thread state of the semaphore unit
 //
-// Each thread keeps the state of its pending request, the semaphore it waits for, a parity flag
-// and whether it has skipped. The outcomes of the request check and of the join depend on the
+// Each thread keeps the state of its pending request, the semaphore it waits for, a parity flag,
+// whether it has skipped, and a count of held error grants for second requests of the pending
+// request's semaphore. The outcomes of the request check and of the join depend on the
 // table and come late in the cycle, so they are not written into the 256 threads in that cycle.
 // Each goes to a small overlay register with a one-hot thread mask, which the next cycle reads
 // in place of the thread's own state and folds into it.
@@ -34,6 +35,11 @@ module adc_sem_state
     input logic         append_to_parity_i,
     input thread_t      append_thread_i,
 
+    // Held error grant counted for the request being checked, and a held grant performed
+    input logic         held_add_i,
+    input thread_mask_t held_hot_i,
+    input logic         held_live_i,
+
     // Late outcomes of the request check and the join
     input logic req_sem_fail_i,
     input logic req_sem_held_i,
@@ -45,7 +51,9 @@ module adc_sem_state
     output pend_e        pend_o       [NUM_THREADS],
     output thread_mask_t pend_parity_o,
     output thread_mask_t skipped_o,
-    output sem_t         pend_sem_o   [NUM_THREADS]
+    output sem_t         pend_sem_o   [NUM_THREADS],
+    output thread_mask_t held_o,
+    output thread_mask_t held_full_o
 );
 
   `include "adc_assert.svh"
@@ -213,14 +221,47 @@ module adc_sem_state
     end
   end
 
-  // Semaphore of a pending request, read only while it is pending
+  // Semaphore of a pending request, read only while it is pending or has held grants
   always_ff @(posedge clk_i) begin
     pend_sem_q <= pend_sem_d;
+  end
+
+  // Held error grants. A count is added to only while its thread has a pending request and taken
+  // from only while it has none, so the two never meet in one thread. An end leaves the count.
+  logic         [HELD_W-1:0] held_q   [NUM_THREADS];
+  logic         [HELD_W-1:0] held_d   [NUM_THREADS];
+  thread_mask_t              held_add;
+  thread_mask_t              held_sub;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      held_add[t] = held_add_i && held_hot_i[t];
+      held_sub[t] = held_live_i && (owed_thread_i == thread_t'(t));
+      held_d[t]   = held_q[t] + HELD_W'(held_add[t]) - HELD_W'(held_sub[t]);
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      held_o[t] = held_q[t] != '0;
+      held_full_o[t] = held_q[t] == HELD_W'(HELD_MAX);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '{default: '0};
+    end else begin
+      held_q <= held_d;
+    end
   end
 
   `ADC_ASSERT(OneJoinSelect, $onehot0(join_sel))
   `ADC_ASSERT(OneRequestSelect, $onehot0(req_sel))
   `ADC_NEVER(RequestAndJoin, (req_sel & join_sel) != '0)
+  `ADC_NEVER(HeldAddSub, (held_add & held_sub) != '0)
+  `ADC_NEVER(HeldOverflow, (held_add & held_full_o) != '0)
+  `ADC_NEVER(HeldUnderflow, (held_sub & ~held_o) != '0)
 
 `ifndef SYNTHESIS
   // Reference copy of the state with the outcomes written in their own cycle, as the overlay
@@ -263,5 +304,7 @@ module adc_sem_state
 
   `ADC_COVER(OverlayFolded, (req_over_hot_q & req_free_i) != '0)
   `ADC_COVER(OverlayThenEnd, (req_over_hot_q & ending_i) != '0)
+  `ADC_COVER(HeldFull, held_full_o != '0)
+  `ADC_COVER(HeldAcrossEnd, (held_o & ending_i) != '0)
 
 endmodule
