@@ -713,7 +713,8 @@ module tb_sem;
 
     grants_err++;
     // Error grants of rejected requests leave in request order per thread. One that waits for
-    // the first request of its thread leaves after the answer to it, and later ones may pass it.
+    // the first request of its thread leaves after the answer to it, and later error grants may
+    // pass it.
     foreach (exp_fifo[i]) begin
       if (exp_fifo[i].thread == t) begin
         if (exp_fifo[i].seq == g.seq && exp_fifo[i].sem == s && exp_fifo[i].status == g.status
@@ -724,7 +725,7 @@ module tb_sem;
           checks++;
           return;
         end
-        if (!(exp_fifo_behind[i] >= 0 && pend[t] == exp_fifo_behind[i])) begin
+        if (exp_fifo_behind[i] < 0) begin
           break;
         end
       end
@@ -1913,6 +1914,111 @@ module tb_sem;
     finish_test();
   endtask
 
+  // Nested locking while every waiter of the semaphore has a second request for it, four waiters
+  // and then eight
+  task automatic test_reject_nested();
+    gnt_status_e status;
+    int holder;
+    int waiter[$];
+    int count[2] = '{4, 8};
+    start_test("reject_nested");
+    cfg_msg_gap = 0;
+    foreach (count[r]) begin
+      holder = th(100 + 20 * r);
+      waiter.delete();
+      dispatch(holder, 0);
+      for (int i = 0; i < count[r]; i++) begin
+        waiter.push_back(th(101 + 20 * r + i));
+        dispatch(waiter[i], 1 + i % 3);
+      end
+      step(4);
+      send_req(holder, thread_seq[holder], sm(1), SEM_UNORDERED);
+      wait_grant(holder, status);
+      expect_true(status == GNT_OK, "holder not granted");
+      foreach (waiter[i]) begin
+        send_req(waiter[i], thread_seq[waiter[i]], sm(1), SEM_UNORDERED);
+        send_req(waiter[i], thread_seq[waiter[i]], sm(1), SEM_UNORDERED);
+      end
+      step(8 + 2 * count[r]);
+      foreach (waiter[i]) begin
+        expect_true(count_status(waiter[i], GNT_ERR_REQUEST) == 0, $sformatf(
+                    "error grant of thread %0d ahead of its first request", waiter[i]));
+      end
+
+      send_req(holder, thread_seq[holder], sm(2), SEM_UNORDERED);
+      wait_grant(holder, status);
+      expect_true(status == GNT_OK, $sformatf(
+                  "nested request of the holder not granted with %0d waiters", count[r]));
+      send_rel(holder, thread_seq[holder], sm(2), SEM_RELEASE);
+      send_rel(holder, thread_seq[holder], sm(1), SEM_RELEASE);
+      foreach (waiter[i]) begin
+        wait_grant(waiter[i], status);
+        expect_true(status == GNT_OK, $sformatf("waiter %0d not granted first", waiter[i]));
+        wait_grant(waiter[i], status);
+        expect_true(status == GNT_ERR_REQUEST, $sformatf(
+                    "no error grant for the second request of waiter %0d", waiter[i]));
+        send_rel(waiter[i], thread_seq[waiter[i]], sm(1), SEM_RELEASE);
+      end
+      step(20);
+      expect_thread_order(holder, '{GNT_OK, GNT_OK});
+      foreach (waiter[i]) begin
+        expect_thread_order(waiter[i], '{GNT_OK, GNT_ERR_REQUEST});
+      end
+    end
+    finish_test();
+  endtask
+
+  // Held error grants up to the count and past it, a request of the thread while they wait, and
+  // an end of a thread that still has some
+  task automatic test_reject_held();
+    gnt_status_e status;
+    int holder;
+    int many;
+    int ends;
+    start_test("reject_held");
+    cfg_msg_gap = 0;
+    holder = th(140);
+    many = th(141);
+    ends = th(142);
+    dispatch(holder, 0);
+    dispatch(many, 1);
+    dispatch(ends, 2);
+    step(4);
+    send_req(holder, thread_seq[holder], sm(5), SEM_UNORDERED);
+    wait_grant(holder, status);
+    expect_true(status == GNT_OK, "holder not granted");
+
+    // six requests behind the first, then a request for another semaphore right after the answer
+    for (int i = 0; i < 7; i++) begin
+      send_req(many, thread_seq[many], sm(5), SEM_UNORDERED);
+    end
+    send_req(ends, thread_seq[ends], sm(5), SEM_UNORDERED);
+    send_req(ends, thread_seq[ends], sm(5), SEM_UNORDERED);
+    send_req(ends, thread_seq[ends], sm(5), SEM_UNORDERED);
+    step(30);
+    expect_true(count_status(many, GNT_ERR_REQUEST) == 0, "held error grant left early");
+    end_thread(ends, END_EXPIRE);
+    step(30);
+    expect_true(count_status(ends, GNT_ERR_REQUEST) == 2,
+                "held error grants of an ended thread not sent");
+    send_rel(holder, thread_seq[holder], sm(5), SEM_RELEASE);
+    wait_grant(many, status);
+    expect_true(status == GNT_OK, "thread not granted first");
+    send_req(many, thread_seq[many], sm(6), SEM_UNORDERED);
+    for (int i = 0; i < 6; i++) begin
+      wait_grant(many, status);
+      expect_true(status == GNT_ERR_REQUEST, "error grant missing after the answer");
+    end
+    wait_grant(many, status);
+    expect_true(status == GNT_OK, "request after the held error grants not granted");
+    expect_thread_order(many, '{GNT_OK, GNT_ERR_REQUEST, GNT_ERR_REQUEST, GNT_ERR_REQUEST,
+                                GNT_ERR_REQUEST, GNT_ERR_REQUEST, GNT_ERR_REQUEST, GNT_OK});
+    send_rel(many, thread_seq[many], sm(5), SEM_RELEASE);
+    send_rel(many, thread_seq[many], sm(6), SEM_RELEASE);
+    step(10);
+    finish_test();
+  endtask
+
   // Stale and misdirected messages
   task automatic test_stale();
     start_test("stale");
@@ -2439,6 +2545,8 @@ module tb_sem;
     test_thread_order();
     test_reject_order();
     test_reject_progress();
+    test_reject_nested();
+    test_reject_held();
     test_stale();
     test_end_cancel();
     test_parity();
