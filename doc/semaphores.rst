@@ -166,6 +166,10 @@ in flops. The slot is read through an overlay, described under Requests.
    * - ``skipped``
      - 1
      - The thread has skipped. Cleared when the thread ends.
+   * - ``held``
+     - 2
+     - Error grants held for second requests of the semaphore of the
+       pending request, up to three. Kept when the thread ends.
    * - ``linked``
      - 1
      - The list node is in a queue.
@@ -320,28 +324,50 @@ from three sources, in round-robin order among those that have one:
 * The semaphore candidates, round-robin over the 64 semaphores.
 * The error grants of rejected requests, oldest first among those that
   may leave, from a four-entry buffer.
-* Owed error grants, round-robin over threads.
+* Owed error grants and held error grants, round-robin over threads.
 
 Grants to one thread leave in the order of the thread's requests, with
 one exception: the error grant of a request for another semaphore can
 leave ahead of a request that still waits in a queue or for its turn.
 A second request for the semaphore of a pending request is where this
 matters, because its error grant carries the same semaphore and
-sequence number as the grant of the first. Such an error grant is
-marked when it enters the buffer and held while the first request is
-pending, that is, until its grant or error grant has been performed or
-its thread has ended. The hold of each entry is registered from the
-pending state of its own thread, so a marked error grant can leave two
-cycles after the first request is answered at the earliest. Once the
-hold is released it is not set again, even if the thread makes a new
-request in the meantime.
+sequence number as the grant of the first. Such an error grant is held
+while the first request is pending, that is, until its grant or error
+grant has been performed or its thread has ended. It needs no word of
+its own, because the thread's ``pend_sem`` and its word in the sequence
+RAM describe it, so the check only adds one to the thread's ``held``
+count. Once the thread has no pending request, the thread is a
+candidate of the owed-grant picker for as long as ``held`` is not zero,
+and each grant performed from the count is a ``GNT_ERR_REQUEST`` with
+the number read from the RAM (``GNT_ERR_PARITY`` if the read fails
+parity) and takes one off the count. A thread that is owed an error
+grant gets it first, because it still has a pending request until then.
+The held grants therefore leave after the answer to the first request,
+two cycles after its perform at the earliest. Note that the grant
+echoes the number stored for the first request, which differs from the
+second request's own only if their high bits differ.
+
+A thread with held error grants takes no new request until they have
+been performed, because the new request would overwrite ``pend_sem``
+and the thread's word in the RAM. Such a request stays in the check
+register and is checked again in the next cycle (see Backpressure and
+progress). Its grants, error grants included, therefore leave after
+the held ones.
+
+The count has room for three grants. A further second request for the
+semaphore while the count is full is marked and goes into the error
+grant buffer, where its entry is held in the same way. The hold of each
+entry is registered from the pending state of its own thread, so a
+marked entry can leave two cycles after the first request is answered
+at the earliest. Once the hold is released it is not set again.
 
 The buffer keeps its entries in age order and closes up behind an
 entry that leaves. The first free entry takes the word of the request
 being checked in every cycle, and only its valid bit follows the push,
-which comes late behind the table checks. The select takes the oldest entry that is not held,
-so a held entry never delays the error grant of another thread, or an
-error grant of its own thread for another semaphore. No error grant is
+which comes late behind the table checks. The select takes the oldest
+entry that is not held, so a held entry never delays the error grant of
+another thread. Error grants of a thread for other semaphores may leave
+ahead of its held error grants, whether these are counted or stored. No error grant is
 selected while another one is being performed, so the buffer issues at
 most one every two cycles.
 
@@ -364,10 +390,9 @@ selected in *c* + 2 as well and leave first. With the mark it leaves
 after the ``GNT_OK`` of the first.
 
 In a second example, thread 3 holds semaphore 1. Thread 5 requests
-semaphore 1 twice, and its second error grant is held. Thread 8 then
+semaphore 1 twice, and its second error grant is counted. Thread 8 then
 requests semaphore 2 and, in the next cycle, semaphore 3. The error
-grant of the request for semaphore 3 is not held and leaves at once,
-ahead of the held entry of thread 5. Had thread 8 received ``GNT_OK``
+grant of the request for semaphore 3 is not held and leaves at once. Had thread 8 received ``GNT_OK``
 for semaphore 2, released it and requested semaphore 3 again while that
 error grant still waited, the new ``GNT_OK`` would wait at the perform
 stage until the error grant had left.
@@ -534,6 +559,8 @@ handled in parallel:
   node.
 * The thread's ``skipped`` flag is cleared.
 * A grant performed or a join of the thread in that cycle is dropped.
+* The ``held`` count is kept, and its error grants are sent once the
+  pending request has been cancelled.
 
 A grant performed in cycle *k* or earlier is delivered even though its
 thread has ended, because the output buffer cannot take a grant back.
@@ -563,8 +590,10 @@ request taken in *k* - 1 or earlier that is still pending in *k* + 1 is
 cancelled without a grant, even if its append or join falls in that
 cycle, while a request of the ended packet taken in *k* or later is
 rejected with ``GNT_ERR_THREAD``. Error grants of rejected requests are
-never dropped, so these and any others still in the error grant buffer
-can leave well after the end. The thread no longer holds the semaphore
+never dropped, so these, any others still in the error grant buffer
+and the held ones can leave well after the end. A request of the next
+packet of the thread waits in the check register until the held ones
+have left. The thread no longer holds the semaphore
 of a ``GNT_OK`` grant that leaves after the end, because the unit frees
 it in *k* + 1 (*k* + 2 for a grant performed in *k*) and counts or logs
 it as above. The receiver must still take such a grant off the channel,
@@ -660,6 +689,10 @@ order of the table, and the first that fails decides.
    * - Otherwise
      - accepted
      - none
+
+A request of a thread that has held error grants but no pending request
+is not checked until they have left (see Grants). An end of its thread
+applied while it waits counts as applied in its check cycle.
 
 .. list-table:: Release and skip checks
    :header-rows: 1
@@ -803,6 +836,11 @@ has room. The request channel is held not ready in these cases:
   grant at the end of *c* + 1, so the request checked in *c* must find
   room too.
 * A join lost its append slot in the previous cycle.
+* The request being checked is from a thread whose ``held`` count was
+  not zero when it was registered. If the thread has no pending request,
+  the request waits in the check register, and the channel stays closed
+  until the count is zero. Otherwise it is checked as a second request
+  and the channel is closed for that one cycle only.
 
 The release channel is held not ready only while ``accept_i`` is low or
 after a log entry lost its slot. The holds are registered and never
@@ -814,17 +852,24 @@ by the unlink or at the head, and the round-robin selection serves every candida
 semaphore within 64 selections of the semaphore source. An error grant
 that is not held leaves within four selections of the reject source, and
 a grant that gave up its slot for an older error grant of its thread is
-selected again once that has left.
+selected again once that has left. Counted error grants that are due
+are served by the owed-grant picker within 256 selections of its
+source.
 
-Held error grants take room in the buffer for as long as the requests
-they wait for are pending, and the request channel closes once the
-buffer is full. With three held entries the channel still takes every
-other request, so the owner of the semaphore that they wait for can
-still request another one. Four held entries, from four threads that
-each sent a second request for a semaphore they wait for, close the
-channel until one of those requests is answered. If the owner must take
-a request first, only the end of a thread (an expiry by the watchdog)
-reopens it.
+A request that waits for the held error grants of its thread closes the
+request channel, but those grants are due by then, because the thread
+has no pending request, and they need only the grant channel. Counted
+error grants that are not yet due take no room in the error grant
+buffer, so any number of threads can wait with a second request for
+their semaphore, and the owner of that semaphore can still request
+another one before it releases the first.
+
+Only a thread that sends more than three second requests for the
+semaphore it waits for puts held entries into the buffer. Four such
+entries close the channel until one of the requests that they wait for
+is answered, and if that needs a request of another thread, only the
+end of a thread (an expiry by the watchdog) reopens it. A thread that
+waits for each grant before its next request never gets there.
 
 Cases that meet in one cycle
 ----------------------------
@@ -964,7 +1009,8 @@ checks are these:
   after passing.
 * Error grants of rejected requests come in request order per thread.
   One held for the first request of its thread comes after the answer
-  to that request, and later error grants of the thread may pass it.
+  to that request, even if the thread ends, and later error grants of
+  the thread may pass it.
 * No grant of an accepted request comes ahead of the error grant of an
   earlier request of its thread.
 * Every owed and parity grant comes exactly once.
@@ -1004,6 +1050,14 @@ parity bit of a word of the sequence RAM.
    * - ``reject_progress``
      - Three held error grants, and a nested request of the owner of
        their semaphore, which is taken and granted.
+   * - ``reject_nested``
+     - As ``reject_progress`` with four and then eight waiters, each
+       with a second request for the semaphore. Every held error grant
+       follows its thread's ``GNT_OK``.
+   * - ``reject_held``
+     - Six second requests of one thread, three of them past the count,
+       a request for another semaphore sent right after the answer, and
+       an expiry of a thread with two held error grants.
    * - ``stale``
      - Requests, releases and skips with a stale stamp or from threads
        that are not running, and a change in the high bits of ``seq``.
