@@ -166,6 +166,10 @@ in flops. The slot is read through an overlay, described under Requests.
    * - ``skipped``
      - 1
      - The thread has skipped. Cleared when the thread ends.
+   * - ``held``
+     - 2
+     - Error grants held for second requests of the semaphore of the
+       pending request, up to three. Kept when the thread ends.
    * - ``linked``
      - 1
      - The list node is in a queue.
@@ -318,23 +322,65 @@ one cycle and performed in the next. In each cycle one grant is selected
 from three sources, in round-robin order among those that have one:
 
 * The semaphore candidates, round-robin over the 64 semaphores.
-* The error grants of rejected requests, in request order, from a
-  four-entry buffer.
-* Owed error grants, round-robin over threads.
+* The error grants of rejected requests, oldest first among those that
+  may leave, from a four-entry buffer.
+* Owed error grants and held error grants, round-robin over threads.
 
 Grants to one thread leave in the order of the thread's requests, with
 one exception: the error grant of a request for another semaphore can
 leave ahead of a request that still waits in a queue or for its turn.
 A second request for the semaphore of a pending request is where this
 matters, because its error grant carries the same semaphore and
-sequence number as the grant of the first. Such an error grant is
-marked when it enters the buffer and is not selected while the first
-request is pending, that is, until its grant or error grant has been
-performed or its thread has ended. The check is registered, so a marked
-error grant waits one cycle after it reaches the head of the buffer and
-one cycle after the first request is answered. Only the head is
-checked, so no error grant is selected while another one is being
-performed, and the buffer issues at most one every two cycles.
+sequence number as the grant of the first. Such an error grant is held
+while the first request is pending, that is, until its grant or error
+grant has been performed or its thread has ended. It needs no word of
+its own, because the thread's ``pend_sem`` and its word in the sequence
+RAM describe it, so the check only adds one to the thread's ``held``
+count. Once the thread has no pending request, the thread is a
+candidate of the owed-grant picker for as long as ``held`` is not zero,
+and each grant performed from the count is a ``GNT_ERR_REQUEST`` with
+the number read from the RAM (``GNT_ERR_PARITY`` if the read fails
+parity) and takes one off the count. A thread that is owed an error
+grant gets it first, because it still has a pending request until then.
+The held grants therefore leave after the answer to the first request,
+two cycles after its perform at the earliest. Note that the grant
+echoes the number stored for the first request, which differs from the
+second request's own only if their high bits differ.
+
+A thread with held error grants takes no new request until they have
+been performed, because the new request would overwrite ``pend_sem``
+and the thread's word in the RAM. Such a request stays in the check
+register and is checked again in the next cycle (see Backpressure and
+progress). Its grants, error grants included, therefore leave after
+the held ones.
+
+The count has room for three grants. A further second request for the
+semaphore while the count is full is marked and goes into the error
+grant buffer, where its entry is held in the same way. The hold of each
+entry is registered from the pending state of its own thread, so a
+marked entry can leave two cycles after the first request is answered
+at the earliest. Once the hold is released it is not set again.
+
+The buffer keeps its entries in age order and closes up behind an
+entry that leaves. The first free entry takes the word of the request
+being checked in every cycle, and only its valid bit follows the push,
+which comes late behind the table checks. The select takes the oldest
+entry that is not held, so a held entry never delays the error grant of
+another thread. Error grants of a thread for other semaphores may leave
+ahead of its held error grants, whether these are counted or stored. No error grant is
+selected while another one is being performed, so the buffer issues at
+most one every two cycles.
+
+The grants of a later request must not overtake the error grants of
+earlier requests of the same thread either. When a request is accepted,
+every entry of its thread still in the buffer is flagged. The perform
+stage gives up the slot of a ``GNT_OK`` or owed error grant whose
+thread has a flagged entry, and the semaphore or owed grant is selected
+again later. A flagged entry is never held, because its thread had no
+pending request when the new one was accepted, so it leaves on its own.
+For a ``GNT_OK`` the check reads the registered one-hot halves of the
+head, one bit of each per entry, so it adds no compare of the binary
+head ahead of the pop.
 
 For example, a thread sends two unordered requests for a free
 semaphore back to back. The first is checked in cycle *c* and appended
@@ -342,6 +388,14 @@ in *c* + 1, so the semaphore becomes a candidate in *c* + 2. The second
 is rejected in *c* + 1, and without the mark its error grant could be
 selected in *c* + 2 as well and leave first. With the mark it leaves
 after the ``GNT_OK`` of the first.
+
+In a second example, thread 3 holds semaphore 1. Thread 5 requests
+semaphore 1 twice, and its second error grant is counted. Thread 8 then
+requests semaphore 2 and, in the next cycle, semaphore 3. The error
+grant of the request for semaphore 3 is not held and leaves at once. Had thread 8 received ``GNT_OK``
+for semaphore 2, released it and requested semaphore 3 again while that
+error grant still waited, the new ``GNT_OK`` would wait at the perform
+stage until the error grant had left.
 
 For a semaphore, the perform stage pops the head *h* (``head = next[h]``,
 or an empty queue if *h* was the tail), where *h* was read at the
@@ -505,6 +559,8 @@ handled in parallel:
   node.
 * The thread's ``skipped`` flag is cleared.
 * A grant performed or a join of the thread in that cycle is dropped.
+* The ``held`` count is kept, and its error grants are sent once the
+  pending request has been cancelled.
 
 A grant performed in cycle *k* or earlier is delivered even though its
 thread has ended, because the output buffer cannot take a grant back.
@@ -534,8 +590,10 @@ request taken in *k* - 1 or earlier that is still pending in *k* + 1 is
 cancelled without a grant, even if its append or join falls in that
 cycle, while a request of the ended packet taken in *k* or later is
 rejected with ``GNT_ERR_THREAD``. Error grants of rejected requests are
-never dropped, so these and any others still in the error grant buffer
-can leave well after the end. The thread no longer holds the semaphore
+never dropped, so these, any others still in the error grant buffer
+and the held ones can leave well after the end. A request of the next
+packet of the thread waits in the check register until the held ones
+have left. The thread no longer holds the semaphore
 of a ``GNT_OK`` grant that leaves after the end, because the unit frees
 it in *k* + 1 (*k* + 2 for a grant performed in *k*) and counts or logs
 it as above. The receiver must still take such a grant off the channel,
@@ -631,6 +689,10 @@ order of the table, and the first that fails decides.
    * - Otherwise
      - accepted
      - none
+
+A request of a thread that has held error grants but no pending request
+is not checked until they have left (see Grants). An end of its thread
+applied while it waits counts as applied in its check cycle.
 
 .. list-table:: Release and skip checks
    :header-rows: 1
@@ -769,8 +831,16 @@ while it waits, and requests are taken as long as the error grant buffer
 has room. The request channel is held not ready in these cases:
 
 * ``accept_i`` is low (reset and table initialization).
-* The error grant buffer has one free entry or none.
+* The error grant buffer has no free entry, or one free entry while a
+  request is being checked. A request taken in cycle *c* adds its error
+  grant at the end of *c* + 1, so the request checked in *c* must find
+  room too.
 * A join lost its append slot in the previous cycle.
+* The request being checked is from a thread whose ``held`` count was
+  not zero when it was registered. If the thread has no pending request,
+  the request waits in the check register, and the channel stays closed
+  until the count is zero. Otherwise it is checked as a second request
+  and the channel is closed for that one cycle only.
 
 The release channel is held not ready only while ``accept_i`` is low or
 after a log entry lost its slot. The holds are registered and never
@@ -779,7 +849,27 @@ depend on the valid inputs.
 Every waiting step makes progress. A join or log entry that loses its
 slot wins after at most two cycles, a cancelled node leaves its queue
 by the unlink or at the head, and the round-robin selection serves every candidate
-semaphore within 64 selections of the semaphore source.
+semaphore within 64 selections of the semaphore source. An error grant
+that is not held leaves within four selections of the reject source, and
+a grant that gave up its slot for an older error grant of its thread is
+selected again once that has left. Counted error grants that are due
+are served by the owed-grant picker within 256 selections of its
+source.
+
+A request that waits for the held error grants of its thread closes the
+request channel, but those grants are due by then, because the thread
+has no pending request, and they need only the grant channel. Counted
+error grants that are not yet due take no room in the error grant
+buffer, so any number of threads can wait with a second request for
+their semaphore, and the owner of that semaphore can still request
+another one before it releases the first.
+
+Only a thread that sends more than three second requests for the
+semaphore it waits for puts held entries into the buffer. Four such
+entries close the channel until one of the requests that they wait for
+is answered, and if that needs a request of another thread, only the
+end of a thread (an expiry by the watchdog) reopens it. A thread that
+waits for each grant before its next request never gets there.
 
 Cases that meet in one cycle
 ----------------------------
@@ -917,8 +1007,13 @@ checks are these:
 * Grants to one thread come in request order in the directed cases of
   a double request and of a request followed by an ordered request
   after passing.
-* Error grants of rejected requests come in request order, and every
-  owed and parity grant comes exactly once.
+* Error grants of rejected requests come in request order per thread.
+  One held for the first request of its thread comes after the answer
+  to that request, even if the thread ends, and later error grants of
+  the thread may pass it.
+* No grant of an accepted request comes ahead of the error grant of an
+  earlier request of its thread.
+* Every owed and parity grant comes exactly once.
 * A free semaphore with a waiter is granted within 3,000 cycles.
 
 The exact join cycle of a request that waited for its turn is the unit's
@@ -949,6 +1044,20 @@ parity bit of a word of the sequence RAM.
        semaphores under one turn, ordered request after passing and one
        cycle after a skip, skip and request in one cycle, request of a
        held semaphore.
+   * - ``reject_order``
+     - A held error grant ahead of an error grant of another thread,
+       which leaves first and ahead of that thread's next ``GNT_OK``.
+   * - ``reject_progress``
+     - Three held error grants, and a nested request of the owner of
+       their semaphore, which is taken and granted.
+   * - ``reject_nested``
+     - As ``reject_progress`` with four and then eight waiters, each
+       with a second request for the semaphore. Every held error grant
+       follows its thread's ``GNT_OK``.
+   * - ``reject_held``
+     - Six second requests of one thread, three of them past the count,
+       a request for another semaphore sent right after the answer, and
+       an expiry of a thread with two held error grants.
    * - ``stale``
      - Requests, releases and skips with a stale stamp or from threads
        that are not running, and a change in the high bits of ``seq``.

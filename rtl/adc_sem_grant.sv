@@ -4,7 +4,10 @@
 // waiter, the error grants of rejected requests, and the owed error grants. The grant is
 // performed in the next cycle and goes into a four-entry output buffer. The sequence numbers of
 // accepted requests are kept in a RAM and read at the perform stage, so a grant from a queue or
-// an owed grant gets its number one cycle after it enters the buffer.
+// an owed grant gets its number one cycle after it enters the buffer. Error grants of rejected
+// requests wait in a small buffer and leave oldest first among those allowed to leave. The held
+// error grants counted per thread leave through the owed grants once their thread has no
+// pending request.
 module adc_sem_grant
   import adc_pkg::*;
   import adc_sem_pkg::*;
@@ -27,6 +30,7 @@ module adc_sem_grant
     input thread_mask_t queued_i,
     input thread_mask_t owed_i,
     input thread_mask_t pending_i,
+    input thread_mask_t due_i,
     input thread_mask_t pend_parity_i,
     input sem_t         pend_sem_i   [NUM_THREADS],
     input thread_end_t  end_i        [  END_SLOTS],
@@ -42,6 +46,10 @@ module adc_sem_grant
     input  reject_t                   reject_i,
     output logic    [ERR_COUNT_W-1:0] reject_count_o,
 
+    // Request accepted in this cycle, whose grants wait for the older error grants of its thread
+    input logic    accept_valid_i,
+    input thread_t accept_thread_i,
+
     // Pop of the selected queue, and the attempt before the checks of the entry
     output logic    pop_try_o,
     output logic    pop_valid_o,
@@ -55,6 +63,7 @@ module adc_sem_grant
     output logic    grant_live_o,
     output logic    owed_live_o,
     output thread_t owed_thread_o,
+    output logic    due_live_o,
 
     // Grant performed in the previous cycle, whose sequence number is read now, and whether the
     // number failed parity
@@ -101,11 +110,11 @@ module adc_sem_grant
   out_grant_t                     out_data;
   out_grant_t                     out_head;
   logic                           out_pop;
-  logic                           reject_empty;
-  reject_t                        reject_head;
-  logic                           reject_fresh_q;
-  logic                           reject_hold_q;
   logic                           reject_take;
+  logic                           reject_any;
+  sem_gnt_t                       reject_out;
+  logic                           head_gated;
+  logic                           owed_gated;
 
   logic                           grant_valid_q;
   logic         [    SOURCES-1:0] grant_source_q;
@@ -120,6 +129,7 @@ module adc_sem_grant
   logic                           grant_pop;
   logic                           grant_live;
   logic                           owed_live;
+  logic                           due_live;
 
   // Select. The choice in flight is kept out, and the output buffer has room for it whatever the
   // ready input does, because only the perform stage pushes. The pickers keep their own pick in
@@ -136,21 +146,16 @@ module adc_sem_grant
     for (int s = 0; s < NUM_SEMS; s++) begin
       sem_cand[s] = !owned_i[s] && waiting_i[s] && !parity_seen_q[s] && !revoke_pend_i[s];
     end
-    owed_cand_d = owed_i & ~ending_i;
+    owed_cand_d = (owed_i & ~ending_i) | due_i;
     if (owed_taken_q) begin
       owed_cand_d[grant_thread_q] = 1'b0;
     end
   end
 
   assign source_req[SRC_SEM] = sem_valid;
-  // A reject of a second request for the semaphore of a pending request carries the same
-  // semaphore and sequence number as the grant of the first, so it is held until the first is
-  // answered. The hold is registered from the head of the buffer to keep the thread-wide read of
-  // the pending state off the select path, so such a reject waits one more cycle when it becomes
-  // the head. No reject is selected while another one is in flight.
-  assign source_req[SRC_REJECT] = !reject_empty
-      && !(reject_head.behind && (reject_fresh_q || reject_hold_q))
-      && !(grant_valid_q && grant_source_q[SRC_REJECT]);
+  // No reject is selected while another one is in flight, so the buffer holds still between the
+  // select and the perform of its entry.
+  assign source_req[SRC_REJECT] = reject_any && !(grant_valid_q && grant_source_q[SRC_REJECT]);
   assign source_req[SRC_OWED] = owed_valid;
   assign select_go = (out_count <= OUT_COUNT_W'(OUT_GRANTS - 2)) && (|source_req);
 
@@ -253,14 +258,18 @@ module adc_sem_grant
     end
   end
 
+  // A grant of a thread that still has an older error grant in the reject buffer gives up its
+  // slot, so the error grant leaves first.
   assign head_live = ((grant_head_sel & queued_i) != '0) && !ends_now(grant_head_q, end_i);
   assign grant_pop = grant_valid_q && grant_source_q[SRC_SEM]
-      && ((pop_entry_ok & grant_sem_hot_q) != '0);
+      && ((pop_entry_ok & grant_sem_hot_q) != '0) && !head_gated;
   assign grant_live = grant_pop && head_live;
   assign owed_live = grant_valid_q && grant_source_q[SRC_OWED] && owed_i[grant_thread_q]
       && !ends_now(
       grant_thread_q, end_i
-  );
+  ) && !owed_gated;
+  assign due_live = grant_valid_q && grant_source_q[SRC_OWED] && due_i[grant_thread_q]
+      && !owed_gated;
   assign reject_take = grant_valid_q && grant_source_q[SRC_REJECT];
 
   assign pop_try_o = grant_valid_q && grant_source_q[SRC_SEM];
@@ -273,11 +282,17 @@ module adc_sem_grant
   assign grant_live_o = grant_live;
   assign owed_live_o = owed_live;
   assign owed_thread_o = grant_thread_q;
+  assign due_live_o = due_live;
 
   // The word is chosen by the registered source alone and pushed only if live, to keep the
   // liveness checks off the buffer's data. The late registers take it in every cycle, and the
   // log reads them only behind late_valid_q.
-  assign out_push = grant_live || reject_take || owed_live;
+  assign out_push = grant_live || reject_take || owed_live || due_live;
+
+  // A held error grant is always GNT_ERR_REQUEST, and only an owed one takes the parity flag
+  thread_mask_t owed_parity;
+
+  assign owed_parity = pend_parity_i & owed_i;
 
   always_comb begin
     out_data = '0;
@@ -287,43 +302,134 @@ module adc_sem_grant
       out_data.grant.sem    = grant_sem_q;
       out_data.grant.thread = grant_head_q;
     end else if (grant_source_q[SRC_REJECT]) begin
-      out_data.grant = reject_head.grant;
+      out_data.grant = reject_out;
     end else begin
       out_data.late_seq     = 1'b1;
-      out_data.grant.status = pend_parity_i[grant_thread_q] ? GNT_ERR_PARITY : GNT_ERR_REQUEST;
+      out_data.grant.status = owed_parity[grant_thread_q] ? GNT_ERR_PARITY : GNT_ERR_REQUEST;
       out_data.grant.sem    = pend_sem_i[grant_thread_q];
       out_data.grant.thread = grant_thread_q;
     end
   end
 
-  // Error grants of rejected requests, in request order
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reject_fresh_q <= 1'b0;
-      reject_hold_q  <= 1'b0;
-    end else begin
-      reject_fresh_q <= reject_take || (reject_push_i && reject_empty);
-      reject_hold_q  <= reject_head.behind && pending_i[reject_head.grant.thread];
+  // Error grants of rejected requests. The buffer is kept in age order, entry 0 the oldest, and
+  // closes up behind a taken entry. A reject of a second request for the semaphore of a pending
+  // request carries the same semaphore and sequence number as the grant of the first, so its
+  // entry is held until the first is answered. The hold is released once the thread is seen
+  // without a pending request and is not set again, because a later request of the thread waits
+  // for this entry. Entries that are not held leave oldest first.
+  //
+  // An entry also records whether a later request of its thread was accepted while it waited.
+  // The grants of that request are not performed while such an entry is stored.
+  reject_t                   reject_q         [ERR_GRANTS];
+  logic    [ ERR_GRANTS-1:0] reject_valid_q;
+  logic    [ ERR_GRANTS-1:0] reject_hold_q;
+  logic    [ ERR_GRANTS-1:0] reject_gates_q;
+  logic    [ ERR_GRANTS-1:0] reject_ready;
+  logic    [ ERR_GRANTS-1:0] reject_gate_head;
+  logic    [ ERR_GRANTS-1:0] reject_gate_owed;
+  logic    [ERR_INDEX_W-1:0] reject_pick;
+  logic    [ERR_INDEX_W-1:0] reject_pick_q;
+  logic    [ERR_COUNT_W-1:0] reject_count;
+
+  always_comb begin
+    reject_pick  = '0;
+    reject_count = '0;
+    for (int i = ERR_GRANTS - 1; i >= 0; i--) begin
+      reject_ready[i] = reject_valid_q[i] && !reject_hold_q[i];
+      if (reject_ready[i]) begin
+        reject_pick = ERR_INDEX_W'(i);
+      end
+    end
+    for (int i = 0; i < ERR_GRANTS; i++) begin
+      reject_count += ERR_COUNT_W'(reject_valid_q[i]);
+      reject_gate_head[i] = reject_valid_q[i] && reject_gates_q[i]
+          && grant_head_high_q[HIGH_W'(reject_q[i].grant.thread>>LOW_W)]
+          && grant_head_low_q[reject_q[i].grant.thread[LOW_W-1:0]];
+      reject_gate_owed[i] = reject_valid_q[i] && reject_gates_q[i]
+          && (reject_q[i].grant.thread == grant_thread_q);
     end
   end
 
-  adc_fifo #(
-      .WIDTH($bits(reject_t)),
-      .DEPTH(ERR_GRANTS)
-  ) u_reject_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (reject_push_i),
-      .data_i (reject_i),
-      // The ready rule keeps two places free, so the full flag is not needed.
-      /* verilator lint_off PINCONNECTEMPTY */
-      .full_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .pop_i  (reject_take),
-      .data_o (reject_head),
-      .empty_o(reject_empty),
-      .count_o(reject_count_o)
-  );
+  assign reject_any = reject_ready != '0;
+
+`ifndef SYNTHESIS
+  logic reject_marked_held;
+
+  always_comb begin
+    reject_marked_held = 1'b1;
+    for (int i = 0; i < ERR_GRANTS; i++) begin
+      if (reject_valid_q[i] && reject_hold_q[i] && !reject_q[i].behind) begin
+        reject_marked_held = 1'b0;
+      end
+    end
+  end
+`endif
+  assign reject_out = reject_q[reject_pick_q].grant;
+  assign reject_count_o = reject_count;
+  assign head_gated = reject_gate_head != '0;
+  assign owed_gated = reject_gate_owed != '0;
+
+  // Next state: the taken entry is removed and the entries above it move down by one. The first
+  // free entry after that takes the checked request's word in every cycle, and only its valid bit
+  // follows the push, because the push comes late behind the table checks and drove every data
+  // bit of the buffer as a select.
+  reject_t                   reject_d       [ERR_GRANTS];
+  logic    [ ERR_GRANTS-1:0] reject_valid_d;
+  logic    [ ERR_GRANTS-1:0] reject_hold_d;
+  logic    [ ERR_GRANTS-1:0] reject_gates_d;
+  logic    [ERR_COUNT_W-1:0] reject_fill;
+
+  always_comb begin
+    for (int i = 0; i < ERR_GRANTS; i++) begin
+      reject_d[i] = reject_q[i];
+      reject_valid_d[i] = reject_valid_q[i];
+      reject_hold_d[i] = reject_hold_q[i] && pending_i[reject_q[i].grant.thread];
+      reject_gates_d[i] = reject_gates_q[i]
+          || (accept_valid_i && (reject_q[i].grant.thread == accept_thread_i));
+    end
+    if (reject_take) begin
+      for (int i = 0; i < ERR_GRANTS; i++) begin
+        if (i >= int'(reject_pick_q)) begin
+          if (i + 1 < ERR_GRANTS) begin
+            reject_d[i] = reject_q[i+1];
+            reject_valid_d[i] = reject_valid_q[i+1];
+            reject_hold_d[i] = reject_hold_q[i+1] && pending_i[reject_q[i+1].grant.thread];
+            reject_gates_d[i] = reject_gates_q[i+1]
+                || (accept_valid_i && (reject_q[i+1].grant.thread == accept_thread_i));
+          end else begin
+            reject_valid_d[i] = 1'b0;
+          end
+        end
+      end
+    end
+    reject_fill = reject_count - ERR_COUNT_W'(reject_take);
+    for (int i = 0; i < ERR_GRANTS; i++) begin
+      if (ERR_COUNT_W'(i) == reject_fill) begin
+        reject_d[i]       = reject_i;
+        reject_valid_d[i] = reject_push_i;
+        reject_hold_d[i]  = reject_i.behind;
+        reject_gates_d[i] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reject_valid_q <= '0;
+      reject_hold_q  <= '0;
+      reject_gates_q <= '0;
+      reject_pick_q  <= '0;
+    end else begin
+      reject_valid_q <= reject_valid_d;
+      reject_hold_q  <= reject_hold_d;
+      reject_gates_q <= reject_gates_d;
+      reject_pick_q  <= reject_pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    reject_q <= reject_d;
+  end
 
   // Sequence numbers
   logic    seq_read;
@@ -361,7 +467,7 @@ module adc_sem_grant
       late_sem_q    <= '0;
       late_thread_q <= '0;
     end else begin
-      late_valid_q  <= grant_live || owed_live;
+      late_valid_q  <= grant_live || owed_live || due_live;
       late_own_q    <= grant_live;
       late_sem_q    <= out_data.grant.sem;
       late_thread_q <= out_data.grant.thread;
@@ -465,9 +571,19 @@ module adc_sem_grant
 
   `ADC_HANDSHAKE(GrantHeld, sem_gnt_valid_o, sem_gnt_ready_i, sem_gnt_data_o)
   `ADC_KNOWN(GrantKnown, sem_gnt_valid_o, sem_gnt_data_o)
-  `ADC_ASSERT(OneGrantPerCycle, $onehot0({grant_live, reject_take, owed_live}))
+  `ADC_ASSERT(OneGrantPerCycle, $onehot0({grant_live, reject_take, owed_live, due_live}))
+  `ADC_COVER(DuePerformed, due_live)
   `ADC_ASSERT(OneSource, grant_valid_q |-> $onehot(grant_source_q))
-  `ADC_NEVER(RejectFromEmpty, reject_take && reject_empty)
+  `ADC_NEVER(RejectFromEmpty, reject_take && !reject_valid_q[reject_pick_q])
+  `ADC_NEVER(RejectHeldTaken, reject_take && reject_hold_q[reject_pick_q])
+  `ADC_NEVER(RejectGap, ((reject_valid_q >> 1) & ~reject_valid_q) != '0)
+  `ADC_NEVER(RejectHeldUnmarked, (reject_valid_q & reject_hold_q) != '0 && !reject_marked_held)
+  // An entry that a later request of its thread waits for is never held, so it leaves without
+  // any further request being taken.
+  `ADC_NEVER(RejectGatingHeld, (reject_valid_q & reject_gates_q & reject_hold_q) != '0)
+  `ADC_NEVER(GatedGrantPerformed, (grant_live && head_gated) || (owed_live && owed_gated))
+  `ADC_COVER(RejectPassesHeld, reject_take && (reject_hold_q != '0))
+  `ADC_COVER(GrantWaitsForReject, grant_valid_q && grant_source_q[SRC_SEM] && head_gated)
   `ADC_NEVER(GrantOfOwned, grant_pop && owned_i[grant_sem_q])
   `ADC_ASSERT(HeadSelect, grant_head_sel == (NUM_THREADS'(1) << grant_head_q))
 
@@ -491,8 +607,9 @@ module adc_sem_grant
   `ADC_NEVER(OutPushFull, out_push && out_full)
   `ADC_NEVER(OutPopEmpty, out_pop && out_empty)
   `ADC_NEVER(LateSeqMissing, !out_empty && seq_bypass && !late_valid_q)
-  `ADC_NEVER(SeqWrittenAtGrant,
-             seq_write_i && (grant_live || owed_live) && (seq_read_thread == seq_thread_i))
+  `ADC_NEVER(
+      SeqWrittenAtGrant,
+      seq_write_i && (grant_live || owed_live || due_live) && (seq_read_thread == seq_thread_i))
 
   // A semaphore selected in the cycle its entry first fails parity is never popped, and an entry
   // that failed in the previous cycle is not selected
