@@ -148,29 +148,6 @@ so that they run in every CI run without failing it.
        2,463 cycles later, and ``sem_ordered_reuse`` one of domain 0
        followed 2,007 cycles later. These two waits have not been
        traced.
-   * - ``sem_err_grant_order`` (ingress, egress, on the simulator and
-       on Verilator)
-     - Thread B's request for semaphore 3, rejected as a second pending
-       request in c + 3, gets its ``GNT_ERR_REQUEST`` only after thread C
-       lets semaphore 1 go, about 60 cycles later, while B's ``GNT_OK``
-       for its new request of c + 14 leaves in c + 19. The interface
-       (Semaphore channels) has grants to one thread leave in the order
-       of its requests, and allows an error grant to leave early, never
-       late. B's error grant waits in the error grant buffer behind A's,
-       which is held back while A's first request for semaphore 1 waits.
-   * - ``sem_err_grant_progress`` (ingress, egress, on the simulator and
-       on Verilator)
-     - Three threads queued behind the owner of semaphore 1 each ask for
-       it again, and their three held-back error grants leave the buffer
-       one free entry, so ``sem_req_ready_o`` stays low. The owner's
-       request for semaphore 2 is never taken in 3,000 cycles, and with
-       the watchdog off nothing ends the wait. The semaphore unit's
-       rules say that every waiting step makes progress and every
-       request yields exactly one grant.
-   * - ``sem_err_grant_progress_many`` (ingress, egress_reduced, on the
-       simulator, and ingress on Verilator)
-     - The same with eight waiting threads, whose held-back error grants
-       fill the buffer. The owner's request is never taken.
    * - ``expiry_successor_retag`` (ingress, ingress_reduced,
        egress_reduced, on the simulator, and ingress and
        ingress_reduced on Verilator)

@@ -198,8 +198,14 @@ task automatic test_sem_err_grant_order();
   sems = '{1, 1};
   expected = '{GNT_OK, GNT_ERR_REQUEST};
   expect_grants(first, sems, expected, "order");
+  // The interface lets the error grant for semaphore 3 leave before or after the grant of the
+  // request for 2 that was still pending, but never after the later GNT_OK for 3
   sems = '{2, 3, 3};
   expected = '{GNT_OK, GNT_ERR_REQUEST, GNT_OK};
+  if (error_grant >= 0 && error_grant < grant_seen(second, 2, GNT_OK)) begin
+    sems = '{3, 2, 3};
+    expected = '{GNT_ERR_REQUEST, GNT_OK, GNT_OK};
+  end
   expect_grants(second, sems, expected, "order");
   foreach (threads[i]) finish_after(threads[i], 0, plain_completion(threads[i], OP_ENQUEUE, i));
   finish_traffic();
