@@ -14,6 +14,20 @@ Missed targets
 
    * - Issue
      - Reason
+   * - A thread that sends more than three second requests for the
+       semaphore it waits for can close the request channel.
+     - Each thread counts up to three held error grants, and a further
+       second request of the same thread takes a held entry in the
+       four-entry error grant buffer (semaphore chapter, Backpressure
+       and progress). Four such entries close the request channel until
+       one of the requests that they wait for is answered. If that needs
+       a request of another thread, such as a nested request of the
+       semaphore's owner, only a watchdog expiry reopens the channel.
+       A thread that waits for each grant before its next request never
+       gets there, and ``reject_held`` (semaphore unit test) covers a
+       fourth to sixth second request of one thread without the nested
+       request. The rule that a held error grant never keeps the channel
+       not ready holds for up to three such requests per thread.
    * - The successor of an expired head can leave later than 16
        cycles after the expiry when a younger re-tag into the head's
        domain completes at about the same time.
