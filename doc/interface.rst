@@ -460,9 +460,12 @@ in the order of its requests, while grants to different threads may
 interleave. The one exception is the error grant of a second request
 for another semaphore. It can leave ahead of the grant of the thread's
 first request while that one still waits, and ahead of the error grant
-that a skip owes for the first request when the skip cancels it. The
-rules for granting are in the specification, section Ordered
-semaphores, and in :doc:`semaphores`.
+that a skip owes for the first request when the skip cancels it. It
+can also leave ahead of the error grants of further requests for the
+first request's semaphore, which always follow the grant of the first
+request. The error grant of a rejected request is sent even if its
+thread ends before it leaves. The rules for granting are in the
+specification, section Ordered semaphores, and in :doc:`semaphores`.
 
 A request is pending up to the cycle in which its grant or error grant
 is made, and that grant is shown in the next cycle at the earliest. A
