@@ -99,7 +99,8 @@ module adc_trk_cand
     end
   end
 
-  // Direct loads
+  // Direct loads. A re-tag behind an older pending re-tag into its target is sent to the
+  // inserter like one behind an older packet there, so that its old domain does not wait.
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       thread_t thread;
@@ -121,8 +122,8 @@ module adc_trk_cand
         direct_d[port].cand.synth        = 1'b0;
         direct_d[port].cand.flush        = 1'b0;
         direct_d[port].cand.expiry       = 1'b0;
-        direct_d[port].blocked           = cmp_pending_i[port];
-        direct_d[port].older             = cmp_older_i[port];
+        direct_d[port].blocked           = cmp_pending_i[port] && !cmp_i[port].retag;
+        direct_d[port].older             = cmp_older_i[port] || cmp_pending_i[port];
         direct_d[port].outcome           = cmp_outcome_i[port];
         direct_next_d[port]              = entry_next(table_i[thread]);
         direct_onehot_d[port]            = thread_onehot(thread);

@@ -46,6 +46,7 @@ module adc_trk_commit
     output source_e source_o,
     output logic    direct_ok_o [2],
     output logic    slow_lost_o,
+    output logic    expiry_lost_o,
     output logic    pair_ok_o,
     output logic    slow_first_o,
     output logic    skid_busy_o,
@@ -545,6 +546,12 @@ module adc_trk_commit
   assign direct_ok_o = direct_ok;
   assign slow_lost_o = slow_ok && !slow_i.cand.expiry && !slow_i.cand.flush && (source != SRC_SLOW);
   assign pair_ok_o = pair_ok;
+
+  // An expiry goes first, so it misses the slot only behind a full skid or a held domain. It is
+  // not kept when its query holds it back or its domain is flushed, because the flush takes it.
+  assign expiry_lost_o = slow_i.cand.valid && slow_i.cand.expiry && !slow_i.blocked &&
+      !(hold_flush_i.valid && (hold_flush_i.domain == slow_i.cand.domain)) &&
+      (skid_busy || (hold_insert_i.valid && (hold_insert_i.domain == slow_i.cand.domain)));
   assign slow_first_o = slow_first_q;
   assign skid_busy_o = skid_busy;
 
@@ -584,6 +591,9 @@ module adc_trk_commit
   `ADC_KNOWN(ReleaseKnown, rel_valid_o[0], rel_o[0])
   `ADC_COVER(CoverPair, rel_fire[1])
   `ADC_COVER(CoverChainLimit, chain_ok && !chain_go)
+  `ADC_ASSERT(
+      ExpiryLostExact,
+      expiry_lost_o == (slow_i.cand.valid && slow_i.cand.expiry && !slow_i.blocked && (source != SRC_SLOW) && !(hold_flush_i.valid && (hold_flush_i.domain == slow_i.cand.domain))))
   `ADC_NEVER(AheadLost, slow_lost_o && (slow_i.retry || retry_wait_i) && !skid_busy)
   `ADC_COVER(CoverRetryCommit, (source == SRC_SLOW) && slow_i.retry)
   `ADC_COVER(CoverAheadOfChain, slow_ahead && chain_ok && !slow_i.retry)

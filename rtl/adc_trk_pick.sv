@@ -1,7 +1,8 @@
 // Shared-path pick of the release engine. In every cycle the shared-path register takes an
-// applied expiry, else the flush step's offer, else a round-robin pick of the releasable
-// heads that no candidate register holds. A mask candidate that lost the slot waits in the
-// retry register and is then the only request of the pick, which leaves the pointer alone.
+// applied expiry, else a kept expiry, else the flush step's offer, else a round-robin pick of
+// the releasable heads that no candidate register holds. An expiry that the shared path loses
+// to an insertion or a hold waits in the keep register, and a mask candidate that lost the
+// slot waits in the retry register and is then the only request of the pick.
 module adc_trk_pick
   import adc_pkg::*;
   import adc_trk_pkg::*;
@@ -40,6 +41,7 @@ module adc_trk_pick
     input  logic         retry_valid_i,
     input  thread_mask_t retry_onehot_i,
     input  logic         slow_lost_i,
+    input  logic         expiry_lost_i,
     input  thread_mask_t slow_onehot_i,
     output cand_t        pick_o,
     output thread_mask_t pick_onehot_o,
@@ -60,7 +62,17 @@ module adc_trk_pick
   logic         expiry_take;
   logic         flush_take;
   logic         retry_hold;
+  logic         keep_take;
   cand_t        pick_cand;
+
+  // Kept expiry
+  logic         keep_valid_q;
+  cand_t        keep_q;
+  thread_mask_t keep_onehot_q;
+  logic         keep_valid_d;
+  cand_t        keep_d;
+  thread_mask_t keep_onehot_d;
+  logic         keep_ok;
 
   // Each group reads its own copy of the valid bits (direct 0, direct 1, chain, shared path).
   always_comb begin
@@ -240,7 +252,8 @@ module adc_trk_pick
     pick_written = insert_written_i.valid && ((group_grant & group_written) != '0);
   end
 
-  assign pick_move = !expire_i.valid && !flush_take && !retry_valid_i && (group_plain != '0);
+  assign pick_move = !expire_i.valid && !keep_valid_q && !flush_take && !retry_valid_i &&
+      (group_plain != '0);
 
   always_comb begin
     above_group_d = above_group_q;
@@ -295,7 +308,7 @@ module adc_trk_pick
   `ADC_ASSERT(PickPointerMatchesArbiter, pick_above == u_arb.above_q)
 `endif
 
-  // Expiry, then flush, then the pick of the mask
+  // Expiry, then a kept expiry, then flush, then the pick of the mask
   function automatic logic written_into(hold_t written, domain_t domain);
     return written.valid && (written.domain == domain);
   endfunction
@@ -325,9 +338,14 @@ module adc_trk_pick
   `ADC_ASSERT(FlushBusyMatchesMask, flush_busy == busy_mask[flush_offer_i.thread])
 
   assign expiry_take = expire_i.valid && (table_i[expire_i.thread].head || expire_heads_next_i);
+  assign keep_take = !expire_i.valid && keep_valid_q;
   // The shared path never waits, because its RAM read goes ahead of the chain.
-  assign flush_take  = !expire_i.valid && flush_offer_i.valid && !flush_busy;
-  assign pick_take   = !expire_i.valid && !flush_take && pick_any;
+  assign flush_take = !expire_i.valid && !keep_valid_q && flush_offer_i.valid && !flush_busy;
+  assign pick_take = !expire_i.valid && !keep_valid_q && !flush_take && pick_any;
+
+  // A kept expiry is taken again only while its thread is still an unparked finished head
+  // that no candidate register holds, and is cleared otherwise.
+  assign keep_ok = (pick_request & keep_onehot_q) != '0;
 
   always_comb begin
     pick_o       = pick_i;
@@ -341,6 +359,9 @@ module adc_trk_pick
       if (written_into(insert_written_i, table_i[expire_i.thread].domain)) begin
         pick_o.valid = 1'b0;
       end
+    end else if (keep_take) begin
+      pick_o       = keep_q;
+      pick_o.valid = keep_ok && !written_into(insert_written_i, keep_q.domain);
     end else if (flush_take) begin
       pick_o       = cand_of(table_i[flush_offer_i.thread], flush_offer_i.thread);
       pick_o.synth = table_i[flush_offer_i.thread].state != THR_DONE;
@@ -359,7 +380,7 @@ module adc_trk_pick
   // Retry of a mask candidate that could commit and lost the slot. It is picked in the next
   // cycle without an expiry or a flush step, or cleared then if its thread is not releasable.
   // A loss while a retry waits can only come from a full skid, and is not kept.
-  assign retry_hold = retry_valid_i && (expire_i.valid || flush_take);
+  assign retry_hold = retry_valid_i && (expire_i.valid || keep_valid_q || flush_take);
   assign retry_valid_o = slow_lost_i || retry_hold;
   assign retry_onehot_o = retry_valid_i ? retry_onehot_i : slow_onehot_i;
 
@@ -370,6 +391,8 @@ module adc_trk_pick
     if (expiry_take) begin
       pick_onehot_o = '0;
       pick_onehot_o[expire_i.thread] = 1'b1;
+    end else if (keep_take) begin
+      pick_onehot_o = keep_onehot_q;
     end else if (flush_take) begin
       pick_onehot_o = '0;
       pick_onehot_o[flush_offer_i.thread] = 1'b1;
@@ -378,6 +401,55 @@ module adc_trk_pick
     end
   end
 
+  // An expiry lost at commit (its domain held by the inserter or the skid full), in the query
+  // stage or at its pick (an insertion written into its domain) is kept, so that it commits
+  // with its pair once the hold has gone instead of waiting for the mask. The oldest loss
+  // wins. A loss that finds the register still full goes to the mask, which can only happen
+  // with expiries in back-to-back cycles while the skid is full.
+  always_comb begin
+    logic pick_lost;
+    keep_valid_d  = keep_valid_q && !keep_take;
+    keep_d        = keep_q;
+    keep_onehot_d = keep_onehot_q;
+    pick_lost     = (expiry_take || (keep_take && keep_ok)) && !pick_o.valid;
+    if (!keep_valid_d) begin
+      if (expiry_lost_i) begin
+        keep_valid_d  = 1'b1;
+        keep_d        = slow_i.cand;
+        keep_onehot_d = slow_onehot_i;
+      end else if (pick_i.valid && pick_i.expiry && written_into(
+              insert_written_i, pick_i.domain
+          )) begin
+        keep_valid_d  = 1'b1;
+        keep_d        = pick_i;
+        keep_onehot_d = pick_onehot_i;
+      end else if (pick_lost) begin
+        keep_valid_d  = 1'b1;
+        keep_d        = pick_o;
+        keep_onehot_d = pick_onehot_o;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_valid_q  <= 1'b0;
+      keep_q        <= '0;
+      keep_onehot_q <= '0;
+    end else begin
+      keep_valid_q  <= keep_valid_d;
+      keep_q        <= keep_d;
+      keep_onehot_q <= keep_onehot_d;
+    end
+  end
+
+  `ADC_ASSERT(KeepIsExpiry, keep_valid_q |-> (keep_q.expiry && keep_q.synth && !keep_q.retag))
+  `ADC_ASSERT(KeepOneHot, keep_valid_q |-> (keep_onehot_q == thread_onehot(keep_q.thread)))
+  `ADC_NEVER(
+      KeepBusy,
+      keep_valid_q && (busy_mask[keep_q.thread] || (pick_i.valid && pick_i.thread == keep_q.thread)))
   `ADC_COVER(CoverRetryPick, pick_take && retry_valid_i)
+  `ADC_COVER(CoverKeepTaken, keep_take && keep_ok)
+  `ADC_COVER(CoverKeepWaits, keep_valid_q && expire_i.valid)
 
 endmodule

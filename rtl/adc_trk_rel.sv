@@ -146,6 +146,7 @@ module adc_trk_rel
   source_e           source;
   logic              direct_ok     [2];
   logic              slow_lost;
+  logic              expiry_lost;
   logic              fire;
   logic              pair_ok;
   logic              slow_first;
@@ -184,6 +185,7 @@ module adc_trk_rel
       .source_o       (source),
       .direct_ok_o    (direct_ok),
       .slow_lost_o    (slow_lost),
+      .expiry_lost_o  (expiry_lost),
       .pair_ok_o      (pair_ok),
       .slow_first_o   (slow_first),
       .skid_busy_o    (skid_busy),
@@ -316,6 +318,7 @@ module adc_trk_rel
       .retry_valid_i      (retry_valid_q),
       .retry_onehot_i     (retry_onehot_q),
       .slow_lost_i        (slow_lost),
+      .expiry_lost_i      (expiry_lost),
       .slow_onehot_i      (slow_onehot_q),
       .pick_o             (a_d),
       .pick_onehot_o      (a_onehot_d),
@@ -577,8 +580,9 @@ module adc_trk_rel
       slow_onehot_d   = a_onehot_q;
       pair_onehot_d   = thread_onehot(a_entry.next);
       c_d.cand        = a_q;
-      c_d.blocked     = !a_q.flush && slow_pending;
-      c_d.older       = !a_q.flush && slow_older;
+      // A re-tag is handed to the inserter rather than held, as in the direct registers
+      c_d.blocked     = !a_q.flush && slow_pending && !a_q.retag;
+      c_d.older       = !a_q.flush && (slow_older || slow_pending);
       c_d.pair        = pair_found;
       c_d.pair_thread = a_entry.next;
       c_d.pair_cls    = pair_entry.cls;
