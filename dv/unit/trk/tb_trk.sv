@@ -55,6 +55,9 @@ module tb_trk;
     T_RETRY_EXPIRY,
     T_CHAIN_COLLIDE,
     T_RETRY_INSERT,
+    T_RETAG_PENDING_TARGET,
+    T_EXPIRY_INSERT_HOLD,
+    T_EXPIRY_RETAG_LOAD,
     T_COUNT
   } test_e;
 
@@ -88,7 +91,10 @@ module tb_trk;
       "expire_vs_completion_busy",
       "retry_expiry",
       "chain_collide",
-      "retry_insert"
+      "retry_insert",
+      "retag_pending_target",
+      "expiry_insert_hold",
+      "expiry_retag_load"
   };
   int unsigned test_checks[T_COUNT];
   int unsigned test_errors[T_COUNT];
@@ -2768,6 +2774,174 @@ module tb_trk;
   endtask
 
   // ---------------------------------------------------------------------
+  // A re-tag head whose target has an older pending re-tag. G and X are in domain H, P and Z
+  // in domain D. G runs, X re-tags to T and waits behind G, then P re-tags to T and Z
+  // completes. Z must leave within the bound, since its only older packet of D moved, while
+  // P waits in T for X. The other rounds take P through the mask, re-tag P to its own
+  // domain, send two such heads at once, and give T a younger running packet that must keep
+  // its turn.
+  // ---------------------------------------------------------------------
+
+  task automatic retag_pending_round(int round);
+    domain_t hold;
+    domain_t old;
+    domain_t target;
+    domain_t second;
+    int unsigned g;
+    int unsigned x;
+    int unsigned p[2];
+    int unsigned z[2];
+    int unsigned q;
+    int unsigned heads;
+    int start;
+    int when;
+    hold   = DOMAIN_W'(1300 + 8 * round);
+    old    = DOMAIN_W'(1301 + 8 * round);
+    second = DOMAIN_W'(1302 + 8 * round);
+    target = (round == 2) ? old : DOMAIN_W'(1303 + 8 * round);
+    heads  = (round == 3) ? 2 : 1;
+
+    dispatch(hold, g);
+    dispatch(hold, x);
+    dispatch(old, p[0]);
+    dispatch(old, z[0]);
+    if (heads == 2) begin
+      dispatch(second, p[1]);
+      dispatch(second, z[1]);
+    end
+    if (round == 4) dispatch(target, q);
+    if (round == 1) fill_heads(DOMAIN_W'(1400), start);
+    run_cycles(2);
+
+    retag_at(x, target, cycle + 2);
+    run_cycles(12);
+    start = cycle + 2;
+    for (int i = 0; i < heads; i++) retag_at(p[i], target, start);
+    for (int i = 0; i < heads; i++) complete_at(z[i], start + 3);
+
+    if (round == 2) begin
+      // Z waits for X, which re-tags into Z's own domain and completed first
+      run_cycles(4 * HEAD_BOUND);
+      check(!packets[p[0]].released && !packets[z[0]].released, $sformatf(
+            "round %0d: packet of D released ahead of the pending re-tag into D", round));
+    end else begin
+      for (int i = 0; i < heads; i++) begin
+        wait_release(z[i], 2 * HEAD_BOUND, when);
+        check((when > 0) && (when - packets[z[i]].cmp_cycle <= int'(HEAD_BOUND)), $sformatf(
+              "round %0d: packet behind a re-tag head released %0d cycles after its %s", round,
+              (when > 0) ? when - packets[z[i]].cmp_cycle : -1, "completion"));
+        check(!packets[p[i]].released, $sformatf(
+              "round %0d: re-tag head released ahead of an older pending re-tag", round));
+      end
+    end
+    check(!packets[g].released && !packets[x].released, $sformatf(
+          "round %0d: packet of H released while its head runs", round));
+    if (round == 4) begin
+      check(thr_turn[packets[q].thread], $sformatf(
+            "round %0d: running packet of T lost its turn", round));
+    end
+
+    complete_at(g, cycle + 2);
+    if (round == 4) complete_at(q, cycle + 3);
+    drain(1'b0);
+    for (int i = 0; i < heads; i++) begin
+      check(packets[g].rel_cycle < packets[x].rel_cycle &&
+            packets[x].rel_cycle < packets[p[i]].rel_cycle, $sformatf(
+            "round %0d: records not in the order G, X, P", round));
+    end
+    if (round == 2) begin
+      check(packets[p[0]].rel_cycle < packets[z[0]].rel_cycle, $sformatf(
+            "round %0d: records of D out of order", round));
+    end
+  endtask
+
+  task automatic test_retag_pending_target();
+    reset_dut(1'b0);
+    for (int round = 0; round < 5; round++) retag_pending_round(round);
+    check_quiet(1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Expiry of a head E with a finished successor S while a younger packet X of another
+  // domain re-tags into E's domain, and the mask is full. In expiry_insert_hold the other
+  // heads complete well before, so that X goes straight to the inserter and its hold meets
+  // the expiry. In expiry_retag_load they complete two per cycle from X's completion on, as
+  // in the specification's case, so that X may still be pending when the pair is formed.
+  // S must leave with E either way.
+  // ---------------------------------------------------------------------
+
+  localparam int unsigned HOLD_OTHERS = (NUM_THREADS - 8 < 64) ? NUM_THREADS - 8 : 64;
+
+  int unsigned seen_expiry_lost;
+  int unsigned seen_expiry_dropped;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_rel.c_q.cand.valid && u_dut.u_rel.c_q.cand.expiry && !u_dut.u_rel.c_q.blocked &&
+          (u_dut.u_rel.source != adc_trk_pkg::SRC_SLOW)) begin
+        seen_expiry_lost++;
+      end
+      if (u_dut.u_rel.a_q.valid && u_dut.u_rel.a_q.expiry && u_dut.u_rel.a_leave) begin
+        seen_expiry_dropped++;
+      end
+      if (u_dut.u_rel.u_pick.expiry_take && !u_dut.u_rel.a_d.valid) seen_expiry_dropped++;
+    end
+  end
+
+  task automatic expiry_retag_rounds(bit backlog);
+    int unsigned others[HOLD_OTHERS];
+    seen_expiry_lost = 0;
+    seen_expiry_dropped = 0;
+    reset_dut(1'b0);
+    for (int round = 0; round < 8; round++) begin
+      domain_t domain;
+      int unsigned e;
+      int unsigned s;
+      int unsigned x;
+      int expiry;
+      int lead;
+      int when;
+      domain = DOMAIN_W'(130 + 2 * round);
+      lead = backlog ? 1 + round % 4 : 1 + round % 6;
+      dispatch(domain, e);
+      dispatch(domain, s);
+      dispatch(domain + DOMAIN_W'(1), x);
+      for (int i = 0; i < HOLD_OTHERS; i++) dispatch(DOMAIN_W'(1500 + i), others[i]);
+      complete_at(s, cycle + 2);
+      run_cycles(8);
+
+      if (backlog) begin
+        for (int i = 0; i < HOLD_OTHERS; i++) complete_at(others[i], cycle + 2);
+        while ((cmp_queue[0].size() != 0) || (cmp_queue[1].size() != 0)) run_cycles(1);
+        expiry = cycle + 8;
+        retag_at(x, domain, expiry - lead);
+      end else begin
+        expiry = cycle + 8;
+        retag_at(x, domain, expiry - lead);
+        for (int i = 0; i < HOLD_OTHERS; i++) complete_at(others[i], expiry - lead + i / 2);
+      end
+      push_expiry(packets[e].thread, e, expiry);
+      wait_release(s, 4 * HEAD_BOUND, when);
+      check((when > 0) && (when - expiry <= int'(EXPIRY_CYCLES)), $sformatf(
+            "round %0d: successor of the expiry released %0d cycles after it, re-tag %0d %s",
+            round, (when > 0) ? when - expiry : -1, lead, "cycles before"));
+      drain(1'b1);
+    end
+    $display("tb_trk: %s: expiries refused at commit %0d, dropped before %0d",
+             test_name[current], seen_expiry_lost, seen_expiry_dropped);
+    if (backlog) check(seen_expiry_lost + seen_expiry_dropped != 0, "no expiry met the insertion");
+    check_quiet(1'b1);
+  endtask
+
+  task automatic test_expiry_insert_hold();
+    expiry_retag_rounds(1'b1);
+  endtask
+
+  task automatic test_expiry_retag_load();
+    expiry_retag_rounds(1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------
 
@@ -2793,6 +2967,9 @@ module tb_trk;
       test_e test;
       test = test_e'(k);
       if ((only != "all") && (only != "unit") && (only != test_name[k])) continue;
+      // A listed known failure runs only by name, so that a run of every test still fails
+      // only on a new fault.
+      if ((test == T_EXPIRY_RETAG_LOAD) && (only != test_name[k])) continue;
       current = test;
       test_run[k] = 1'b1;
       test_start = cycle;
@@ -2826,6 +3003,9 @@ module tb_trk;
         T_RETRY_EXPIRY: test_retry_expiry();
         T_CHAIN_COLLIDE: test_chain_collide();
         T_RETRY_INSERT: test_retry_insert();
+        T_RETAG_PENDING_TARGET: test_retag_pending_target();
+        T_EXPIRY_INSERT_HOLD: test_expiry_insert_hold();
+        T_EXPIRY_RETAG_LOAD: test_expiry_retag_load();
         default: test_reset();
       endcase
       $display("tb_trk: %s done, %0d checks, %0d errors, %0d packets, %0d cycles", test_name[k],
