@@ -299,7 +299,8 @@ module fv_trk
     end
   end
 
-  // Finished heads, and those held back by an older pending re-tag into their domain
+  // Finished heads, and those without a re-tag held back by an older pending re-tag into their
+  // domain
   thread_mask_t finished_head;
   thread_mask_t held_back;
 
@@ -309,8 +310,8 @@ module fv_trk
           ((table_view[t].state == THR_DONE) || (table_view[t].state == THR_QUAR));
       held_back[t] = 1'b0;
       for (int p = 0; p < NUM_THREADS; p++) begin
-        if ((p != t) && entry_pending(table_view[p])
-            && (table_view[p].retag_domain == effective_domain(table_view[t]))
+        if ((p != t) && !table_view[t].retag && entry_pending(table_view[p])
+            && (table_view[p].retag_domain == table_view[t].domain)
             && stamp_older(table_view[p].stamp, table_view[t].stamp)) begin
           held_back[t] = 1'b1;
         end
@@ -320,8 +321,8 @@ module fv_trk
 
   // Heads whose commit waits for the inserter: a re-tag that will be handed to it (an older
   // packet without a pending re-tag is linked in the target domain, as the release query
-  // counts it), or a head whose list the inserter holds. The hold
-  // is read inside the tracker because no port shows it.
+  // counts it, or an older re-tag into the target is pending), or a head whose list the
+  // inserter holds. The hold is read inside the tracker because no port shows it.
   hold_t        insert_hold;
   hold_t        flush_hold;
   thread_mask_t via_inserter;
@@ -336,6 +337,11 @@ module fv_trk
       for (int p = 0; p < NUM_THREADS; p++) begin
         if ((p != t) && table_view[t].retag && table_view[p].linked
             && !entry_pending(table_view[p]) && (table_view[p].domain == table_view[t].retag_domain)
+            && stamp_older(table_view[p].stamp, table_view[t].stamp)) begin
+          via_inserter[t] = 1'b1;
+        end
+        if ((p != t) && table_view[t].retag && entry_pending(table_view[p])
+            && (table_view[p].retag_domain == table_view[t].retag_domain)
             && stamp_older(table_view[p].stamp, table_view[t].stamp)) begin
           via_inserter[t] = 1'b1;
         end
