@@ -347,21 +347,33 @@ module adc_trk_pick
   // that no candidate register holds, and is cleared otherwise.
   assign keep_ok = (pick_request & keep_onehot_q) != '0;
 
+  // Candidate of an applied expiry
+  cand_t        expiry_cand;
+  thread_mask_t expiry_onehot;
+  logic         expiry_written;
+  logic         keep_written;
+
+  always_comb begin
+    expiry_cand        = cand_of(table_i[expire_i.thread], expire_i.thread);
+    expiry_cand.synth  = 1'b1;
+    expiry_cand.retag  = 1'b0;
+    expiry_cand.expiry = 1'b1;
+    expiry_onehot      = thread_onehot(expire_i.thread);
+  end
+
+  assign expiry_written = written_into(insert_written_i, table_i[expire_i.thread].domain);
+  assign keep_written   = written_into(insert_written_i, keep_q.domain);
+
   always_comb begin
     pick_o       = pick_i;
     pick_o.valid = 1'b0;
     pick_retry_o = 1'b0;
     if (expiry_take) begin
-      pick_o        = cand_of(table_i[expire_i.thread], expire_i.thread);
-      pick_o.synth  = 1'b1;
-      pick_o.retag  = 1'b0;
-      pick_o.expiry = 1'b1;
-      if (written_into(insert_written_i, table_i[expire_i.thread].domain)) begin
-        pick_o.valid = 1'b0;
-      end
+      pick_o       = expiry_cand;
+      pick_o.valid = !expiry_written;
     end else if (keep_take) begin
       pick_o       = keep_q;
-      pick_o.valid = keep_ok && !written_into(insert_written_i, keep_q.domain);
+      pick_o.valid = keep_ok && !keep_written;
     end else if (flush_take) begin
       pick_o       = cand_of(table_i[flush_offer_i.thread], flush_offer_i.thread);
       pick_o.synth = table_i[flush_offer_i.thread].state != THR_DONE;
@@ -389,8 +401,7 @@ module adc_trk_pick
   always_comb begin
     pick_onehot_o = pick_onehot_i;
     if (expiry_take) begin
-      pick_onehot_o = '0;
-      pick_onehot_o[expire_i.thread] = 1'b1;
+      pick_onehot_o = expiry_onehot;
     end else if (keep_take) begin
       pick_onehot_o = keep_onehot_q;
     end else if (flush_take) begin
@@ -407,11 +418,9 @@ module adc_trk_pick
   // wins. A loss that finds the register still full goes to the mask, which can only happen
   // with expiries in back-to-back cycles while the skid is full.
   always_comb begin
-    logic pick_lost;
     keep_valid_d  = keep_valid_q && !keep_take;
     keep_d        = keep_q;
     keep_onehot_d = keep_onehot_q;
-    pick_lost     = (expiry_take || (keep_take && keep_ok)) && !pick_o.valid;
     if (!keep_valid_d) begin
       if (expiry_lost_i) begin
         keep_valid_d  = 1'b1;
@@ -423,10 +432,12 @@ module adc_trk_pick
         keep_valid_d  = 1'b1;
         keep_d        = pick_i;
         keep_onehot_d = pick_onehot_i;
-      end else if (pick_lost) begin
+      end else if (expiry_take && expiry_written) begin
         keep_valid_d  = 1'b1;
-        keep_d        = pick_o;
-        keep_onehot_d = pick_onehot_o;
+        keep_d        = expiry_cand;
+        keep_onehot_d = expiry_onehot;
+      end else if (keep_take && keep_ok && keep_written) begin
+        keep_valid_d = 1'b1;
       end
     end
   end
