@@ -16,31 +16,21 @@ Missed targets
      - Reason
    * - The successor of an expired head can leave later than 16
        cycles after the expiry when a younger re-tag into the head's
-       domain completes at about the same time.
-     - Found in the design review of the claims on finished heads. Take
-       a domain with a running head E and its finished successor S, and
-       a packet X of another domain, younger than S, that completes with
-       a re-tag into E's domain in the cycle E's watchdog expires. X's
-       query finds E and S older and goes to the inserter, whose hold
-       then refuses the expiry at its commit. The expiry is not kept, so
-       E leaves alone after a pick of the mask and S after it. When X
-       completes a few cycles earlier, the expiry commits, but the short
-       query of the pair, which has no stamp compare, sees X pending, so
-       S is neither paired nor chained. A directed run of the tracker's
-       unit testbench at 256 threads with 64 finished heads in the mask,
-       made in that review and not kept in the suite, gave 29 to 31
-       cycles from the expiry input to S at four of eight offsets. The
-       specification (Watchdog) promises 16 cycles unless an older
-       re-tag into the domain is pending, and X is younger.
-       ``expiry_latency`` (13 cycles at most) aims no re-tag, and
-       ``ExpiryProgress`` restarts on any pending re-tag into the
-       successor's domain, younger ones included, so neither sees the
-       case. With ``ExpiryProgress`` narrowed to older pending re-tags,
-       as the specification words it, ``tb_trk all`` at full size fires
-       it once (egress, seed 2) and four times (ingress, seed 1); that
-       form of the property is not in the suite yet. A fix keeps a refused expiry with its pair in the retry
-       register, holds hand-overs into the domain of an applied expiry,
-       and lets the pair's short query count only re-tags older than S.
+       domain is pending while the pair is formed.
+     - Take a domain with a running head E and its finished successor
+       S, and a packet X of another domain, younger than S, that
+       completes with a re-tag into E's domain a few cycles before E's
+       watchdog expires. The short query of the pair and of the chain
+       has no stamp compare, so while X is pending it keeps S from
+       being paired or chained, and S waits for a pick of the mask. The
+       unit test ``expiry_retag_load`` (all four builds) gives 16 to 49
+       cycles from the expiry input to S at two to four of its eight
+       offsets, while 64 other heads (24 at the reduced size) complete.
+       The specification (Watchdog) promises 16 cycles unless an older
+       re-tag into the domain is pending, and X is younger. The test
+       runs only by name while it fails. ``ExpiryProgress`` restarts on
+       any pending re-tag into the successor's domain, younger ones
+       included, so it does not see the case.
 
 Timing edge
 -----------
@@ -136,18 +126,6 @@ so that they run in every CI run without failing it.
        this case out today, and the tracker change that closes it has
        not landed. With gaps of 3, 5 or 6 cycles, or another phase of
        the head's completion, the head leaves within 35 cycles.
-   * - ``sem_ordered`` (egress, seed 161) and ``sem_ordered_reuse``
-       (ingress, seed 162), on the simulator and on Verilator
-     - The head-bound monitor reports waits above the bound. In
-       ``sem_ordered`` packet 3318 waits 2,395 cycles in domain 1
-       behind packet 3296, which re-tags to domain 7 and is parked at
-       the head of domain 1 while older re-tags into 7 wait behind a
-       head of domain 15 that runs until its watchdog expires (the
-       re-tag hold of the specification, section Re-tag). The same run
-       reports a re-tag head of domain 15 followed by a plain packet
-       2,463 cycles later, and ``sem_ordered_reuse`` one of domain 0
-       followed 2,007 cycles later. These two waits have not been
-       traced.
 
 Verification not yet done
 -------------------------

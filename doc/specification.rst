@@ -376,8 +376,8 @@ back. A re-tag to the packet's own domain has no effect on order, but it
 is still counted in ``CNT_RETAG``.
 
 The release engine resolves a re-tag when the packet is its candidate.
-It asks the one-cycle query whether B has an older packet in flight. If
-not, the packet would be B's head, so it is released at once in its own
+It asks the one-cycle query whether B has an older packet in flight or
+an older re-tag to B is pending. If not, the packet would be B's head, so it is released at once in its own
 slot and B's list is not touched. If so, the engine hands the packet to
 the re-tag inserter and moves on to A's next packet, so a re-tag costs
 no release slot. The inserter links the packet into B at the point found
@@ -398,9 +398,12 @@ effective domain E (the re-tag target if C re-tags, otherwise its own
 domain): is there a packet in flight, older than s, that is either in
 domain E while C re-tags, or done with a re-tag to E? If there is, C is
 not released in this slot. A candidate without a re-tag stays in the
-mask. A re-tag candidate that finds older packets of E in flight, but no
-older pending re-tag to E, goes to the inserter. A candidate waits only
-for older packets, so the hold cannot deadlock.
+mask until the older re-tag has taken effect. A re-tag candidate goes to
+the inserter instead, so that its old domain moves on at once. It is
+placed in E by its stamp, and if it lands at E's head while an older
+re-tag to E is still pending, it waits there. That older re-tag is placed
+in front of it when it moves. A candidate waits only for older packets,
+so the hold cannot deadlock.
 
 For example, packets 11 and 14 are in domain A and packets 10 and 15 in
 domain B (the numbers are sequence numbers), and packet 11 completes
@@ -409,7 +412,11 @@ cannot be released until packet 11 has moved, even if 15 has finished.
 Packet 11 is A's head, so it moves at once into B between 10 and 15, and
 B then releases 10, 11 and 15 in that order, while A goes on with 14.
 Had packet 10 already been released, 11 would have found no older packet
-of B and would have been released at once.
+of B and would have been released at once. Had packet 9 been the
+running head of A instead, 11 would stay pending behind it. If packet
+12, the head of domain C, then completed with a re-tag to B, 12 would
+move into B at once and C would go on with its next packet, while B
+would release 12 only after 11 had moved in front of it.
 
 Ordering rules
 --------------

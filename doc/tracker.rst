@@ -552,7 +552,7 @@ commit and did not, and it stays set until the shared path next commits,
 however many cycles later. A candidate that could commit but loses the
 slot leaves its register in that cycle. A chain or direct candidate then
 waits in the mask, and a mask candidate is retried. A flush candidate is
-offered again by the flush.
+offered again by the flush, and an expiry is kept (see Progress bound).
 
 A commit of head H:
 
@@ -709,8 +709,8 @@ but loses the slot is therefore kept in a one-entry retry register (its
 thread, one-hot). The next pick takes only that thread and does not move
 the round-robin pointer, and the candidate carries a retry bit to the
 commit. A retry whose thread is no longer releasable at its pick is
-cleared. The pick is made in every cycle without an applied expiry or a
-flush step, so a retry normally commits three cycles after it lost.
+cleared. The pick is made in every cycle without an applied or kept expiry
+or a flush step, so a retry normally commits three cycles after it lost.
 
 A retried candidate goes ahead of the chain and the direct candidates,
 and so does every shared-path candidate while a retry waits for its
@@ -747,7 +747,8 @@ packet was pending until then, so the count of a head in that domain
 starts again anyway.
 
 H therefore leaves its list within 2 x NUM_THREADS + 8 cycles (520 at
-256 threads, 72 at 32), plus one cycle for every expiry in that time.
+256 threads, 72 at 32), plus one cycle for every expiry, applied or
+kept, in that time.
 ``CHAIN_LIMIT`` does not enter, because the chain can only take the slot
 from a candidate that comes back ahead of it. The bound is loose. The
 longest wait seen was 142 cycles in ``throughput`` (ingress, seed 81)
@@ -755,7 +756,17 @@ and 104 in ``random`` (egress, seed 12), where a head waited more than
 264 cycles before the retry.
 
 An expired head goes first at commit, with its paired successor, three
-cycles after the expiry input, and nothing above delays it. The
+cycles after the expiry input, and nothing above delays it. An expiry
+that misses its slot because the inserter holds its domain or the skid
+is full, or that an insertion written into its domain drops on the
+shared path, is kept in a one-entry register of the pick. The pick takes
+it again, as an expiry, in the first cycle without an applied expiry,
+and searches its successor again, so the pair forms once the insertion
+is written. It is dropped there if its thread is no longer a finished
+head that no candidate register holds. An expiry held back by its query
+is not kept, nor is one whose domain is being flushed, because the flush
+takes its thread. A loss that finds the register full goes to the mask,
+which needs expiries in consecutive cycles while the skid is full. The
 successor that was finished without a re-tag at the expiry therefore
 leaves within 16 cycles under any load, with the same conditions on
 ``rel_ready_i`` and pending re-tags. A run of finished successors can be
@@ -825,12 +836,17 @@ flight and older than s:
 * ``older``: p is linked in domain E and has no pending re-tag of its
   own (used only when C re-tags).
 
-A candidate with ``pending`` set is held back. A re-tag candidate with
-only ``older`` set goes to the inserter, and one with neither is
-released at once. A candidate without a re-tag and with ``pending``
-clear is released. A re-tag to the packet's own domain is handled as a
-re-tag: its query finds no older packet, it is released at once and
-counted in ``retag_count_o``.
+A candidate without a re-tag is held back when ``pending`` is set and
+released otherwise. A re-tag candidate goes to the inserter when either
+bit is set and is released at once when neither is. It is never held
+back, so its old domain does not wait for the order of its target. The
+query stage registers this decision: ``blocked`` is ``pending`` of a
+candidate without a re-tag, and ``older`` is the OR of both bits, which
+the commit reads only for a re-tag. A re-tag to the packet's own domain
+is handled as a re-tag. Its query normally finds no older packet, so it
+is released at once and counted in ``retag_count_o``. With an older
+re-tag into that domain pending, it goes through the inserter, which
+places it at the head of its domain again, and it is parked there.
 
 The query is a compare of 12 and 18 bits in every entry and a 256-input
 OR. Its inputs come from flops and its result is registered, so it runs
@@ -871,7 +887,11 @@ Parking
 
 A head held back by ``pending`` is parked: its ``parked`` flag takes it
 out of the releasable mask so that the engine does not pick it again and
-again. Every parked flag is cleared in the cycle a pending re-tag goes
+again. Only heads without a re-tag are parked. This includes a re-tagged
+packet that the inserter placed at the head of its new domain while an
+older re-tag into that domain is still pending. When that re-tag takes
+effect, it lands in front of it by stamp or is released at once, and
+either event unparks it. Every parked flag is cleared in the cycle a pending re-tag goes
 away: a re-tag released at once by its commit, an insertion written in
 I1, or a flush release of a packet with a pending re-tag. The hand-over
 to the inserter clears nothing, because the packet stays pending there.
@@ -884,12 +904,22 @@ Re-tag
 
 A re-tag is carried out when its packet X is committed as the head of
 its old domain A. Either X is released at once (no older packet of B in
-flight) or it is handed to the inserter, and in both cases A's head
-moves on and ``retag_count_o`` pulses once. The re-tag takes effect,
+flight and no older re-tag into B pending) or it is handed to the
+inserter, and in both cases A's head moves on and ``retag_count_o``
+pulses once. The re-tag takes effect,
 and X stops being pending for the query, when X is released at once or
 when the inserter writes it into B in I1. X stays pending while it
 waits in the inserter, so that younger packets of B are still held
 back.
+
+For example, G and X are in domain H, and P and Z in domain D. G runs,
+and X completes with a re-tag to an empty domain T, so it stays pending
+behind G. P, the head of D, then completes with a re-tag to T, and Z
+completes after it. P's query finds X pending, so P goes to the
+inserter and becomes T's head, and D's head moves on to Z, which is
+released. P's own query in T finds X again and P is parked. When G
+completes, X finds no older packet in T and is released at once, which
+unparks P, and T releases P next.
 
 Inserter and compare port
 ~~~~~~~~~~~~~~~~~~~~~~~~~
