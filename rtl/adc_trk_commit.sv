@@ -29,6 +29,7 @@ module adc_trk_commit
     // Holds and the inserter
     input  hold_t   hold_insert_i,
     input  hold_t   hold_flush_i,
+    input  hold_t   hold_expiry_i [4],
     input  logic    insert_ready_i,
     input  logic    insert_done_i,
     output logic    insert_start_o,
@@ -137,6 +138,15 @@ module adc_trk_commit
 
   assign skid_busy = skid_valid_q != 2'b00;
 
+  // Hand-overs into the domain of an expiry on its way to commit wait until it has left, so
+  // that a run of insertions cannot hold the domain at every retake of the expiry.
+  function automatic logic expiry_guarded(hold_t guard[4], domain_t domain);
+    logic hit;
+    hit = 1'b0;
+    for (int k = 0; k < 4; k++) hit = hit || (guard[k].valid && (guard[k].domain == domain));
+    return hit;
+  endfunction
+
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       // Only some fields of this entry are read here.
@@ -148,7 +158,8 @@ module adc_trk_commit
       direct_ok[port] = cand.valid && !direct_i[port].blocked &&
           !domain_held(hold_insert_i, hold_flush_i, cand.domain) &&
           !(cand.retag && domain_held(hold_insert_i, hold_flush_i, cand.retag_domain)) &&
-          (!direct_to_ins[port] || insert_ready_i);
+          (!direct_to_ins[port] ||
+           (insert_ready_i && !expiry_guarded(hold_expiry_i, cand.retag_domain)));
     end
   end
 
@@ -163,7 +174,9 @@ module adc_trk_commit
       hold_insert_i, hold_flush_i, slow_i.cand.domain
   )) && !(slow_i.cand.retag && !slow_i.cand.flush && domain_held(
       hold_insert_i, hold_flush_i, slow_i.cand.retag_domain
-  )) && (!slow_to_ins || insert_ready_i);
+  )) && (!slow_to_ins || (insert_ready_i && !expiry_guarded(
+      hold_expiry_i, slow_i.cand.retag_domain
+  )));
   assign pair_ok = slow_i.pair && !record_perr_i[slow_i.pair_thread[THREAD_W-1]];
 
   // Chain limit, only when another candidate could take the slot
@@ -599,6 +612,10 @@ module adc_trk_commit
   `ADC_COVER(CoverAheadOfChain, slow_ahead && chain_ok && !slow_i.retry)
   `ADC_COVER(CoverSkid, rel_fire[0] && !rel_ready_i)
   `ADC_COVER(CoverInsert, to_ins)
+  `ADC_NEVER(InsertIntoExpiry, to_ins && expiry_guarded(hold_expiry_i, win.retag_domain))
+  `ADC_COVER(CoverInsertWaitsForExpiry,
+             direct_i[0].cand.valid && direct_to_ins[0] && insert_ready_i && expiry_guarded(
+             hold_expiry_i, direct_i[0].cand.retag_domain))
 
   // Every mask equals the decode of the thread it stands for
   function automatic thread_mask_t ref_onehot(logic valid, thread_t thread);

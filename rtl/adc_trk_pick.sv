@@ -1,8 +1,9 @@
-// Shared-path pick of the release engine. In every cycle the shared-path register takes an
-// applied expiry, else a kept expiry, else the flush step's offer, else a round-robin pick of
-// the releasable heads that no candidate register holds. An expiry that the shared path loses
-// to an insertion or a hold waits in the keep register, and a mask candidate that lost the
-// slot waits in the retry register and is then the only request of the pick.
+// Shared-path pick of the release engine. In every cycle the shared-path register takes a
+// kept expiry, else an applied expiry, else the flush step's offer, else a round-robin pick of
+// the releasable heads that no candidate register holds. Expiries that the shared path loses
+// to an insertion or a hold, and applied expiries that find older ones kept, wait in a
+// two-entry keep. A kept expiry and a mask candidate that lost the slot are both picked as
+// the only request of the pick, so their candidate is read from the table when taken.
 module adc_trk_pick
   import adc_pkg::*;
   import adc_trk_pkg::*;
@@ -22,7 +23,7 @@ module adc_trk_pick
     input logic               chain_valid_i,
     input thread_t            chain_thread_i,
     input thread_mask_t       chain_onehot_i,
-    // Only the thread fields of the shared-path commit register are read here.
+    // Only the thread, domain and pair fields of the shared-path commit register are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input slow_t              slow_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -47,7 +48,10 @@ module adc_trk_pick
     output thread_mask_t pick_onehot_o,
     output logic         pick_retry_o,
     output logic         retry_valid_o,
-    output thread_mask_t retry_onehot_o
+    output thread_mask_t retry_onehot_o,
+
+    // Domains of the kept expiries, for the hand-over to the inserter
+    output hold_t keep_hold_o[2]
 );
 
   `include "adc_assert.svh"
@@ -55,24 +59,30 @@ module adc_trk_pick
   // Busy threads and requests
   thread_mask_t busy_mask;
   thread_mask_t pick_request;
-  thread_mask_t retry_request;
   thread_mask_t pick_grant;
   logic         pick_any;
   logic         pick_take;
+  logic         expiry_apply;
   logic         expiry_take;
   logic         flush_take;
   logic         retry_hold;
   logic         keep_take;
   cand_t        pick_cand;
 
-  // Kept expiry
-  logic         keep_valid_q;
-  cand_t        keep_q;
-  thread_mask_t keep_onehot_q;
-  logic         keep_valid_d;
-  cand_t        keep_d;
-  thread_mask_t keep_onehot_d;
+  // Kept expiries, oldest in entry 0
+  logic         keep_valid_q  [2];
+  thread_mask_t keep_onehot_q [2];
+  domain_t      keep_domain_q [2];
+  logic         keep_valid_d  [2];
+  thread_mask_t keep_onehot_d [2];
+  domain_t      keep_domain_d [2];
   logic         keep_ok;
+  logic         keep_written;
+  logic         keep_overflow;
+
+  // A kept expiry or a retry is the only request of the pick
+  logic         single_valid;
+  thread_mask_t single_onehot;
 
   // Each group reads its own copy of the valid bits (direct 0, direct 1, chain, shared path).
   always_comb begin
@@ -84,7 +94,9 @@ module adc_trk_pick
     end
   end
 
-  assign pick_request = releasable_i & ~busy_mask;
+  assign pick_request  = releasable_i & ~busy_mask;
+  assign single_valid  = keep_valid_q[0] || retry_valid_i;
+  assign single_onehot = keep_valid_q[0] ? keep_onehot_q[0] : retry_onehot_i;
 
   // Round-robin pick in groups of PICK_GROUP threads. Every group picks its own lowest request
   // and selects that candidate's fields, while the choice among the groups is still being
@@ -92,7 +104,7 @@ module adc_trk_pick
   // otherwise. The first group with a request above the pointer then holds the lowest such
   // request of the whole mask, and without one every group holds its plain lowest request, so
   // the choice is the same as that of adc_rr_arb. While a retry waits, the only request is
-  // its thread, and the pointer stays.
+  // its thread, and the pointer stays. A kept expiry is picked the same way.
   typedef logic [PICK_GROUP-1:0] group_mask_t;
   typedef logic [PICK_GROUPS-1:0] group_set_t;
 
@@ -159,11 +171,12 @@ module adc_trk_pick
   end
 
   thread_mask_t masked_request;
+  thread_mask_t single_request;
   thread_mask_t local_grant;
   thread_mask_t local_request_all;
   group_set_t   group_plain;
   group_set_t   group_masked;
-  group_set_t   group_retry;
+  group_set_t   group_single;
   group_set_t   group_request;
   group_set_t   group_grant;
   group_set_t   group_written;
@@ -171,23 +184,23 @@ module adc_trk_pick
   cand_t        group_cand        [PICK_GROUPS];
 
   assign masked_request = pick_request & pick_above;
-  assign retry_request  = pick_request & retry_onehot_i;
+  assign single_request = pick_request & single_onehot;
 
   // Lowest request of each group
   always_comb begin
     for (int g = 0; g < PICK_GROUPS; g++) begin
       group_mask_t plain;
       group_mask_t masked;
-      group_mask_t retry;
+      group_mask_t single;
       group_mask_t local_request;
       plain           = pick_request[g*PICK_GROUP+:PICK_GROUP];
       masked          = masked_request[g*PICK_GROUP+:PICK_GROUP];
-      retry           = retry_request[g*PICK_GROUP+:PICK_GROUP];
+      single          = single_request[g*PICK_GROUP+:PICK_GROUP];
       group_plain[g]  = plain != '0;
       group_masked[g] = masked != '0;
-      group_retry[g]  = retry != '0;
-      if (retry_valid_i) begin
-        local_request = retry;
+      group_single[g] = single != '0;
+      if (single_valid) begin
+        local_request = single;
       end else if (group_masked[g]) begin
         local_request = masked;
       end else begin
@@ -229,9 +242,9 @@ module adc_trk_pick
   // Choice among the groups. The lowest group is searched for each kind of request at once,
   // and any_masked only selects the result, so that the search does not wait for it.
   assign any_masked = group_masked != '0;
-  assign group_request = retry_valid_i ? group_retry : (any_masked ? group_masked : group_plain);
-  assign group_grant = retry_valid_i ? lowest_group(
-      group_retry
+  assign group_request = single_valid ? group_single : (any_masked ? group_masked : group_plain);
+  assign group_grant = single_valid ? lowest_group(
+      group_single
   ) : (any_masked ? lowest_group(
       group_masked
   ) : lowest_group(
@@ -239,7 +252,7 @@ module adc_trk_pick
   ));
   // A masked request is also a plain one, so a normal pick need not wait for the choice
   // between the two.
-  assign pick_any = retry_valid_i ? (group_retry != '0) : (group_plain != '0);
+  assign pick_any = single_valid ? (group_single != '0) : (group_plain != '0);
 
   always_comb begin
     pick_cand = '0;
@@ -252,7 +265,7 @@ module adc_trk_pick
     pick_written = insert_written_i.valid && ((group_grant & group_written) != '0);
   end
 
-  assign pick_move = !expire_i.valid && !keep_valid_q && !flush_take && !retry_valid_i &&
+  assign pick_move = !expire_i.valid && !keep_valid_q[0] && !flush_take && !retry_valid_i &&
       (group_plain != '0);
 
   always_comb begin
@@ -304,11 +317,11 @@ module adc_trk_pick
       .grant_o (rr_grant)
   );
 
-  `ADC_ASSERT(PickMatchesArbiter, pick_grant == (retry_valid_i ? retry_request : rr_grant))
+  `ADC_ASSERT(PickMatchesArbiter, pick_grant == (single_valid ? single_request : rr_grant))
   `ADC_ASSERT(PickPointerMatchesArbiter, pick_above == u_arb.above_q)
 `endif
 
-  // Expiry, then a kept expiry, then flush, then the pick of the mask
+  // Kept expiry, then an applied expiry, then flush, then the pick of the mask
   function automatic logic written_into(hold_t written, domain_t domain);
     return written.valid && (written.domain == domain);
   endfunction
@@ -337,21 +350,23 @@ module adc_trk_pick
 
   `ADC_ASSERT(FlushBusyMatchesMask, flush_busy == busy_mask[flush_offer_i.thread])
 
-  assign expiry_take = expire_i.valid && (table_i[expire_i.thread].head || expire_heads_next_i);
-  assign keep_take = !expire_i.valid && keep_valid_q;
+  assign expiry_apply = expire_i.valid && (table_i[expire_i.thread].head || expire_heads_next_i);
+  assign keep_take    = keep_valid_q[0];
+  assign expiry_take  = expiry_apply && !keep_valid_q[0];
   // The shared path never waits, because its RAM read goes ahead of the chain.
-  assign flush_take = !expire_i.valid && !keep_valid_q && flush_offer_i.valid && !flush_busy;
-  assign pick_take = !expire_i.valid && !keep_valid_q && !flush_take && pick_any;
+  assign flush_take   = !expire_i.valid && !keep_valid_q[0] && flush_offer_i.valid && !flush_busy;
+  assign pick_take    = !expire_i.valid && !keep_valid_q[0] && !flush_take && pick_any;
 
   // A kept expiry is taken again only while its thread is still an unparked finished head
-  // that no candidate register holds, and is cleared otherwise.
-  assign keep_ok = (pick_request & keep_onehot_q) != '0;
+  // that no candidate register holds, and is cleared otherwise. The written compare uses the
+  // kept domain, so that the keep's next state does not wait for the pick's grant.
+  assign keep_ok      = (pick_request & keep_onehot_q[0]) != '0;
+  assign keep_written = written_into(insert_written_i, keep_domain_q[0]);
 
   // Candidate of an applied expiry
   cand_t        expiry_cand;
   thread_mask_t expiry_onehot;
   logic         expiry_written;
-  logic         keep_written;
 
   always_comb begin
     expiry_cand        = cand_of(table_i[expire_i.thread], expire_i.thread);
@@ -362,18 +377,20 @@ module adc_trk_pick
   end
 
   assign expiry_written = written_into(insert_written_i, table_i[expire_i.thread].domain);
-  assign keep_written   = written_into(insert_written_i, keep_q.domain);
 
   always_comb begin
     pick_o       = pick_i;
     pick_o.valid = 1'b0;
     pick_retry_o = 1'b0;
-    if (expiry_take) begin
+    if (keep_take) begin
+      pick_o        = pick_cand;
+      pick_o.synth  = 1'b1;
+      pick_o.retag  = 1'b0;
+      pick_o.expiry = 1'b1;
+      pick_o.valid  = keep_ok && !keep_written;
+    end else if (expiry_take) begin
       pick_o       = expiry_cand;
       pick_o.valid = !expiry_written;
-    end else if (keep_take) begin
-      pick_o       = keep_q;
-      pick_o.valid = keep_ok && !keep_written;
     end else if (flush_take) begin
       pick_o       = cand_of(table_i[flush_offer_i.thread], flush_offer_i.thread);
       pick_o.synth = table_i[flush_offer_i.thread].state != THR_DONE;
@@ -391,8 +408,9 @@ module adc_trk_pick
 
   // Retry of a mask candidate that could commit and lost the slot. It is picked in the next
   // cycle without an expiry or a flush step, or cleared then if its thread is not releasable.
+  // It also waits while an expiry is kept.
   // A loss while a retry waits can only come from a full skid, and is not kept.
-  assign retry_hold = retry_valid_i && (expire_i.valid || keep_valid_q || flush_take);
+  assign retry_hold = retry_valid_i && (expire_i.valid || keep_valid_q[0] || flush_take);
   assign retry_valid_o = slow_lost_i || retry_hold;
   assign retry_onehot_o = retry_valid_i ? retry_onehot_i : slow_onehot_i;
 
@@ -400,10 +418,10 @@ module adc_trk_pick
   // that neither waits for a decoder of the binary thread.
   always_comb begin
     pick_onehot_o = pick_onehot_i;
-    if (expiry_take) begin
+    if (keep_take) begin
+      pick_onehot_o = keep_onehot_q[0];
+    end else if (expiry_take) begin
       pick_onehot_o = expiry_onehot;
-    end else if (keep_take) begin
-      pick_onehot_o = keep_onehot_q;
     end else if (flush_take) begin
       pick_onehot_o = '0;
       pick_onehot_o[flush_offer_i.thread] = 1'b1;
@@ -412,55 +430,99 @@ module adc_trk_pick
     end
   end
 
-  // An expiry lost at commit (its domain held by the inserter or the skid full), in the query
-  // stage or at its pick (an insertion written into its domain) is kept, so that it commits
-  // with its pair once the hold has gone instead of waiting for the mask. The oldest loss
-  // wins. A loss that finds the register still full goes to the mask, which can only happen
-  // with expiries in back-to-back cycles while the skid is full.
+  // Keep. An expiry lost at commit (its domain held by the inserter or the skid full), in the
+  // query stage or at its pick (an insertion written into its domain) is kept, so that it
+  // commits with its pair once the hold has gone instead of waiting for the mask. An applied
+  // expiry that finds an older one kept waits behind it. Entry 0 stays while an insertion is
+  // written into its domain, and leaves once taken or cleared. The others move up in the
+  // order below, and one that finds both entries full goes to the mask.
   always_comb begin
-    keep_valid_d  = keep_valid_q && !keep_take;
-    keep_d        = keep_q;
-    keep_onehot_d = keep_onehot_q;
-    if (!keep_valid_d) begin
-      if (expiry_lost_i) begin
-        keep_valid_d  = 1'b1;
-        keep_d        = slow_i.cand;
-        keep_onehot_d = slow_onehot_i;
-      end else if (pick_i.valid && pick_i.expiry && written_into(
-              insert_written_i, pick_i.domain
-          )) begin
-        keep_valid_d  = 1'b1;
-        keep_d        = pick_i;
-        keep_onehot_d = pick_onehot_i;
-      end else if (expiry_take && expiry_written) begin
-        keep_valid_d  = 1'b1;
-        keep_d        = expiry_cand;
-        keep_onehot_d = expiry_onehot;
-      end else if (keep_take && keep_ok && keep_written) begin
-        keep_valid_d = 1'b1;
+    logic         offer_valid [5];
+    thread_mask_t offer_onehot[5];
+    domain_t      offer_domain[5];
+    offer_valid[0] = keep_valid_q[0] && keep_written;
+    offer_onehot[0] = keep_onehot_q[0];
+    offer_domain[0] = keep_domain_q[0];
+    offer_valid[1] = keep_valid_q[1];
+    offer_onehot[1] = keep_onehot_q[1];
+    offer_domain[1] = keep_domain_q[1];
+    offer_valid[2] = expiry_lost_i;
+    offer_onehot[2] = slow_onehot_i;
+    offer_domain[2] = slow_i.cand.domain;
+    offer_valid[3] = pick_i.valid && pick_i.expiry && written_into(insert_written_i, pick_i.domain);
+    offer_onehot[3] = pick_onehot_i;
+    offer_domain[3] = pick_i.domain;
+    offer_valid[4] = expiry_apply && (keep_valid_q[0] || expiry_written);
+    offer_onehot[4] = expiry_onehot;
+    offer_domain[4] = expiry_cand.domain;
+
+    keep_valid_d = '{default: 1'b0};
+    keep_onehot_d = '{default: '0};
+    keep_domain_d = '{default: '0};
+    keep_overflow = 1'b0;
+    for (int k = 0; k < 5; k++) begin
+      if (offer_valid[k]) begin
+        if (!keep_valid_d[0]) begin
+          keep_valid_d[0]  = 1'b1;
+          keep_onehot_d[0] = offer_onehot[k];
+          keep_domain_d[0] = offer_domain[k];
+        end else if (!keep_valid_d[1]) begin
+          keep_valid_d[1]  = 1'b1;
+          keep_onehot_d[1] = offer_onehot[k];
+          keep_domain_d[1] = offer_domain[k];
+        end else begin
+          keep_overflow = 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      keep_valid_q  <= 1'b0;
-      keep_q        <= '0;
-      keep_onehot_q <= '0;
+      keep_valid_q  <= '{default: 1'b0};
+      keep_onehot_q <= '{default: '0};
+      keep_domain_q <= '{default: '0};
     end else begin
       keep_valid_q  <= keep_valid_d;
-      keep_q        <= keep_d;
       keep_onehot_q <= keep_onehot_d;
+      keep_domain_q <= keep_domain_d;
     end
   end
 
-  `ADC_ASSERT(KeepIsExpiry, keep_valid_q |-> (keep_q.expiry && keep_q.synth && !keep_q.retag))
-  `ADC_ASSERT(KeepOneHot, keep_valid_q |-> (keep_onehot_q == thread_onehot(keep_q.thread)))
-  `ADC_NEVER(
-      KeepBusy,
-      keep_valid_q && (busy_mask[keep_q.thread] || (pick_i.valid && pick_i.thread == keep_q.thread)))
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      keep_hold_o[k].valid  = keep_valid_q[k];
+      keep_hold_o[k].domain = keep_domain_q[k];
+    end
+  end
+
+  `ADC_ASSERT(KeepInOrder, keep_valid_q[1] |-> keep_valid_q[0])
+  `ADC_ASSERT(KeepOneHot, keep_valid_q[0] |-> $onehot(keep_onehot_q[0]))
+  `ADC_ASSERT(KeepDomain, (keep_take && keep_ok) |-> (pick_cand.domain == keep_domain_q[0]))
+  `ADC_NEVER(KeepBusy0, keep_valid_q[0] && ((busy_mask & keep_onehot_q[0]) != '0))
+  `ADC_NEVER(KeepBusy1, keep_valid_q[1] && ((busy_mask & keep_onehot_q[1]) != '0))
+
+`ifndef SYNTHESIS
+  // A retaken expiry commits with the successor that the table holds in its commit cycle.
+  logic [1:0] retake_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retake_q <= '0;
+    end else begin
+      retake_q <= {retake_q[0], keep_take && pick_o.valid};
+    end
+  end
+
+  `ADC_ASSERT(
+      RetakePairCurrent,
+      (retake_q[1] && slow_i.cand.valid && slow_i.pair) |-> (table_i[slow_i.cand.thread].next_valid && (table_i[slow_i.cand.thread].next == slow_i.pair_thread)))
+`endif
+
   `ADC_COVER(CoverRetryPick, pick_take && retry_valid_i)
   `ADC_COVER(CoverKeepTaken, keep_take && keep_ok)
-  `ADC_COVER(CoverKeepWaits, keep_valid_q && expire_i.valid)
+  `ADC_COVER(CoverKeepAheadOfExpiry, keep_take && expiry_apply)
+  `ADC_COVER(CoverKeepTwo, keep_valid_q[1])
+  `ADC_COVER(CoverKeepOverflow, keep_overflow)
 
 endmodule

@@ -147,6 +147,8 @@ module adc_trk_rel
   logic              direct_ok     [2];
   logic              slow_lost;
   logic              expiry_lost;
+  hold_t             expiry_hold   [4];
+  hold_t             keep_hold     [2];
   logic              fire;
   logic              pair_ok;
   logic              slow_first;
@@ -172,6 +174,7 @@ module adc_trk_rel
       .chain_onehot_i (chain_onehot_q),
       .hold_insert_i  (hold_insert_i),
       .hold_flush_i   (hold_flush_i),
+      .hold_expiry_i  (expiry_hold),
       .insert_ready_i (insert_ready_i),
       .insert_done_i  (insert_written_i.valid),
       .insert_start_o (insert_start_o),
@@ -324,8 +327,19 @@ module adc_trk_rel
       .pick_onehot_o      (a_onehot_d),
       .pick_retry_o       (a_retry_d),
       .retry_valid_o      (retry_valid_d),
-      .retry_onehot_o     (retry_onehot_d)
+      .retry_onehot_o     (retry_onehot_d),
+      .keep_hold_o        (keep_hold)
   );
+
+  // Domains of the expiries between their pick and their commit, all from flops
+  always_comb begin
+    expiry_hold[0].valid  = a_q.valid && a_q.expiry;
+    expiry_hold[0].domain = a_q.domain;
+    expiry_hold[1].valid  = c_q.cand.valid && c_q.cand.expiry;
+    expiry_hold[1].domain = c_q.cand.domain;
+    expiry_hold[2]        = keep_hold[0];
+    expiry_hold[3]        = keep_hold[1];
+  end
 
   // A shared-path candidate that another commit takes away in this cycle is dropped on its
   // way into the next register.
