@@ -58,6 +58,9 @@ module tb_trk;
     T_RETAG_PENDING_TARGET,
     T_EXPIRY_INSERT_HOLD,
     T_EXPIRY_RETAG_LOAD,
+    T_EXPIRY_KEEP_BETWEEN,
+    T_EXPIRY_INSERT_STREAM,
+    T_EXPIRY_KEEP_RUN,
     T_COUNT
   } test_e;
 
@@ -94,7 +97,10 @@ module tb_trk;
       "retry_insert",
       "retag_pending_target",
       "expiry_insert_hold",
-      "expiry_retag_load"
+      "expiry_retag_load",
+      "expiry_keep_between",
+      "expiry_insert_stream",
+      "expiry_keep_run"
   };
   int unsigned test_checks[T_COUNT];
   int unsigned test_errors[T_COUNT];
@@ -2942,6 +2948,190 @@ module tb_trk;
   endtask
 
   // ---------------------------------------------------------------------
+  // Expiries that meet insertions into their own domain. The losses are counted from the
+  // release engine's stages: an applied expiry whose domain is written in its pick cycle, an
+  // expiry dropped in the query stage, and one that misses its slot at commit.
+  // ---------------------------------------------------------------------
+
+  int unsigned seen_loss_pick;
+  int unsigned seen_loss_query;
+  int unsigned seen_loss_commit;
+  bit          lost_thread     [NUM_THREADS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_rel.expire_i.valid && u_dut.u_rel.insert_written_i.valid &&
+          (u_dut.u_rel.insert_written_i.domain ==
+           u_dut.u_rel.table_i[u_dut.u_rel.expire_i.thread].domain)) begin
+        seen_loss_pick++;
+        lost_thread[u_dut.u_rel.expire_i.thread] = 1'b1;
+      end
+      if (u_dut.u_rel.a_q.valid && u_dut.u_rel.a_q.expiry && u_dut.u_rel.a_leave) begin
+        seen_loss_query++;
+        lost_thread[u_dut.u_rel.a_q.thread] = 1'b1;
+      end
+      if (u_dut.u_rel.c_q.cand.valid && u_dut.u_rel.c_q.cand.expiry && !u_dut.u_rel.c_q.blocked &&
+          (u_dut.u_rel.source != adc_trk_pkg::SRC_SLOW)) begin
+        seen_loss_commit++;
+        lost_thread[u_dut.u_rel.c_q.cand.thread] = 1'b1;
+      end
+    end
+  end
+
+  function automatic void clear_losses();
+    seen_loss_pick   = 0;
+    seen_loss_query  = 0;
+    seen_loss_commit = 0;
+    lost_thread      = '{default: 1'b0};
+  endfunction
+
+  // Released within the limit after a cycle, and the cycle of the release
+  function automatic int released_after(int unsigned seq, int from);
+    return packets[seq].released ? packets[seq].rel_cycle - from : -1;
+  endfunction
+
+  // E runs at the head of D, X is the head of D + 1 and S is E's finished successor, in the
+  // stamp order E, X, S. X completes with a re-tag into D a few cycles around E's expiry, so
+  // that its insertion lands between E and S while the expiry is in the pick, in the query
+  // stage or at commit. E must then leave with X, and S after X.
+  task automatic test_expiry_keep_between();
+    clear_losses();
+    reset_dut(1'b0);
+    for (int round = 0; round < 12; round++) begin
+      domain_t domain;
+      int unsigned e;
+      int unsigned x;
+      int unsigned s;
+      int expiry;
+      int lead;
+      int when;
+      domain = DOMAIN_W'(600 + 2 * round);
+      lead = round % 6;
+      dispatch(domain, e);
+      dispatch(domain + DOMAIN_W'(1), x);
+      dispatch(domain, s);
+      complete_at(s, cycle + 2);
+      run_cycles(8);
+      expiry = cycle + 8;
+      retag_at(x, domain, expiry - lead);
+      push_expiry(packets[e].thread, e, expiry);
+      wait_release(s, 4 * HEAD_BOUND, when);
+      check(packets[x].released, $sformatf(
+            "round %0d: re-tag %0d cycles before the expiry not released ahead of the successor",
+            round, lead));
+      check(!packets[x].released || !packets[s].released ||
+            (packets[x].rel_cycle <= packets[s].rel_cycle), $sformatf(
+            "round %0d: successor released ahead of the older re-tag inserted in front of it",
+            round));
+      check(packets[e].released && packets[x].released &&
+            (packets[e].rel_cycle <= packets[x].rel_cycle), $sformatf(
+            "round %0d: expired head not released ahead of the inserted packet", round));
+      drain(1'b1);
+    end
+    $display("tb_trk: %s: expiries lost in the pick %0d, in the query stage %0d, at commit %0d",
+             test_name[current], seen_loss_pick, seen_loss_query, seen_loss_commit);
+    check(seen_loss_pick != 0, "no expiry lost in its pick");
+    check(seen_loss_query != 0, "no expiry lost in the query stage");
+    check(seen_loss_commit != 0, "no expiry lost at commit");
+    check_quiet(1'b1);
+  endtask
+
+  // E and its finished successor S in D, and six younger heads of their own domains that
+  // complete with a re-tag into D one every three cycles around the expiry, so that the
+  // inserter holds D in most cycles. S must leave within the expiry bound.
+  localparam int unsigned STREAM_RETAGS = 6;
+
+  task automatic test_expiry_insert_stream();
+    clear_losses();
+    reset_dut(1'b0);
+    for (int round = 0; round < 6; round++) begin
+      domain_t domain;
+      int unsigned e;
+      int unsigned s;
+      int unsigned x[STREAM_RETAGS];
+      int expiry;
+      int first;
+      int when;
+      domain = DOMAIN_W'(700 + 8 * round);
+      dispatch(domain, e);
+      dispatch(domain, s);
+      for (int i = 0; i < STREAM_RETAGS; i++) dispatch(domain + DOMAIN_W'(1 + i), x[i]);
+      complete_at(s, cycle + 2);
+      run_cycles(8);
+      expiry = cycle + 10;
+      first = expiry - 5 + round;
+      for (int i = 0; i < STREAM_RETAGS; i++) retag_at(x[i], domain, first + 3 * i);
+      push_expiry(packets[e].thread, e, expiry);
+      wait_release(s, 4 * HEAD_BOUND, when);
+      check((when > 0) && (when - expiry <= int'(EXPIRY_CYCLES)), $sformatf(
+            "round %0d: successor released %0d cycles after the expiry, re-tags from %0d %s",
+            round, released_after(s, expiry), first - expiry, "cycles after it"));
+      drain(1'b1);
+    end
+    $display("tb_trk: %s: expiries lost in the pick %0d, in the query stage %0d, at commit %0d",
+             test_name[current], seen_loss_pick, seen_loss_query, seen_loss_commit);
+    check(seen_loss_pick + seen_loss_query + seen_loss_commit != 0, "no expiry met an insertion");
+    check_quiet(1'b1);
+  endtask
+
+  // A run of back-to-back expiries, as one write of a lower limit makes them due together.
+  // Every head has a finished successor. The first head's domain is written by an insertion
+  // in its pick cycle, and an insertion into a later head's domain meets that expiry at a
+  // different stage in each round. Every successor must leave within the expiry bound of its
+  // own expiry.
+  localparam int unsigned KEEP_RUN = (NUM_THREADS / 2 - 1 < 15) ? NUM_THREADS / 2 - 1 : 15;
+  localparam int unsigned KEEP_RUN_LATER = 4;
+
+  task automatic test_expiry_keep_run();
+    int unsigned first_lost;
+    int unsigned later_lost;
+    first_lost = 0;
+    later_lost = 0;
+    clear_losses();
+    reset_dut(1'b0);
+    for (int round = 0; round < 6; round++) begin
+      int unsigned heads[KEEP_RUN];
+      int unsigned nexts[KEEP_RUN];
+      int unsigned x;
+      int unsigned y;
+      domain_t base;
+      int expiry;
+      int when;
+      base = DOMAIN_W'(800 + 32 * round);
+      for (int i = 0; i < KEEP_RUN; i++) begin
+        dispatch(base + DOMAIN_W'(i), heads[i]);
+        dispatch(base + DOMAIN_W'(i), nexts[i]);
+      end
+      dispatch(base + DOMAIN_W'(KEEP_RUN), x);
+      dispatch(base + DOMAIN_W'(KEEP_RUN + 1), y);
+      for (int i = 0; i < KEEP_RUN; i++) complete_at(nexts[i], cycle + 2 + i / 2);
+      run_cycles(12);
+      expiry = cycle + 10;
+      lost_thread = '{default: 1'b0};
+      retag_at(x, base, expiry - 3 + round % 2);
+      retag_at(y, base + DOMAIN_W'(KEEP_RUN_LATER), expiry + KEEP_RUN_LATER - 3 + round);
+      for (int i = 0; i < KEEP_RUN; i++) push_expiry(packets[heads[i]].thread, heads[i], expiry + i);
+      for (int i = 0; i < KEEP_RUN; i++) begin
+        wait_release(nexts[i], 4 * HEAD_BOUND, when);
+        check((when > 0) && (when - expiry - i <= int'(EXPIRY_CYCLES)), $sformatf(
+              "round %0d: successor %0d of the run released %0d cycles after its expiry", round,
+              i, released_after(nexts[i], expiry + i)));
+      end
+      if (lost_thread[packets[heads[0]].thread]) first_lost++;
+      if (lost_thread[packets[heads[KEEP_RUN_LATER]].thread]) later_lost++;
+      drain(1'b1);
+    end
+    $display("tb_trk: %s: expiries lost in the pick %0d, in the query stage %0d, at commit %0d",
+             test_name[current], seen_loss_pick, seen_loss_query, seen_loss_commit);
+    $display("tb_trk: %s: first expiry lost in %0d rounds, later expiry in %0d rounds",
+             test_name[current], first_lost, later_lost);
+    check(first_lost != 0, "the first expiry of the run never met the insertion");
+    check(later_lost != 0, "the later expiry of the run never met the insertion");
+    check_quiet(1'b1);
+  endtask
+
+
+  // ---------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------
 
@@ -2969,7 +3159,10 @@ module tb_trk;
       if ((only != "all") && (only != "unit") && (only != test_name[k])) continue;
       // A listed known failure runs only by name, so that a run of every test still fails
       // only on a new fault.
-      if ((test == T_EXPIRY_RETAG_LOAD) && (only != test_name[k])) continue;
+      if (((test == T_EXPIRY_RETAG_LOAD) || (test == T_EXPIRY_INSERT_STREAM) ||
+           (test == T_EXPIRY_KEEP_RUN)) && (only != test_name[k])) begin
+        continue;
+      end
       current = test;
       test_run[k] = 1'b1;
       test_start = cycle;
@@ -3006,6 +3199,9 @@ module tb_trk;
         T_RETAG_PENDING_TARGET: test_retag_pending_target();
         T_EXPIRY_INSERT_HOLD: test_expiry_insert_hold();
         T_EXPIRY_RETAG_LOAD: test_expiry_retag_load();
+        T_EXPIRY_KEEP_BETWEEN: test_expiry_keep_between();
+        T_EXPIRY_INSERT_STREAM: test_expiry_insert_stream();
+        T_EXPIRY_KEEP_RUN: test_expiry_keep_run();
         default: test_reset();
       endcase
       $display("tb_trk: %s done, %0d checks, %0d errors, %0d packets, %0d cycles", test_name[k],
