@@ -350,16 +350,20 @@ module fv_trk
   end
 
   // Cycles each releasable head has waited with the output ready. A flush or an inserter wait
-  // starts the count again, and a cycle with an expiry input is not counted, because the
-  // bound allows one cycle per expiry.
+  // starts the count again, and a cycle with an expiry input or a kept expiry is not counted,
+  // because the bound allows one cycle for each. The keep is read inside the tracker because
+  // no port shows it.
   logic [WAIT_W-1:0] wait_q[NUM_THREADS];
+  logic              keep_cycle;
+
+  assign keep_cycle = u_trk.u_rel.u_pick.keep_valid_q[0];
 
   always @(posedge clk_i) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!rst_ni || !(finished_head[t] && !held_back[t] && !via_inserter[t] && rel_ready_i)
           || flush_hold.valid) begin
         wait_q[t] <= '0;
-      end else if (expire_valid_i) begin
+      end else if (expire_valid_i || keep_cycle) begin
         wait_q[t] <= wait_q[t];
       end else if (wait_q[t] <= WAIT_W'(PROGRESS_BOUND)) begin
         wait_q[t] <= wait_q[t] + 1'b1;
