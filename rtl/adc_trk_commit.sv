@@ -29,6 +29,7 @@ module adc_trk_commit
     // Holds and the inserter
     input  hold_t   hold_insert_i,
     input  hold_t   hold_flush_i,
+    input  hold_t   hold_expiry_i [4],
     input  logic    insert_ready_i,
     input  logic    insert_done_i,
     output logic    insert_start_o,
@@ -46,6 +47,7 @@ module adc_trk_commit
     output source_e source_o,
     output logic    direct_ok_o [2],
     output logic    slow_lost_o,
+    output logic    expiry_lost_o,
     output logic    pair_ok_o,
     output logic    slow_first_o,
     output logic    skid_busy_o,
@@ -136,6 +138,15 @@ module adc_trk_commit
 
   assign skid_busy = skid_valid_q != 2'b00;
 
+  // Hand-overs into the domain of an expiry on its way to commit wait until it has left, so
+  // that a run of insertions cannot hold the domain at every retake of the expiry.
+  function automatic logic expiry_guarded(hold_t guard[4], domain_t domain);
+    logic hit;
+    hit = 1'b0;
+    for (int k = 0; k < 4; k++) hit = hit || (guard[k].valid && (guard[k].domain == domain));
+    return hit;
+  endfunction
+
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       // Only some fields of this entry are read here.
@@ -147,7 +158,8 @@ module adc_trk_commit
       direct_ok[port] = cand.valid && !direct_i[port].blocked &&
           !domain_held(hold_insert_i, hold_flush_i, cand.domain) &&
           !(cand.retag && domain_held(hold_insert_i, hold_flush_i, cand.retag_domain)) &&
-          (!direct_to_ins[port] || insert_ready_i);
+          (!direct_to_ins[port] ||
+           (insert_ready_i && !expiry_guarded(hold_expiry_i, cand.retag_domain)));
     end
   end
 
@@ -162,7 +174,9 @@ module adc_trk_commit
       hold_insert_i, hold_flush_i, slow_i.cand.domain
   )) && !(slow_i.cand.retag && !slow_i.cand.flush && domain_held(
       hold_insert_i, hold_flush_i, slow_i.cand.retag_domain
-  )) && (!slow_to_ins || insert_ready_i);
+  )) && (!slow_to_ins || (insert_ready_i && !expiry_guarded(
+      hold_expiry_i, slow_i.cand.retag_domain
+  )));
   assign pair_ok = slow_i.pair && !record_perr_i[slow_i.pair_thread[THREAD_W-1]];
 
   // Chain limit, only when another candidate could take the slot
@@ -545,6 +559,12 @@ module adc_trk_commit
   assign direct_ok_o = direct_ok;
   assign slow_lost_o = slow_ok && !slow_i.cand.expiry && !slow_i.cand.flush && (source != SRC_SLOW);
   assign pair_ok_o = pair_ok;
+
+  // An expiry goes first, so it misses the slot only behind a full skid or a held domain. It is
+  // not kept when its query holds it back or its domain is flushed, because the flush takes it.
+  assign expiry_lost_o = slow_i.cand.valid && slow_i.cand.expiry && !slow_i.blocked &&
+      !(hold_flush_i.valid && (hold_flush_i.domain == slow_i.cand.domain)) &&
+      (skid_busy || (hold_insert_i.valid && (hold_insert_i.domain == slow_i.cand.domain)));
   assign slow_first_o = slow_first_q;
   assign skid_busy_o = skid_busy;
 
@@ -584,11 +604,18 @@ module adc_trk_commit
   `ADC_KNOWN(ReleaseKnown, rel_valid_o[0], rel_o[0])
   `ADC_COVER(CoverPair, rel_fire[1])
   `ADC_COVER(CoverChainLimit, chain_ok && !chain_go)
+  `ADC_ASSERT(
+      ExpiryLostExact,
+      expiry_lost_o == (slow_i.cand.valid && slow_i.cand.expiry && !slow_i.blocked && (source != SRC_SLOW) && !(hold_flush_i.valid && (hold_flush_i.domain == slow_i.cand.domain))))
   `ADC_NEVER(AheadLost, slow_lost_o && (slow_i.retry || retry_wait_i) && !skid_busy)
   `ADC_COVER(CoverRetryCommit, (source == SRC_SLOW) && slow_i.retry)
   `ADC_COVER(CoverAheadOfChain, slow_ahead && chain_ok && !slow_i.retry)
   `ADC_COVER(CoverSkid, rel_fire[0] && !rel_ready_i)
   `ADC_COVER(CoverInsert, to_ins)
+  `ADC_NEVER(InsertIntoExpiry, to_ins && expiry_guarded(hold_expiry_i, win.retag_domain))
+  `ADC_COVER(CoverInsertWaitsForExpiry,
+             direct_i[0].cand.valid && direct_to_ins[0] && insert_ready_i && expiry_guarded(
+             hold_expiry_i, direct_i[0].cand.retag_domain))
 
   // Every mask equals the decode of the thread it stands for
   function automatic thread_mask_t ref_onehot(logic valid, thread_t thread);

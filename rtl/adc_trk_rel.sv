@@ -146,6 +146,9 @@ module adc_trk_rel
   source_e           source;
   logic              direct_ok     [2];
   logic              slow_lost;
+  logic              expiry_lost;
+  hold_t             expiry_hold   [4];
+  hold_t             keep_hold     [2];
   logic              fire;
   logic              pair_ok;
   logic              slow_first;
@@ -171,6 +174,7 @@ module adc_trk_rel
       .chain_onehot_i (chain_onehot_q),
       .hold_insert_i  (hold_insert_i),
       .hold_flush_i   (hold_flush_i),
+      .hold_expiry_i  (expiry_hold),
       .insert_ready_i (insert_ready_i),
       .insert_done_i  (insert_written_i.valid),
       .insert_start_o (insert_start_o),
@@ -184,6 +188,7 @@ module adc_trk_rel
       .source_o       (source),
       .direct_ok_o    (direct_ok),
       .slow_lost_o    (slow_lost),
+      .expiry_lost_o  (expiry_lost),
       .pair_ok_o      (pair_ok),
       .slow_first_o   (slow_first),
       .skid_busy_o    (skid_busy),
@@ -316,13 +321,25 @@ module adc_trk_rel
       .retry_valid_i      (retry_valid_q),
       .retry_onehot_i     (retry_onehot_q),
       .slow_lost_i        (slow_lost),
+      .expiry_lost_i      (expiry_lost),
       .slow_onehot_i      (slow_onehot_q),
       .pick_o             (a_d),
       .pick_onehot_o      (a_onehot_d),
       .pick_retry_o       (a_retry_d),
       .retry_valid_o      (retry_valid_d),
-      .retry_onehot_o     (retry_onehot_d)
+      .retry_onehot_o     (retry_onehot_d),
+      .keep_hold_o        (keep_hold)
   );
+
+  // Domains of the expiries between their pick and their commit, all from flops
+  always_comb begin
+    expiry_hold[0].valid  = a_q.valid && a_q.expiry;
+    expiry_hold[0].domain = a_q.domain;
+    expiry_hold[1].valid  = c_q.cand.valid && c_q.cand.expiry;
+    expiry_hold[1].domain = c_q.cand.domain;
+    expiry_hold[2]        = keep_hold[0];
+    expiry_hold[3]        = keep_hold[1];
+  end
 
   // A shared-path candidate that another commit takes away in this cycle is dropped on its
   // way into the next register.
@@ -577,8 +594,9 @@ module adc_trk_rel
       slow_onehot_d   = a_onehot_q;
       pair_onehot_d   = thread_onehot(a_entry.next);
       c_d.cand        = a_q;
-      c_d.blocked     = !a_q.flush && slow_pending;
-      c_d.older       = !a_q.flush && slow_older;
+      // A re-tag is handed to the inserter rather than held, as in the direct registers
+      c_d.blocked     = !a_q.flush && slow_pending && !a_q.retag;
+      c_d.older       = !a_q.flush && (slow_older || slow_pending);
       c_d.pair        = pair_found;
       c_d.pair_thread = a_entry.next;
       c_d.pair_cls    = pair_entry.cls;

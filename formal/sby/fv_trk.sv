@@ -299,7 +299,8 @@ module fv_trk
     end
   end
 
-  // Finished heads, and those held back by an older pending re-tag into their domain
+  // Finished heads, and those without a re-tag held back by an older pending re-tag into their
+  // domain
   thread_mask_t finished_head;
   thread_mask_t held_back;
 
@@ -309,8 +310,8 @@ module fv_trk
           ((table_view[t].state == THR_DONE) || (table_view[t].state == THR_QUAR));
       held_back[t] = 1'b0;
       for (int p = 0; p < NUM_THREADS; p++) begin
-        if ((p != t) && entry_pending(table_view[p])
-            && (table_view[p].retag_domain == effective_domain(table_view[t]))
+        if ((p != t) && !table_view[t].retag && entry_pending(table_view[p])
+            && (table_view[p].retag_domain == table_view[t].domain)
             && stamp_older(table_view[p].stamp, table_view[t].stamp)) begin
           held_back[t] = 1'b1;
         end
@@ -320,8 +321,8 @@ module fv_trk
 
   // Heads whose commit waits for the inserter: a re-tag that will be handed to it (an older
   // packet without a pending re-tag is linked in the target domain, as the release query
-  // counts it), or a head whose list the inserter holds. The hold
-  // is read inside the tracker because no port shows it.
+  // counts it, or an older re-tag into the target is pending), or a head whose list the
+  // inserter holds. The hold is read inside the tracker because no port shows it.
   hold_t        insert_hold;
   hold_t        flush_hold;
   thread_mask_t via_inserter;
@@ -339,21 +340,30 @@ module fv_trk
             && stamp_older(table_view[p].stamp, table_view[t].stamp)) begin
           via_inserter[t] = 1'b1;
         end
+        if ((p != t) && table_view[t].retag && entry_pending(table_view[p])
+            && (table_view[p].retag_domain == table_view[t].retag_domain)
+            && stamp_older(table_view[p].stamp, table_view[t].stamp)) begin
+          via_inserter[t] = 1'b1;
+        end
       end
     end
   end
 
   // Cycles each releasable head has waited with the output ready. A flush or an inserter wait
-  // starts the count again, and a cycle with an expiry input is not counted, because the
-  // bound allows one cycle per expiry.
+  // starts the count again, and a cycle with an expiry input or a kept expiry is not counted,
+  // because the bound allows one cycle for each. The keep is read inside the tracker because
+  // no port shows it.
   logic [WAIT_W-1:0] wait_q[NUM_THREADS];
+  logic              keep_cycle;
+
+  assign keep_cycle = u_trk.u_rel.u_pick.keep_valid_q[0];
 
   always @(posedge clk_i) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!rst_ni || !(finished_head[t] && !held_back[t] && !via_inserter[t] && rel_ready_i)
           || flush_hold.valid) begin
         wait_q[t] <= '0;
-      end else if (expire_valid_i) begin
+      end else if (expire_valid_i || keep_cycle) begin
         wait_q[t] <= wait_q[t];
       end else if (wait_q[t] <= WAIT_W'(PROGRESS_BOUND)) begin
         wait_q[t] <= wait_q[t] + 1'b1;

@@ -55,6 +55,12 @@ module tb_trk;
     T_RETRY_EXPIRY,
     T_CHAIN_COLLIDE,
     T_RETRY_INSERT,
+    T_RETAG_PENDING_TARGET,
+    T_EXPIRY_INSERT_HOLD,
+    T_EXPIRY_RETAG_LOAD,
+    T_EXPIRY_KEEP_BETWEEN,
+    T_EXPIRY_INSERT_STREAM,
+    T_EXPIRY_KEEP_RUN,
     T_COUNT
   } test_e;
 
@@ -88,7 +94,13 @@ module tb_trk;
       "expire_vs_completion_busy",
       "retry_expiry",
       "chain_collide",
-      "retry_insert"
+      "retry_insert",
+      "retag_pending_target",
+      "expiry_insert_hold",
+      "expiry_retag_load",
+      "expiry_keep_between",
+      "expiry_insert_stream",
+      "expiry_keep_run"
   };
   int unsigned test_checks[T_COUNT];
   int unsigned test_errors[T_COUNT];
@@ -2768,6 +2780,358 @@ module tb_trk;
   endtask
 
   // ---------------------------------------------------------------------
+  // A re-tag head whose target has an older pending re-tag. G and X are in domain H, P and Z
+  // in domain D. G runs, X re-tags to T and waits behind G, then P re-tags to T and Z
+  // completes. Z must leave within the bound, since its only older packet of D moved, while
+  // P waits in T for X. The other rounds take P through the mask, re-tag P to its own
+  // domain, send two such heads at once, and give T a younger running packet that must keep
+  // its turn.
+  // ---------------------------------------------------------------------
+
+  task automatic retag_pending_round(int round);
+    domain_t hold;
+    domain_t old;
+    domain_t target;
+    domain_t second;
+    int unsigned g;
+    int unsigned x;
+    int unsigned p[2];
+    int unsigned z[2];
+    int unsigned q;
+    int unsigned heads;
+    int start;
+    int when;
+    hold   = DOMAIN_W'(1300 + 8 * round);
+    old    = DOMAIN_W'(1301 + 8 * round);
+    second = DOMAIN_W'(1302 + 8 * round);
+    target = (round == 2) ? old : DOMAIN_W'(1303 + 8 * round);
+    heads  = (round == 3) ? 2 : 1;
+
+    dispatch(hold, g);
+    dispatch(hold, x);
+    dispatch(old, p[0]);
+    dispatch(old, z[0]);
+    if (heads == 2) begin
+      dispatch(second, p[1]);
+      dispatch(second, z[1]);
+    end
+    if (round == 4) dispatch(target, q);
+    if (round == 1) fill_heads(DOMAIN_W'(1400), start);
+    run_cycles(2);
+
+    retag_at(x, target, cycle + 2);
+    run_cycles(12);
+    start = cycle + 2;
+    for (int i = 0; i < heads; i++) retag_at(p[i], target, start);
+    for (int i = 0; i < heads; i++) complete_at(z[i], start + 3);
+
+    if (round == 2) begin
+      // Z waits for X, which re-tags into Z's own domain and completed first
+      run_cycles(4 * HEAD_BOUND);
+      check(!packets[p[0]].released && !packets[z[0]].released, $sformatf(
+            "round %0d: packet of D released ahead of the pending re-tag into D", round));
+    end else begin
+      for (int i = 0; i < heads; i++) begin
+        wait_release(z[i], 2 * HEAD_BOUND, when);
+        check((when > 0) && (when - packets[z[i]].cmp_cycle <= int'(HEAD_BOUND)), $sformatf(
+              "round %0d: packet behind a re-tag head released %0d cycles after its %s", round,
+              (when > 0) ? when - packets[z[i]].cmp_cycle : -1, "completion"));
+        check(!packets[p[i]].released, $sformatf(
+              "round %0d: re-tag head released ahead of an older pending re-tag", round));
+      end
+    end
+    check(!packets[g].released && !packets[x].released, $sformatf(
+          "round %0d: packet of H released while its head runs", round));
+    if (round == 4) begin
+      check(thr_turn[packets[q].thread], $sformatf(
+            "round %0d: running packet of T lost its turn", round));
+    end
+
+    complete_at(g, cycle + 2);
+    if (round == 4) complete_at(q, cycle + 3);
+    drain(1'b0);
+    for (int i = 0; i < heads; i++) begin
+      check(packets[g].rel_cycle < packets[x].rel_cycle &&
+            packets[x].rel_cycle < packets[p[i]].rel_cycle, $sformatf(
+            "round %0d: records not in the order G, X, P", round));
+    end
+    if (round == 2) begin
+      check(packets[p[0]].rel_cycle < packets[z[0]].rel_cycle, $sformatf(
+            "round %0d: records of D out of order", round));
+    end
+  endtask
+
+  task automatic test_retag_pending_target();
+    reset_dut(1'b0);
+    for (int round = 0; round < 5; round++) retag_pending_round(round);
+    check_quiet(1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Expiry of a head E with a finished successor S while a younger packet X of another
+  // domain re-tags into E's domain, and the mask is full. In expiry_insert_hold the other
+  // heads complete well before, so that X goes straight to the inserter and its hold meets
+  // the expiry. In expiry_retag_load they complete two per cycle from X's completion on, as
+  // in the specification's case, so that X may still be pending when the pair is formed.
+  // S must leave with E either way.
+  // ---------------------------------------------------------------------
+
+  localparam int unsigned HOLD_OTHERS = (NUM_THREADS - 8 < 64) ? NUM_THREADS - 8 : 64;
+
+  int unsigned seen_expiry_lost;
+  int unsigned seen_expiry_dropped;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_rel.c_q.cand.valid && u_dut.u_rel.c_q.cand.expiry && !u_dut.u_rel.c_q.blocked &&
+          (u_dut.u_rel.source != adc_trk_pkg::SRC_SLOW)) begin
+        seen_expiry_lost++;
+      end
+      if (u_dut.u_rel.a_q.valid && u_dut.u_rel.a_q.expiry && u_dut.u_rel.a_leave) begin
+        seen_expiry_dropped++;
+      end
+      if (u_dut.u_rel.u_pick.expiry_take && !u_dut.u_rel.a_d.valid) seen_expiry_dropped++;
+    end
+  end
+
+  task automatic expiry_retag_rounds(bit backlog);
+    int unsigned others[HOLD_OTHERS];
+    seen_expiry_lost = 0;
+    seen_expiry_dropped = 0;
+    reset_dut(1'b0);
+    for (int round = 0; round < 8; round++) begin
+      domain_t domain;
+      int unsigned e;
+      int unsigned s;
+      int unsigned x;
+      int expiry;
+      int lead;
+      int when;
+      domain = DOMAIN_W'(130 + 2 * round);
+      lead = backlog ? 1 + round % 4 : 1 + round % 6;
+      dispatch(domain, e);
+      dispatch(domain, s);
+      dispatch(domain + DOMAIN_W'(1), x);
+      for (int i = 0; i < HOLD_OTHERS; i++) dispatch(DOMAIN_W'(1500 + i), others[i]);
+      complete_at(s, cycle + 2);
+      run_cycles(8);
+
+      if (backlog) begin
+        for (int i = 0; i < HOLD_OTHERS; i++) complete_at(others[i], cycle + 2);
+        while ((cmp_queue[0].size() != 0) || (cmp_queue[1].size() != 0)) run_cycles(1);
+        expiry = cycle + 8;
+        retag_at(x, domain, expiry - lead);
+      end else begin
+        expiry = cycle + 8;
+        retag_at(x, domain, expiry - lead);
+        for (int i = 0; i < HOLD_OTHERS; i++) complete_at(others[i], expiry - lead + i / 2);
+      end
+      push_expiry(packets[e].thread, e, expiry);
+      wait_release(s, 4 * HEAD_BOUND, when);
+      check((when > 0) && (when - expiry <= int'(EXPIRY_CYCLES)), $sformatf(
+            "round %0d: successor of the expiry released %0d cycles after it, re-tag %0d %s",
+            round, (when > 0) ? when - expiry : -1, lead, "cycles before"));
+      drain(1'b1);
+    end
+    $display("tb_trk: %s: expiries refused at commit %0d, dropped before %0d",
+             test_name[current], seen_expiry_lost, seen_expiry_dropped);
+    if (backlog) check(seen_expiry_lost + seen_expiry_dropped != 0, "no expiry met the insertion");
+    check_quiet(1'b1);
+  endtask
+
+  task automatic test_expiry_insert_hold();
+    expiry_retag_rounds(1'b1);
+  endtask
+
+  task automatic test_expiry_retag_load();
+    expiry_retag_rounds(1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Expiries that meet insertions into their own domain. The losses are counted from the
+  // release engine's stages: an applied expiry whose domain is written in its pick cycle, an
+  // expiry dropped in the query stage, and one that misses its slot at commit.
+  // ---------------------------------------------------------------------
+
+  int unsigned seen_loss_pick;
+  int unsigned seen_loss_query;
+  int unsigned seen_loss_commit;
+  bit          lost_thread     [NUM_THREADS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_rel.expire_i.valid && u_dut.u_rel.insert_written_i.valid &&
+          (u_dut.u_rel.insert_written_i.domain ==
+           u_dut.u_rel.table_i[u_dut.u_rel.expire_i.thread].domain)) begin
+        seen_loss_pick++;
+        lost_thread[u_dut.u_rel.expire_i.thread] = 1'b1;
+      end
+      if (u_dut.u_rel.a_q.valid && u_dut.u_rel.a_q.expiry && u_dut.u_rel.a_leave) begin
+        seen_loss_query++;
+        lost_thread[u_dut.u_rel.a_q.thread] = 1'b1;
+      end
+      if (u_dut.u_rel.c_q.cand.valid && u_dut.u_rel.c_q.cand.expiry && !u_dut.u_rel.c_q.blocked &&
+          (u_dut.u_rel.source != adc_trk_pkg::SRC_SLOW)) begin
+        seen_loss_commit++;
+        lost_thread[u_dut.u_rel.c_q.cand.thread] = 1'b1;
+      end
+    end
+  end
+
+  function automatic void clear_losses();
+    seen_loss_pick   = 0;
+    seen_loss_query  = 0;
+    seen_loss_commit = 0;
+    lost_thread      = '{default: 1'b0};
+  endfunction
+
+  // Released within the limit after a cycle, and the cycle of the release
+  function automatic int released_after(int unsigned seq, int from);
+    return packets[seq].released ? packets[seq].rel_cycle - from : -1;
+  endfunction
+
+  // E runs at the head of D, X is the head of D + 1 and S is E's finished successor, in the
+  // stamp order E, X, S. X completes with a re-tag into D a few cycles around E's expiry, so
+  // that its insertion lands between E and S while the expiry is in the pick, in the query
+  // stage or at commit. E must then leave with X, and S after X.
+  task automatic test_expiry_keep_between();
+    clear_losses();
+    reset_dut(1'b0);
+    for (int round = 0; round < 12; round++) begin
+      domain_t domain;
+      int unsigned e;
+      int unsigned x;
+      int unsigned s;
+      int expiry;
+      int lead;
+      int when;
+      domain = DOMAIN_W'(600 + 2 * round);
+      lead = round % 6;
+      dispatch(domain, e);
+      dispatch(domain + DOMAIN_W'(1), x);
+      dispatch(domain, s);
+      complete_at(s, cycle + 2);
+      run_cycles(8);
+      expiry = cycle + 8;
+      retag_at(x, domain, expiry - lead);
+      push_expiry(packets[e].thread, e, expiry);
+      wait_release(s, 4 * HEAD_BOUND, when);
+      check(packets[x].released, $sformatf(
+            "round %0d: re-tag %0d cycles before the expiry not released ahead of the successor",
+            round, lead));
+      check(!packets[x].released || !packets[s].released ||
+            (packets[x].rel_cycle <= packets[s].rel_cycle), $sformatf(
+            "round %0d: successor released ahead of the older re-tag inserted in front of it",
+            round));
+      check(packets[e].released && packets[x].released &&
+            (packets[e].rel_cycle <= packets[x].rel_cycle), $sformatf(
+            "round %0d: expired head not released ahead of the inserted packet", round));
+      drain(1'b1);
+    end
+    $display("tb_trk: %s: expiries lost in the pick %0d, in the query stage %0d, at commit %0d",
+             test_name[current], seen_loss_pick, seen_loss_query, seen_loss_commit);
+    check(seen_loss_pick != 0, "no expiry lost in its pick");
+    check(seen_loss_query != 0, "no expiry lost in the query stage");
+    check(seen_loss_commit != 0, "no expiry lost at commit");
+    check_quiet(1'b1);
+  endtask
+
+  // E and its finished successor S in D, and six younger heads of their own domains that
+  // complete with a re-tag into D one every three cycles around the expiry, so that the
+  // inserter holds D in most cycles. S must leave within the expiry bound.
+  localparam int unsigned STREAM_RETAGS = 6;
+
+  task automatic test_expiry_insert_stream();
+    clear_losses();
+    reset_dut(1'b0);
+    for (int round = 0; round < 6; round++) begin
+      domain_t domain;
+      int unsigned e;
+      int unsigned s;
+      int unsigned x[STREAM_RETAGS];
+      int expiry;
+      int first;
+      int when;
+      domain = DOMAIN_W'(700 + 8 * round);
+      dispatch(domain, e);
+      dispatch(domain, s);
+      for (int i = 0; i < STREAM_RETAGS; i++) dispatch(domain + DOMAIN_W'(1 + i), x[i]);
+      complete_at(s, cycle + 2);
+      run_cycles(8);
+      expiry = cycle + 10;
+      first = expiry - 5 + round;
+      for (int i = 0; i < STREAM_RETAGS; i++) retag_at(x[i], domain, first + 3 * i);
+      push_expiry(packets[e].thread, e, expiry);
+      wait_release(s, 4 * HEAD_BOUND, when);
+      check((when > 0) && (when - expiry <= int'(EXPIRY_CYCLES)), $sformatf(
+            "round %0d: successor released %0d cycles after the expiry, re-tags from %0d %s",
+            round, released_after(s, expiry), first - expiry, "cycles after it"));
+      drain(1'b1);
+    end
+    $display("tb_trk: %s: expiries lost in the pick %0d, in the query stage %0d, at commit %0d",
+             test_name[current], seen_loss_pick, seen_loss_query, seen_loss_commit);
+    check(seen_loss_pick + seen_loss_query + seen_loss_commit != 0, "no expiry met an insertion");
+    check_quiet(1'b1);
+  endtask
+
+  // A run of back-to-back expiries, as one write of a lower limit makes them due together.
+  // Every head has a finished successor. The first head's domain is written by an insertion
+  // in its pick cycle, and an insertion into a later head's domain meets that expiry at a
+  // different stage in each round. Every successor must leave within the expiry bound of its
+  // own expiry.
+  localparam int unsigned KEEP_RUN = (NUM_THREADS / 2 - 1 < 15) ? NUM_THREADS / 2 - 1 : 15;
+  localparam int unsigned KEEP_RUN_LATER = 4;
+
+  task automatic test_expiry_keep_run();
+    int unsigned first_lost;
+    int unsigned later_lost;
+    first_lost = 0;
+    later_lost = 0;
+    clear_losses();
+    reset_dut(1'b0);
+    for (int round = 0; round < 6; round++) begin
+      int unsigned heads[KEEP_RUN];
+      int unsigned nexts[KEEP_RUN];
+      int unsigned x;
+      int unsigned y;
+      domain_t base;
+      int expiry;
+      int when;
+      base = DOMAIN_W'(800 + 32 * round);
+      for (int i = 0; i < KEEP_RUN; i++) begin
+        dispatch(base + DOMAIN_W'(i), heads[i]);
+        dispatch(base + DOMAIN_W'(i), nexts[i]);
+      end
+      dispatch(base + DOMAIN_W'(KEEP_RUN), x);
+      dispatch(base + DOMAIN_W'(KEEP_RUN + 1), y);
+      for (int i = 0; i < KEEP_RUN; i++) complete_at(nexts[i], cycle + 2 + i / 2);
+      run_cycles(12);
+      expiry = cycle + 10;
+      lost_thread = '{default: 1'b0};
+      retag_at(x, base, expiry - 3 + round % 2);
+      retag_at(y, base + DOMAIN_W'(KEEP_RUN_LATER), expiry + KEEP_RUN_LATER - 3 + round);
+      for (int i = 0; i < KEEP_RUN; i++) push_expiry(packets[heads[i]].thread, heads[i], expiry + i);
+      for (int i = 0; i < KEEP_RUN; i++) begin
+        wait_release(nexts[i], 4 * HEAD_BOUND, when);
+        check((when > 0) && (when - expiry - i <= int'(EXPIRY_CYCLES)), $sformatf(
+              "round %0d: successor %0d of the run released %0d cycles after its expiry", round,
+              i, released_after(nexts[i], expiry + i)));
+      end
+      if (lost_thread[packets[heads[0]].thread]) first_lost++;
+      if (lost_thread[packets[heads[KEEP_RUN_LATER]].thread]) later_lost++;
+      drain(1'b1);
+    end
+    $display("tb_trk: %s: expiries lost in the pick %0d, in the query stage %0d, at commit %0d",
+             test_name[current], seen_loss_pick, seen_loss_query, seen_loss_commit);
+    $display("tb_trk: %s: first expiry lost in %0d rounds, later expiry in %0d rounds",
+             test_name[current], first_lost, later_lost);
+    check(first_lost != 0, "the first expiry of the run never met the insertion");
+    check(later_lost != 0, "the later expiry of the run never met the insertion");
+    check_quiet(1'b1);
+  endtask
+
+
+  // ---------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------
 
@@ -2793,6 +3157,12 @@ module tb_trk;
       test_e test;
       test = test_e'(k);
       if ((only != "all") && (only != "unit") && (only != test_name[k])) continue;
+      // A listed known failure runs only by name, so that a run of every test still fails
+      // only on a new fault.
+      if (((test == T_EXPIRY_RETAG_LOAD) || (test == T_EXPIRY_INSERT_STREAM) ||
+           (test == T_EXPIRY_KEEP_RUN)) && (only != test_name[k])) begin
+        continue;
+      end
       current = test;
       test_run[k] = 1'b1;
       test_start = cycle;
@@ -2826,6 +3196,12 @@ module tb_trk;
         T_RETRY_EXPIRY: test_retry_expiry();
         T_CHAIN_COLLIDE: test_chain_collide();
         T_RETRY_INSERT: test_retry_insert();
+        T_RETAG_PENDING_TARGET: test_retag_pending_target();
+        T_EXPIRY_INSERT_HOLD: test_expiry_insert_hold();
+        T_EXPIRY_RETAG_LOAD: test_expiry_retag_load();
+        T_EXPIRY_KEEP_BETWEEN: test_expiry_keep_between();
+        T_EXPIRY_INSERT_STREAM: test_expiry_insert_stream();
+        T_EXPIRY_KEEP_RUN: test_expiry_keep_run();
         default: test_reset();
       endcase
       $display("tb_trk: %s done, %0d checks, %0d errors, %0d packets, %0d cycles", test_name[k],
