@@ -140,18 +140,16 @@ so that they run in every CI run without failing it.
        this case out today, and the tracker change that closes it has
        not landed. With gaps of 3, 5 or 6 cycles, or another phase of
        the head's completion, the head leaves within 35 cycles.
-   * - ``expiry_successor_retag`` (ingress, ingress_reduced,
-       egress_reduced, on the simulator, and ingress and
-       ingress_reduced on Verilator)
-     - The finished successor S of an expired head leaves 66 to 73
-       cycles after the expiry at full size when packet X of another
-       domain, younger than S, completes with a re-tag into S's domain
-       from three cycles before the expiry to the expiry cycle itself.
-       At reduced size S leaves after 23 and 33 cycles with X three and
-       two cycles ahead of the expiry. The specification (Watchdog)
-       gives 16 cycles under any load while no older re-tag into the
-       domain is pending, and X is younger. With X completing one to
-       four cycles after the expiry, S leaves in four cycles.
+   * - ``expiry_successor_retag`` (ingress_reduced and egress_reduced,
+       on the simulator, and ingress_reduced on Verilator)
+     - At reduced size the finished successor S of an expired head
+       leaves more than 16 cycles after the expiry when packet X of
+       another domain, younger than S, completes with a re-tag into S's
+       domain a few cycles before the expiry. The short query of the
+       pair and the chain has no stamp compare, so the pending X keeps S
+       from being paired or chained (Missed targets). The specification
+       (Watchdog) gives 16 cycles while no older re-tag into the domain
+       is pending, and X is younger. The full-size run passes.
    * - ``retag_successor_latency`` (ingress, egress, on the simulator
        and on Verilator)
      - A successor S that completed with a re-tag, to an empty domain or
@@ -159,32 +157,6 @@ so that they run in every CI run without failing it.
        c, with the head in c + 3 and nothing else in flight. The
        enqueue latency target (specification, Targets) allows c + 5 for
        the second packet freed by one completion.
-   * - ``retag_parked_hold`` (ingress, egress and both reduced builds,
-       on the simulator, and ingress and ingress_reduced on Verilator)
-     - P, the head of domain D, completes with a re-tag to T while an
-       older re-tag into T waits behind a running head of another domain.
-       P stays at the head of D, so the plain packet Z behind it leaves
-       only after that running head completes, 738 cycles after Z's own
-       completion at full size and 290 at reduced size in this test. The
-       specification (Re-tag) moves P when it reaches the head of D, and
-       rule 5 of the Ordering rules says a waiting domain never holds
-       back another, so Z must leave within 2 x NUM_THREADS + 8 cycles.
-   * - ``retag_web`` (ingress, seed 431, and egress_reduced, seed 434,
-       on the simulator, and ingress_reduced on Verilator)
-     - Re-tag heads stay at the head of their domain while an older
-       re-tag into their target waits, and the packets behind them wait
-       too. In the egress_reduced run packet 229, the head of domain 50,
-       completes with a re-tag to domain 53 while older re-tags into 53
-       wait behind a head of domain 56 that runs until its watchdog
-       expires. The plain packet 233 behind it leaves 721 cycles after
-       both have finished, where the head-bound monitor allows twice the
-       bound plus the record path (152 cycles at 32 threads). In the
-       ingress run such heads park one behind the other in domains 2067
-       and 2068, and packet 383, re-tagged into 2068, leaves 1,058 cycles
-       after it and the parked head 381 of 2068 have finished, above the
-       1,048 that the monitor allows. Seeds 432 and 433 pass on the
-       simulator. Rule 5 of the Ordering rules and the Re-tag section
-       move such a head into its target by stamp.
    * - ``expiry_retag_race`` (ingress, ingress_reduced and
        egress_reduced, on the simulator, and ingress_reduced on
        Verilator)
