@@ -1,5 +1,5 @@
 // Candidate registers of the release engine, each with a one-hot copy of its thread and a copy
-// of its thread's successor. The direct registers are loaded here from the completion ports,
+// of its thread's successor, with the successor's stamp and re-tag. The direct registers are loaded here from the completion ports,
 // and the other registers take the next state that adc_trk_rel and adc_trk_pick compute. Assertions check the
 // copies against the thread table. The busy vector of the shared-path commit register and the
 // per-group copies of the other valid bits, which the pick's busy mask reads, are kept here too.
@@ -15,17 +15,19 @@ module adc_trk_cand
     input entry_t table_i[NUM_THREADS],
 
     // Direct registers
-    input  cmp_event_t   cmp_i            [2],
-    input  outcome_t     cmp_outcome_i    [2],
-    input  domain_t      cmp_domain_i     [2],
-    input  stamp_t       cmp_query_stamp_i[2],
-    input  logic         cmp_pending_i    [2],
-    input  logic         cmp_older_i      [2],
-    input  logic         direct_leave_i   [2],
-    input  logic         direct_join_i    [2],
-    output direct_t      direct_o         [2],
-    output thread_mask_t direct_onehot_o  [2],
-    output thread_ref_t  direct_next_o    [2],
+    input  cmp_event_t   cmp_i             [          2],
+    input  outcome_t     cmp_outcome_i     [          2],
+    input  domain_t      cmp_domain_i      [          2],
+    input  stamp_t       cmp_query_stamp_i [          2],
+    input  retag_view_t  retag_next_i      [NUM_THREADS],
+    input  logic         cmp_pending_i     [          2],
+    input  logic         cmp_older_i       [          2],
+    input  logic         direct_leave_i    [          2],
+    input  logic         direct_join_i     [          2],
+    output direct_t      direct_o          [          2],
+    output thread_mask_t direct_onehot_o   [          2],
+    output thread_ref_t  direct_next_o     [          2],
+    output successor_t   direct_successor_o[          2],
 
     // Shared path, pick and commit registers
     input  cand_t        pick_i,
@@ -38,10 +40,12 @@ module adc_trk_cand
     input  thread_mask_t slow_onehot_i,
     input  thread_mask_t pair_onehot_i,
     input  thread_ref_t  slow_next_i,
+    input  successor_t   slow_successor_i,
     output slow_t        slow_o,
     output thread_mask_t slow_onehot_o,
     output thread_mask_t pair_onehot_o,
     output thread_ref_t  slow_next_o,
+    output successor_t   slow_successor_o,
     output thread_mask_t slow_busy_o,
 
     // Retry of a lost mask candidate
@@ -54,9 +58,11 @@ module adc_trk_cand
     input  chain_t       chain_i,
     input  thread_mask_t chain_onehot_i,
     input  thread_ref_t  chain_next_i,
+    input  successor_t   chain_successor_i,
     output chain_t       chain_o,
     output thread_mask_t chain_onehot_o,
     output thread_ref_t  chain_next_o,
+    output successor_t   chain_successor_o,
 
     // Valid bits per thread group of the pick: direct 0, direct 1, chain, shared path
     output logic [3:0] valid_copy_o[BUSY_GROUPS]
@@ -65,12 +71,14 @@ module adc_trk_cand
   `include "adc_assert.svh"
 
   // Registers
-  direct_t      direct_q       [2];
-  direct_t      direct_d       [2];
-  thread_mask_t direct_onehot_q[2];
-  thread_mask_t direct_onehot_d[2];
-  thread_ref_t  direct_next_q  [2];
-  thread_ref_t  direct_next_d  [2];
+  direct_t      direct_q           [2];
+  direct_t      direct_d           [2];
+  thread_mask_t direct_onehot_q    [2];
+  thread_mask_t direct_onehot_d    [2];
+  thread_ref_t  direct_next_q      [2];
+  thread_ref_t  direct_next_d      [2];
+  successor_t   direct_successor_q [2];
+  successor_t   direct_successor_d [2];
   cand_t        pick_q;
   thread_mask_t pick_onehot_q;
   logic         pick_retry_q;
@@ -78,6 +86,7 @@ module adc_trk_cand
   thread_mask_t slow_onehot_q;
   thread_mask_t pair_onehot_q;
   thread_ref_t  slow_next_q;
+  successor_t   slow_successor_q;
   thread_mask_t slow_busy_q;
   thread_mask_t slow_busy_d;
   logic         retry_valid_q;
@@ -85,16 +94,21 @@ module adc_trk_cand
   chain_t       chain_q;
   thread_mask_t chain_onehot_q;
   thread_ref_t  chain_next_q;
+  successor_t   chain_successor_q;
 
-  // Successor of each direct candidate, selected by its one-hot copy
-  thread_ref_t  direct_follow  [2];
+  // Successor of each direct candidate and its stamp, selected by its one-hot copy
+  thread_ref_t  direct_follow      [2];
+  stamp_t       direct_follow_stamp[2];
 
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       direct_follow[port] = '0;
+      direct_follow_stamp[port] = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (direct_onehot_q[port][t])
+        if (direct_onehot_q[port][t]) begin
           direct_follow[port] = direct_follow[port] | entry_next(table_i[t]);
+          direct_follow_stamp[port] = direct_follow_stamp[port] | table_i[t].succ_stamp;
+        end
       end
     end
   end
@@ -102,14 +116,19 @@ module adc_trk_cand
   // Direct loads
   always_comb begin
     for (int port = 0; port < 2; port++) begin
-      thread_t thread;
+      thread_t    thread;
+      successor_t loaded;
       direct_d[port] = direct_q[port];
       direct_onehot_d[port] = direct_onehot_q[port];
       direct_next_d[port] = direct_follow[port];
+      direct_successor_d[port] = {
+        direct_follow_stamp[port], retag_next_i[direct_follow[port].thread]
+      };
       if (direct_leave_i[port]) begin
         direct_d[port].cand.valid = 1'b0;
       end
       thread = cmp_i[port].thread;
+      loaded = {table_i[thread].succ_stamp, retag_next_i[table_i[thread].next]};
       if (!direct_d[port].cand.valid && cmp_i[port].accept && direct_join_i[port]) begin
         direct_d[port].cand.valid        = 1'b1;
         direct_d[port].cand.thread       = thread;
@@ -125,6 +144,7 @@ module adc_trk_cand
         direct_d[port].older             = cmp_older_i[port];
         direct_d[port].outcome           = cmp_outcome_i[port];
         direct_next_d[port]              = entry_next(table_i[thread]);
+        direct_successor_d[port]         = loaded;
         direct_onehot_d[port]            = thread_onehot(thread);
       end
     end
@@ -141,40 +161,46 @@ module adc_trk_cand
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int port = 0; port < 2; port++) begin
-        direct_q[port]        <= '0;
-        direct_onehot_q[port] <= '0;
-        direct_next_q[port]   <= '0;
+        direct_q[port]           <= '0;
+        direct_onehot_q[port]    <= '0;
+        direct_next_q[port]      <= '0;
+        direct_successor_q[port] <= '0;
       end
-      pick_q         <= '0;
-      pick_onehot_q  <= '0;
-      pick_retry_q   <= 1'b0;
-      slow_q         <= '0;
-      slow_onehot_q  <= '0;
-      pair_onehot_q  <= '0;
-      slow_next_q    <= '0;
-      slow_busy_q    <= '0;
-      retry_valid_q  <= 1'b0;
-      retry_onehot_q <= '0;
-      chain_q        <= '0;
-      chain_onehot_q <= '0;
-      chain_next_q   <= '0;
+      pick_q            <= '0;
+      pick_onehot_q     <= '0;
+      pick_retry_q      <= 1'b0;
+      slow_q            <= '0;
+      slow_onehot_q     <= '0;
+      pair_onehot_q     <= '0;
+      slow_next_q       <= '0;
+      slow_successor_q  <= '0;
+      slow_busy_q       <= '0;
+      retry_valid_q     <= 1'b0;
+      retry_onehot_q    <= '0;
+      chain_q           <= '0;
+      chain_onehot_q    <= '0;
+      chain_next_q      <= '0;
+      chain_successor_q <= '0;
     end else begin
-      direct_q        <= direct_d;
-      direct_onehot_q <= direct_onehot_d;
-      direct_next_q   <= direct_next_d;
-      pick_q          <= pick_i;
-      pick_onehot_q   <= pick_onehot_i;
-      pick_retry_q    <= pick_retry_i;
-      slow_q          <= slow_i;
-      slow_onehot_q   <= slow_onehot_i;
-      pair_onehot_q   <= pair_onehot_i;
-      slow_next_q     <= slow_next_i;
-      slow_busy_q     <= slow_busy_d;
-      retry_valid_q   <= retry_valid_i;
-      retry_onehot_q  <= retry_onehot_i;
-      chain_q         <= chain_i;
-      chain_onehot_q  <= chain_onehot_i;
-      chain_next_q    <= chain_next_i;
+      direct_q           <= direct_d;
+      direct_onehot_q    <= direct_onehot_d;
+      direct_next_q      <= direct_next_d;
+      direct_successor_q <= direct_successor_d;
+      pick_q             <= pick_i;
+      pick_onehot_q      <= pick_onehot_i;
+      pick_retry_q       <= pick_retry_i;
+      slow_q             <= slow_i;
+      slow_onehot_q      <= slow_onehot_i;
+      pair_onehot_q      <= pair_onehot_i;
+      slow_next_q        <= slow_next_i;
+      slow_successor_q   <= slow_successor_i;
+      slow_busy_q        <= slow_busy_d;
+      retry_valid_q      <= retry_valid_i;
+      retry_onehot_q     <= retry_onehot_i;
+      chain_q            <= chain_i;
+      chain_onehot_q     <= chain_onehot_i;
+      chain_next_q       <= chain_next_i;
+      chain_successor_q  <= chain_successor_i;
     end
   end
 
@@ -207,22 +233,25 @@ module adc_trk_cand
                 pick_q.valid, chain_q.cand.valid, direct_q[1].cand.valid, direct_q[0].cand.valid})
   end
 
-  assign direct_o        = direct_q;
-  assign direct_onehot_o = direct_onehot_q;
-  assign direct_next_o   = direct_next_q;
-  assign pick_o          = pick_q;
-  assign pick_onehot_o   = pick_onehot_q;
-  assign pick_retry_o    = pick_retry_q;
-  assign slow_o          = slow_q;
-  assign slow_onehot_o   = slow_onehot_q;
-  assign pair_onehot_o   = pair_onehot_q;
-  assign slow_next_o     = slow_next_q;
-  assign slow_busy_o     = slow_busy_q;
-  assign retry_valid_o   = retry_valid_q;
-  assign retry_onehot_o  = retry_onehot_q;
-  assign chain_o         = chain_q;
-  assign chain_onehot_o  = chain_onehot_q;
-  assign chain_next_o    = chain_next_q;
+  assign direct_o           = direct_q;
+  assign direct_onehot_o    = direct_onehot_q;
+  assign direct_next_o      = direct_next_q;
+  assign direct_successor_o = direct_successor_q;
+  assign pick_o             = pick_q;
+  assign pick_onehot_o      = pick_onehot_q;
+  assign pick_retry_o       = pick_retry_q;
+  assign slow_o             = slow_q;
+  assign slow_onehot_o      = slow_onehot_q;
+  assign pair_onehot_o      = pair_onehot_q;
+  assign slow_next_o        = slow_next_q;
+  assign slow_successor_o   = slow_successor_q;
+  assign slow_busy_o        = slow_busy_q;
+  assign retry_valid_o      = retry_valid_q;
+  assign retry_onehot_o     = retry_onehot_q;
+  assign chain_o            = chain_q;
+  assign chain_onehot_o     = chain_onehot_q;
+  assign chain_next_o       = chain_next_q;
+  assign chain_successor_o  = chain_successor_q;
 
   // A successor copy that says valid must match the table, and one that says none may only
   // miss a successor that is still running, which the chain would not take. The entries are
@@ -234,6 +263,23 @@ module adc_trk_cand
       return entry.next_valid && (entry.next == next.thread);
     end
     return !entry.next_valid || (successor.state == THR_RUNNING);
+  endfunction
+
+  // The stamp and re-tag copies belong to the successor copy. The shared path leaves the
+  // re-tag unknown after a pair, and may hold a younger stamp when its pair was refused, so
+  // only a stated re-tag and the stamp's direction are checked there.
+  function automatic logic successor_current(thread_ref_t next, successor_t successor,
+                                             entry_t entry, entry_t next_entry, logic exact);
+    if (!next.valid) return 1'b1;
+    if (exact ? (entry.succ_stamp != successor.stamp) : stamp_older(
+            successor.stamp, entry.succ_stamp
+        )) begin
+      return 1'b0;
+    end
+    if (successor.view.retag) begin
+      return entry_pending(next_entry) && (successor.view.target == next_entry.retag_domain);
+    end
+    return !exact || !entry_pending(next_entry);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -259,6 +305,20 @@ module adc_trk_cand
                                 table_i[table_i[chain_q.cand.thread].next]))
   `ADC_ASSERT(SlowNextCurrent, slow_q.cand.valid |-> next_current(
                                slow_next_q, table_i[slow_last], table_i[table_i[slow_last].next]))
+  `ADC_ASSERT(DirectSuccessor0Current, direct_q[0].cand.valid |-> successor_current(
+                                       direct_next_q[0], direct_successor_q[0],
+                                       table_i[direct_q[0].cand.thread],
+                                       table_i[direct_next_q[0].thread], 1'b1))
+  `ADC_ASSERT(DirectSuccessor1Current, direct_q[1].cand.valid |-> successor_current(
+                                       direct_next_q[1], direct_successor_q[1],
+                                       table_i[direct_q[1].cand.thread],
+                                       table_i[direct_next_q[1].thread], 1'b1))
+  `ADC_ASSERT(ChainSuccessorCurrent, chain_q.cand.valid |-> successor_current(
+                                     chain_next_q, chain_successor_q, table_i[chain_q.cand.thread],
+                                     table_i[chain_next_q.thread], 1'b1))
+  `ADC_ASSERT(SlowSuccessorCurrent, slow_q.cand.valid |-> successor_current(
+                                    slow_next_q, slow_successor_q, table_i[slow_last],
+                                    table_i[slow_next_q.thread], 1'b0))
   `ADC_ASSERT(OneHotThread, pick_q.valid |-> (pick_onehot_q == thread_onehot(pick_q.thread)))
   `ADC_ASSERT(OneHotDirect0, direct_q[0].cand.valid |-> (direct_onehot_q[0] == thread_onehot(
                              direct_q[0].cand.thread)))

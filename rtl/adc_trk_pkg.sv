@@ -234,6 +234,17 @@ package adc_trk_pkg;
     logic [CHAIN_INDEX_W-1:0] index;
   } chain_t;
 
+  // Re-tag of a thread, and a candidate's successor as the chain's query needs it
+  typedef struct packed {
+    logic    retag;
+    domain_t target;
+  } retag_view_t;
+
+  typedef struct packed {
+    stamp_t      stamp;
+    retag_view_t view;
+  } successor_t;
+
   function automatic logic domain_held(hold_t insert_hold, hold_t flush_hold, domain_t domain);
     return (insert_hold.valid && (insert_hold.domain == domain)) ||
            (flush_hold.valid && (flush_hold.domain == domain));

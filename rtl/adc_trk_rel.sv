@@ -76,11 +76,12 @@ module adc_trk_rel
   `include "adc_assert.svh"
 
   // Candidate registers (adc_trk_cand), their one-hot thread copies and successor copies
-  direct_t      direct_q       [2];
-  thread_mask_t direct_onehot_q[2];
-  thread_ref_t  direct_next_q  [2];
-  logic         direct_leave   [2];
-  logic         direct_join    [2];
+  direct_t      direct_q          [2];
+  thread_mask_t direct_onehot_q   [2];
+  thread_ref_t  direct_next_q     [2];
+  successor_t   direct_successor_q[2];
+  logic         direct_leave      [2];
+  logic         direct_join       [2];
   cand_t        a_q;
   cand_t        a_d;
   thread_mask_t a_onehot_q;
@@ -95,6 +96,8 @@ module adc_trk_rel
   thread_mask_t pair_onehot_d;
   thread_ref_t  slow_next_q;
   thread_ref_t  slow_next_d;
+  successor_t   slow_successor_q;
+  successor_t   slow_successor_d;
   thread_mask_t slow_busy_q;
   logic         retry_valid_q;
   logic         retry_valid_d;
@@ -106,6 +109,8 @@ module adc_trk_rel
   thread_mask_t chain_onehot_d;
   thread_ref_t  chain_next_q;
   thread_ref_t  chain_next_d;
+  successor_t   chain_successor_q;
+  successor_t   chain_successor_d;
 
   // Masks of the table
   thread_mask_t releasable;
@@ -115,6 +120,22 @@ module adc_trk_rel
     for (int t = 0; t < NUM_THREADS; t++) begin
       releasable[t]   = entry_finished(table_i[t]) && table_i[t].head && !table_i[t].parked;
       pending_mask[t] = entry_pending(table_i[t]);
+    end
+  end
+
+  // Re-tag of every thread as the table shows it in the next cycle, for the successor copies
+  retag_view_t retag_next[NUM_THREADS];
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      retag_next[t].retag  = entry_pending(table_i[t]);
+      retag_next[t].target = table_i[t].retag_domain;
+      for (int port = 0; port < 2; port++) begin
+        if (cmp_i[port].accept && (cmp_i[port].thread == thread_t'(t))) begin
+          retag_next[t].retag  = cmp_i[port].retag;
+          retag_next[t].target = cmp_i[port].retag_domain;
+        end
+      end
     end
   end
 
@@ -338,8 +359,6 @@ module adc_trk_rel
   entry_t pair_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic   pair_found;
-  logic   pair_short;
-  logic   chain_short;
 
   always_comb begin
     a_entry = '0;
@@ -350,29 +369,12 @@ module adc_trk_rel
 
   assign pair_entry = table_i[a_entry.next];
 
-  // Short queries: any pending re-tag into the domain, no stamp compare
   // Only some fields of this entry are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   cand_t   predicted;
   /* verilator lint_on UNUSEDSIGNAL */
   logic    predicted_valid;
   source_e predicted_source;
-
-  always_comb begin
-    logic pair_hit;
-    logic chain_hit;
-    pair_hit  = 1'b0;
-    chain_hit = 1'b0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      pair_hit  = pair_hit || (pending_mask[t] && (table_i[t].retag_domain == a_q.domain));
-      chain_hit = chain_hit || (pending_mask[t] && (table_i[t].retag_domain == predicted.domain));
-    end
-    pair_short  = pair_hit;
-    chain_short = chain_hit;
-  end
-
-  assign pair_found = a_q.valid && a_q.expiry && a_entry.next_valid && pair_entry.linked &&
-                      (pair_entry.state == THR_DONE) && !pair_entry.retag && !pair_short;
 
   // The commit expected from flops alone, for the chain lookup
   always_comb begin
@@ -448,14 +450,26 @@ module adc_trk_rel
   end
 
   // Successor checks for every possible source in parallel, so that the RAM ports do not
-  // wait for the source choice before the second table lookup
+  // wait for the source choice before the second table lookup. Each source also has its own
+  // short query on its successor's stamp and effective domain, so that the predicted commit
+  // only picks one result and is not in front of the compares.
   thread_mask_t chain_done_mask;
   thread_mask_t chain_quar_mask;
+  thread_mask_t chain_retag_mask;
   logic         next_done          [4];
   logic         next_quar          [4];
+  logic         next_retag         [4];
+  domain_t      next_target        [4];
+  logic         next_away          [4];
+  logic         next_unknown       [4];
+  domain_t      next_domain        [4];
+  stamp_t       next_stamp         [4];
   logic         next_collide       [4];
   logic         chain_next_done;
   logic         chain_next_quar;
+  logic         chain_next_retag;
+  domain_t      chain_next_target;
+  stamp_t       chain_next_stamp;
   logic         chain_next_collide;
   logic         a_reads_record     [2];
   logic         a_reads_context;
@@ -470,18 +484,36 @@ module adc_trk_rel
   end
 
   always_comb begin
-    thread_ref_t next_ref[4];
+    thread_ref_t next_ref  [4];
+    successor_t  next_info [4];
+    domain_t     own_domain[4];
     for (int t = 0; t < NUM_THREADS; t++) begin
-      chain_done_mask[t] = table_i[t].linked && (table_i[t].state == THR_DONE) && !table_i[t].retag;
-      chain_quar_mask[t] = table_i[t].linked && (table_i[t].state == THR_QUAR);
+      chain_done_mask[t]  = table_i[t].linked && (table_i[t].state == THR_DONE);
+      chain_quar_mask[t]  = table_i[t].linked && (table_i[t].state == THR_QUAR);
+      chain_retag_mask[t] = table_i[t].linked && entry_pending(table_i[t]);
     end
-    next_ref[0] = slow_next_q;
-    next_ref[1] = chain_next_q;
-    next_ref[2] = direct_next_q[0];
-    next_ref[3] = direct_next_q[1];
+    next_ref[0]   = slow_next_q;
+    next_ref[1]   = chain_next_q;
+    next_ref[2]   = direct_next_q[0];
+    next_ref[3]   = direct_next_q[1];
+    next_info[0]  = slow_successor_q;
+    next_info[1]  = chain_successor_q;
+    next_info[2]  = direct_successor_q[0];
+    next_info[3]  = direct_successor_q[1];
+    own_domain[0] = c_q.cand.domain;
+    own_domain[1] = chain_q.cand.domain;
+    own_domain[2] = direct_q[0].cand.domain;
+    own_domain[3] = direct_q[1].cand.domain;
     for (int k = 0; k < 4; k++) begin
       next_done[k] = next_ref[k].valid && chain_done_mask[next_ref[k].thread];
       next_quar[k] = next_ref[k].valid && chain_quar_mask[next_ref[k].thread];
+      next_retag[k] = next_ref[k].valid && next_info[k].view.retag;
+      next_target[k] = next_info[k].view.target;
+      next_unknown[k] = next_ref[k].valid &&
+          (chain_retag_mask[next_ref[k].thread] != next_info[k].view.retag);
+      next_stamp[k] = next_info[k].stamp;
+      next_domain[k] = next_retag[k] ? next_target[k] : own_domain[k];
+      next_away[k] = next_retag[k] && (next_target[k] != own_domain[k]);
       next_collide[k] = (next_done[k] && a_reads_record[next_ref[k].thread[THREAD_W-1]]) ||
           (next_quar[k] && a_reads_context);
     end
@@ -489,26 +521,41 @@ module adc_trk_rel
       SRC_SLOW: begin
         chain_next_done    = next_done[0];
         chain_next_quar    = next_quar[0];
+        chain_next_retag   = next_retag[0];
+        chain_next_target  = next_target[0];
+        chain_next_stamp   = next_stamp[0];
         chain_next_collide = next_collide[0];
       end
       SRC_CHAIN: begin
         chain_next_done    = next_done[1];
         chain_next_quar    = next_quar[1];
+        chain_next_retag   = next_retag[1];
+        chain_next_target  = next_target[1];
+        chain_next_stamp   = next_stamp[1];
         chain_next_collide = next_collide[1];
       end
       SRC_DIRECT0: begin
         chain_next_done    = next_done[2];
         chain_next_quar    = next_quar[2];
+        chain_next_retag   = next_retag[2];
+        chain_next_target  = next_target[2];
+        chain_next_stamp   = next_stamp[2];
         chain_next_collide = next_collide[2];
       end
       SRC_DIRECT1: begin
         chain_next_done    = next_done[3];
         chain_next_quar    = next_quar[3];
+        chain_next_retag   = next_retag[3];
+        chain_next_target  = next_target[3];
+        chain_next_stamp   = next_stamp[3];
         chain_next_collide = next_collide[3];
       end
       default: begin
         chain_next_done    = 1'b0;
         chain_next_quar    = 1'b0;
+        chain_next_retag   = 1'b0;
+        chain_next_target  = '0;
+        chain_next_stamp   = '0;
         chain_next_collide = 1'b0;
       end
     endcase
@@ -518,9 +565,92 @@ module adc_trk_rel
   // whether the chain candidate is kept. It gives way to a read of the shared path.
   assign chain_try = predicted_valid && (chain_next_done || chain_next_quar) &&
                      !(a_q.valid && a_q.expiry) && !chain_next_collide;
-  assign chain_found = chain_try && !chain_short;
   assign chain_record = chain_try && chain_next_done;
   assign chain_context = chain_try && chain_next_quar;
+
+  // Short queries of the successors. No chain is looked up while an expiry is in the query
+  // stage, so the query of the shared path's successor serves the expiry pair in that cycle.
+  // The pair's stamp is registered when the pick takes the expiry, so that the query's inputs
+  // all come from flops.
+  stamp_t  pair_stamp_q;
+  logic    pair_lookup;
+  logic    pair_ready;
+  domain_t short_domain [4];
+  stamp_t  short_stamp  [4];
+  logic    short_pending[4];
+  logic    short_older  [4];
+  logic    short_stop   [4];
+  logic    chain_pending;
+  logic    chain_older;
+  logic    chain_stop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_stamp_q <= '0;
+    end else begin
+      pair_stamp_q <= table_i[expire_i.thread].succ_stamp;
+    end
+  end
+
+  assign pair_lookup = a_q.valid && a_q.expiry;
+
+  for (genvar k = 0; k < 4; k++) begin : g_short_query
+    if (k == 0) begin : g_pair
+      assign short_domain[k] = pair_lookup ? a_q.domain : next_domain[k];
+      assign short_stamp[k]  = pair_lookup ? pair_stamp_q : next_stamp[k];
+    end else begin : g_chain
+      assign short_domain[k] = next_domain[k];
+      assign short_stamp[k]  = next_stamp[k];
+    end
+
+    adc_trk_qry u_qry (
+        .table_i  (table_i),
+        .domain_i (short_domain[k]),
+        .stamp_i  (short_stamp[k]),
+        .pending_o(short_pending[k]),
+        .older_o  (short_older[k])
+    );
+
+    // A re-tag successor chains only when it would be released at once. For a re-tag into
+    // its own domain the older linked packet is the predecessor committing now, so older is
+    // not asked.
+    assign short_stop[k] = short_pending[k] || (next_away[k] && short_older[k]) || next_unknown[k];
+  end
+
+  always_comb begin
+    unique case (predicted_source)
+      SRC_SLOW: begin
+        chain_pending = short_pending[0];
+        chain_older   = short_older[0];
+        chain_stop    = short_stop[0];
+      end
+      SRC_CHAIN: begin
+        chain_pending = short_pending[1];
+        chain_older   = short_older[1];
+        chain_stop    = short_stop[1];
+      end
+      SRC_DIRECT0: begin
+        chain_pending = short_pending[2];
+        chain_older   = short_older[2];
+        chain_stop    = short_stop[2];
+      end
+      SRC_DIRECT1: begin
+        chain_pending = short_pending[3];
+        chain_older   = short_older[3];
+        chain_stop    = short_stop[3];
+      end
+      default: begin
+        chain_pending = 1'b0;
+        chain_older   = 1'b0;
+        chain_stop    = 1'b0;
+      end
+    endcase
+  end
+
+  assign pair_ready = pair_lookup && a_entry.next_valid && pair_entry.linked &&
+                      (pair_entry.state == THR_DONE) && !pair_entry.retag;
+  assign pair_found = pair_ready && !short_pending[0];
+  assign chain_found = chain_try && !chain_stop;
 
   // RAM reads: the shared path, and the chain on a port that the shared path leaves free
   always_comb begin
@@ -573,6 +703,11 @@ module adc_trk_rel
     slow_onehot_d = '0;
     pair_onehot_d = '0;
     slow_next_d = pair_found ? entry_next(pair_entry) : entry_next(a_entry);
+    // The stamp follows a pair that its query may still refuse, so that it does not wait for
+    // that query. The refused successor is then compared with a younger stamp, which can only
+    // stop its chain.
+    slow_successor_d = {a_entry.succ_stamp, retag_next[a_entry.next]};
+    if (pair_ready) slow_successor_d = {pair_entry.succ_stamp, retag_view_t'('0)};
     if (a_grant) begin
       slow_onehot_d   = a_onehot_q;
       pair_onehot_d   = thread_onehot(a_entry.next);
@@ -594,6 +729,7 @@ module adc_trk_rel
     chain_d = '0;
     chain_d.cand = cand_of(chain_entry, chain_next);
     chain_next_d = entry_next(chain_entry);
+    chain_successor_d = {chain_entry.succ_stamp, retag_next[chain_entry.next]};
     chain_d.cand.valid = chain_found && fire && (source == predicted_source) &&
                          !((source == SRC_SLOW) && c_q.pair && !pair_ok) &&
                          !(insert_written_i.valid &&
@@ -604,46 +740,52 @@ module adc_trk_rel
   end
 
   adc_trk_cand u_cand (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .table_i          (table_i),
-      .cmp_i            (cmp_i),
-      .cmp_outcome_i    (cmp_outcome_i),
-      .cmp_domain_i     (cmp_domain_i),
-      .cmp_query_stamp_i(cmp_query_stamp_i),
-      .cmp_pending_i    (direct_pending),
-      .cmp_older_i      (direct_older),
-      .direct_leave_i   (direct_leave),
-      .direct_join_i    (direct_join),
-      .direct_o         (direct_q),
-      .direct_onehot_o  (direct_onehot_q),
-      .direct_next_o    (direct_next_q),
-      .pick_i           (a_d),
-      .pick_onehot_i    (a_onehot_d),
-      .pick_retry_i     (a_retry_d),
-      .pick_o           (a_q),
-      .pick_onehot_o    (a_onehot_q),
-      .pick_retry_o     (a_retry_q),
-      .slow_i           (c_d),
-      .slow_onehot_i    (slow_onehot_d),
-      .pair_onehot_i    (pair_onehot_d),
-      .slow_next_i      (slow_next_d),
-      .slow_o           (c_q),
-      .slow_onehot_o    (slow_onehot_q),
-      .pair_onehot_o    (pair_onehot_q),
-      .slow_next_o      (slow_next_q),
-      .slow_busy_o      (slow_busy_q),
-      .retry_valid_i    (retry_valid_d),
-      .retry_onehot_i   (retry_onehot_d),
-      .retry_valid_o    (retry_valid_q),
-      .retry_onehot_o   (retry_onehot_q),
-      .chain_i          (chain_d),
-      .chain_onehot_i   (chain_onehot_d),
-      .chain_next_i     (chain_next_d),
-      .chain_o          (chain_q),
-      .chain_onehot_o   (chain_onehot_q),
-      .chain_next_o     (chain_next_q),
-      .valid_copy_o     (valid_copy_q)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .table_i           (table_i),
+      .cmp_i             (cmp_i),
+      .cmp_outcome_i     (cmp_outcome_i),
+      .cmp_domain_i      (cmp_domain_i),
+      .cmp_query_stamp_i (cmp_query_stamp_i),
+      .retag_next_i      (retag_next),
+      .cmp_pending_i     (direct_pending),
+      .cmp_older_i       (direct_older),
+      .direct_leave_i    (direct_leave),
+      .direct_join_i     (direct_join),
+      .direct_o          (direct_q),
+      .direct_onehot_o   (direct_onehot_q),
+      .direct_next_o     (direct_next_q),
+      .direct_successor_o(direct_successor_q),
+      .pick_i            (a_d),
+      .pick_onehot_i     (a_onehot_d),
+      .pick_retry_i      (a_retry_d),
+      .pick_o            (a_q),
+      .pick_onehot_o     (a_onehot_q),
+      .pick_retry_o      (a_retry_q),
+      .slow_i            (c_d),
+      .slow_onehot_i     (slow_onehot_d),
+      .pair_onehot_i     (pair_onehot_d),
+      .slow_next_i       (slow_next_d),
+      .slow_successor_i  (slow_successor_d),
+      .slow_o            (c_q),
+      .slow_onehot_o     (slow_onehot_q),
+      .pair_onehot_o     (pair_onehot_q),
+      .slow_next_o       (slow_next_q),
+      .slow_successor_o  (slow_successor_q),
+      .slow_busy_o       (slow_busy_q),
+      .retry_valid_i     (retry_valid_d),
+      .retry_onehot_i    (retry_onehot_d),
+      .retry_valid_o     (retry_valid_q),
+      .retry_onehot_o    (retry_onehot_q),
+      .chain_i           (chain_d),
+      .chain_onehot_i    (chain_onehot_d),
+      .chain_next_i      (chain_next_d),
+      .chain_successor_i (chain_successor_d),
+      .chain_o           (chain_q),
+      .chain_onehot_o    (chain_onehot_q),
+      .chain_next_o      (chain_next_q),
+      .chain_successor_o (chain_successor_q),
+      .valid_copy_o      (valid_copy_q)
   );
 
   `ADC_ASSERT(HeadsNextDirect0, heads_next(slot_next, slot_next_sel, cmp_i[0].thread
@@ -665,5 +807,58 @@ module adc_trk_rel
              predicted_valid && (chain_next_done || chain_next_quar) && chain_next_collide)
   `ADC_COVER(CoverChainFromDirect, chain_found && (predicted_source == SRC_DIRECT0))
   `ADC_COVER(CoverChainFromSlow, chain_found && (predicted_source == SRC_SLOW))
+
+  // The successor's stamp, re-tag flag and target, taken per source, are those of the entry
+  // that the chain reads.
+  `ADC_ASSERT(ChainSuccessorStamp, chain_try |-> ((predicted_source == SRC_SLOW) ? !stamp_older(
+                                   chain_next_stamp, chain_entry.stamp
+                                   ) : (chain_next_stamp == chain_entry.stamp)))
+  `ADC_ASSERT(ChainSuccessorRetag, chain_found |-> (chain_next_retag == entry_pending(chain_entry)))
+  `ADC_ASSERT(ChainSuccessorTarget,
+              (chain_try && chain_next_retag) |-> (chain_next_target == chain_entry.retag_domain))
+  `ADC_ASSERT(
+      PairSuccessorStamp,
+      (pair_lookup && a_entry.next_valid && pair_entry.linked) |-> (a_entry.succ_stamp == pair_entry.stamp))
+  `ADC_ASSERT(
+      PairStamp,
+      (pair_lookup && a_entry.next_valid && (pair_entry.state == THR_DONE)) |-> (pair_stamp_q == a_entry.succ_stamp))
+  `ADC_NEVER(
+      ChainAwayOlder,
+      chain_d.cand.valid && chain_d.cand.retag && chain_older && (chain_d.cand.retag_domain != chain_d.cand.domain))
+  `ADC_NEVER(ChainPending, chain_d.cand.valid && chain_pending)
+  `ADC_COVER(CoverChainRetag, chain_found && chain_next_retag)
+  `ADC_COVER(CoverChainRetagAway,
+             chain_found && chain_next_retag && (chain_next_target != predicted.domain))
+  `ADC_COVER(CoverPairRetagWaits,
+             pair_lookup && a_entry.next_valid && pair_entry.linked && entry_pending(pair_entry))
+
+`ifndef SYNTHESIS
+  // A younger pending re-tag into the successor's domain no longer stops the chain or the pair.
+  function automatic logic younger_pending(entry_t entries[NUM_THREADS], thread_mask_t pending,
+                                           domain_t domain, stamp_t stamp);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pending[t] && (entries[t].retag_domain == domain) && stamp_older(
+              stamp, entries[t].stamp
+          )) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic chain_younger;
+  logic pair_younger;
+
+  assign chain_younger = younger_pending(
+      table_i,
+      pending_mask,
+      chain_next_retag ? chain_next_target : predicted.domain,
+      chain_next_stamp
+  );
+  assign pair_younger = younger_pending(table_i, pending_mask, a_q.domain, a_entry.succ_stamp);
+
+  `ADC_COVER(CoverChainPastYounger, chain_found && chain_younger)
+  `ADC_COVER(CoverPairPastYounger, pair_found && pair_younger)
+`endif
 
 endmodule
