@@ -154,7 +154,9 @@ module adc_trk_commit
   assign chain_bad = !chain_i.cand.synth && record_perr_i[chain_i.cand.thread[THREAD_W-1]];
   assign chain_ok = chain_i.cand.valid && !domain_held(
       hold_insert_i, hold_flush_i, chain_i.cand.domain
-  ) && !chain_bad;
+  ) && !(chain_i.cand.retag && domain_held(
+      hold_insert_i, hold_flush_i, chain_i.cand.retag_domain
+  )) && !chain_bad;
 
   assign slow_to_ins = slow_i.cand.retag && slow_i.older && !slow_i.cand.flush;
   assign slow_bad = !slow_i.cand.synth && !slow_i.cand.flush && record_perr_i[slow_i.cand.thread[THREAD_W-1]];
