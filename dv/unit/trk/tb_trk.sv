@@ -55,6 +55,8 @@ module tb_trk;
     T_RETRY_EXPIRY,
     T_CHAIN_COLLIDE,
     T_RETRY_INSERT,
+    T_CHAIN_RETAG,
+    T_EXPIRY_YOUNGER_RETAG,
     T_COUNT
   } test_e;
 
@@ -88,7 +90,9 @@ module tb_trk;
       "expire_vs_completion_busy",
       "retry_expiry",
       "chain_collide",
-      "retry_insert"
+      "retry_insert",
+      "chain_retag",
+      "expiry_younger_retag"
   };
   int unsigned test_checks[T_COUNT];
   int unsigned test_errors[T_COUNT];
@@ -2545,9 +2549,10 @@ module tb_trk;
   endtask
 
   // Directed case. Head H of domain B finishes behind a running G, and a packet Y of another
-  // domain, younger than H and behind a running packet, is done with a re-tag to B. Y keeps H
-  // from being chained when G leaves, so H is picked from the mask alone, in the cycle after
-  // G's commit, and would commit two cycles later. A younger X re-tags from its own domain into
+  // domain, younger than H and behind a running packet, is done with a re-tag to B. The expiry
+  // of a lone head W sits in the shared path's query stage when G commits, so that H is not
+  // chained. H is picked from the mask alone, in the cycle after G's commit, and would commit
+  // two cycles later. A younger X re-tags from its own domain into
   // B, finds H older in B and commits directly in that cycle, so that H loses. H waits for its
   // retry while X is inserted behind it two cycles later, at the retry's query (stage 0). A
   // lone head Z that commits directly a cycle before X moves the insertion to the retry's
@@ -2581,6 +2586,7 @@ module tb_trk;
     int unsigned y;
     int unsigned y_head;
     int unsigned z;
+    int unsigned w;
     int unsigned expiring[3];
     int unsigned older[$];
     int unsigned younger[$];
@@ -2610,6 +2616,7 @@ module tb_trk;
     dispatch(base + DOMAIN_W'(2), y);
     dispatch(base + DOMAIN_W'(3), z);
     for (int i = 0; i < 3; i++) dispatch(base + DOMAIN_W'(4 + i), expiring[i]);
+    dispatch(base + DOMAIN_W'(7), w);
 
     complete_at(h, cycle + 2);
     retag_at(y, base, cycle + 2 + between(0, 3));
@@ -2618,6 +2625,7 @@ module tb_trk;
     // G's handshake, its C1 and commit, then H's pick, query and lost commit
     lose = cycle + 8 + 5;
     complete_at(g, lose - 5);
+    push_expiry(packets[w].thread, w, lose - 5);
     if (stage == 1) begin
       complete_at(z, lose - 2);
       retag_at(x, base, lose - 1);
@@ -2714,7 +2722,7 @@ module tb_trk;
     reset_dut(1'b0);
 
     // Park port 1, release what landed on port 0
-    for (int i = 0; i < 4 * NUM_THREADS; i++) begin
+    for (int i = 0; i < 16 * NUM_THREADS; i++) begin
       dispatch(DOMAIN_W'(1700 + parked.size()), seq);
       if (packets[seq].thread[THREAD_W-1]) begin
         parked.push_back(seq);
@@ -2764,6 +2772,115 @@ module tb_trk;
 
     foreach (parked[i]) complete_at(parked[i], cycle + 2 + i / 2);
     drain(1'b0);
+    check_quiet(1'b1);
+  endtask
+
+  // A finished successor that re-tags and would be released at once is the second packet
+  // released by its head's completion, so it leaves one cycle after the head. So does a plain
+  // successor while only a younger re-tag into its domain is pending. A successor whose target
+  // holds an older packet must wait for the inserter.
+  task automatic test_chain_retag();
+    int unsigned head;
+    int unsigned next;
+    int unsigned blocker;
+    int unsigned younger;
+    int unsigned older;
+    int start;
+    int when;
+    reset_dut(1'b0);
+    for (int variant = 0; variant < 5; variant++) begin
+      domain_t domain;
+      domain_t target;
+      domain = DOMAIN_W'(60 + 4 * variant);
+      target = (variant == 1) ? domain : DOMAIN_W'(61 + 4 * variant);
+      if (variant == 4) dispatch(target, older);
+      dispatch(domain, head);
+      dispatch(domain, next);
+      if (variant == 3) begin
+        dispatch(DOMAIN_W'(62 + 4 * variant), blocker);
+        dispatch(DOMAIN_W'(62 + 4 * variant), younger);
+      end
+      run_cycles(3);
+      start = cycle + 10;
+      case (variant)
+        // Re-tag into an empty domain, into its own domain, completing with the head
+        0, 1: retag_at(next, target, cycle + 2);
+        2: ;
+        // Plain successor, younger re-tag into its domain pending behind a running head
+        3: begin
+          complete_at(next, cycle + 2);
+          retag_at(younger, domain, cycle + 4);
+        end
+        // Re-tag into a domain with an older packet in flight
+        default: retag_at(next, target, cycle + 2);
+      endcase
+      complete_at(head, start);
+      if (variant == 2) retag_at(next, target, start);
+      wait_release(head, 20, when);
+      start = packets[head].cmp_cycle;
+      check(when == start + DIRECT_CYCLES, $sformatf(
+            "variant %0d: head released %0d cycles after its completion", variant, when - start));
+      if (variant < 4) begin
+        int due;
+        wait_release(next, 20, when);
+        due = start + DIRECT_CYCLES + 1;
+        if (packets[next].cmp_cycle + DIRECT_CYCLES > due) begin
+          due = packets[next].cmp_cycle + DIRECT_CYCLES;
+        end
+        check(when == due, $sformatf(
+              "variant %0d: successor released %0d cycles after its head's completion", variant,
+              when - start));
+      end else begin
+        run_cycles(20);
+        check(!packets[next].released, "re-tag released ahead of an older packet of its target");
+        complete_at(older, cycle + 2);
+      end
+      if (variant == 3) complete_at(blocker, cycle + 2);
+      drain(1'b0);
+    end
+    check_quiet(1'b1);
+  endtask
+
+  // An expired head and its finished successor S, a younger packet X that re-tags into their
+  // domain, and a load of finished heads in the mask. S must leave within the expiry budget,
+  // because X is younger. X waits behind a running head of its own domain, so that it stays
+  // pending and the inserter never holds the domain.
+  localparam int unsigned YOUNGER_LOAD = (NUM_THREADS - 8 < 64) ? NUM_THREADS - 8 : 64;
+
+  task automatic test_expiry_younger_retag();
+    int unsigned expired;
+    int unsigned next;
+    int unsigned blocker;
+    int unsigned younger;
+    int unsigned load[YOUNGER_LOAD];
+    int expiry;
+    int when;
+    int worst;
+    reset_dut(1'b0);
+    worst = 0;
+    for (int round = 0; round < 16; round++) begin
+      int offset;
+      offset = (round % 8) - 6;
+      dispatch(DOMAIN_W'(130), expired);
+      dispatch(DOMAIN_W'(130), next);
+      dispatch(DOMAIN_W'(131), blocker);
+      dispatch(DOMAIN_W'(131), younger);
+      for (int i = 0; i < YOUNGER_LOAD; i++) dispatch(DOMAIN_W'(140 + i), load[i]);
+      complete_at(next, cycle + 2);
+      run_cycles(8);
+      expiry = cycle + 10;
+      push_expiry(packets[expired].thread, expired, expiry);
+      retag_at(younger, DOMAIN_W'(130), expiry + offset);
+      for (int i = 0; i < YOUNGER_LOAD; i++) complete_at(load[i], expiry - 3 + i / 2);
+      wait_release(next, 4 * HEAD_BOUND, when);
+      check((when > 0) && (when <= expiry + EXPIRY_CYCLES), $sformatf(
+            "re-tag at offset %0d: successor %0d cycles after the expiry", offset, when - expiry));
+      if (when - expiry > worst) worst = when - expiry;
+      complete_at(blocker, cycle + 2);
+      drain(1'b1);
+    end
+    $display("tb_trk: expiry_younger_retag: successor at most %0d cycles after the expiry",
+             worst);
     check_quiet(1'b1);
   endtask
 
@@ -2826,6 +2943,8 @@ module tb_trk;
         T_RETRY_EXPIRY: test_retry_expiry();
         T_CHAIN_COLLIDE: test_chain_collide();
         T_RETRY_INSERT: test_retry_insert();
+        T_CHAIN_RETAG: test_chain_retag();
+        T_EXPIRY_YOUNGER_RETAG: test_expiry_younger_retag();
         default: test_reset();
       endcase
       $display("tb_trk: %s done, %0d checks, %0d errors, %0d packets, %0d cycles", test_name[k],
