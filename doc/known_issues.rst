@@ -23,10 +23,7 @@ Missed targets
        a re-tag into E's domain in the cycle E's watchdog expires. X's
        query finds E and S older and goes to the inserter, whose hold
        then refuses the expiry at its commit. The expiry is not kept, so
-       E leaves alone after a pick of the mask and S after it. When X
-       completes a few cycles earlier, the expiry commits, but the short
-       query of the pair, which has no stamp compare, sees X pending, so
-       S is neither paired nor chained. A directed run of the tracker's
+       E leaves alone after a pick of the mask and S after it. A directed run of the tracker's
        unit testbench at 256 threads with 64 finished heads in the mask,
        made in that review and not kept in the suite, gave 29 to 31
        cycles from the expiry input to S at four of eight offsets. The
@@ -39,8 +36,7 @@ Missed targets
        as the specification words it, ``tb_trk all`` at full size fires
        it once (egress, seed 2) and four times (ingress, seed 1); that
        form of the property is not in the suite yet. A fix keeps a refused expiry with its pair in the retry
-       register, holds hand-overs into the domain of an applied expiry,
-       and lets the pair's short query count only re-tags older than S.
+       register and holds hand-overs into the domain of an applied expiry.
 
 Timing edge
 -----------
@@ -486,11 +482,10 @@ Verification not yet done
        about these heads. The head-bound monitor runs in every
        top-level test, and the runs in which it reports a wait above the
        bound are listed under Failing tests.
-   * - A re-tagged successor never chains, and a chain stops while a
-       re-tag into its domain is pending.
-     - Such packets take the mask path, about two cycles more. Order is
-       kept. The latency target is met with re-tags in the measured
-       mix.
+   * - A re-tagged successor that needs the inserter never chains.
+     - It takes the mask path to the inserter, about two cycles more.
+       Order is kept. Its release waits for the older packets of its
+       target anyway.
    * - A chain gives way to every shared-path read on its record port.
      - The chain reads a successor's record only on a port that the
        shared path leaves free, so a pick on the same port breaks the

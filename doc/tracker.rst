@@ -581,9 +581,12 @@ thread, and the successor leaves as ``REC_DROP_FLUSH`` with the handle
 and length of its context entry.
 
 The successor S of the last packet of the slot is looked up in the same
-cycle. If S is done (or quarantined with its drop due), has no re-tag
-and passes the short query, S becomes the chain candidate for the next
-cycle. The lookup starts from the commit predicted from flops, in the
+cycle. If S is done (or quarantined with its drop due) and its query in
+that cycle (see The query) neither holds it back nor sends it to the
+inserter, S becomes the chain candidate for the next cycle. A chained
+re-tag is released at once and counted like any other, and it is
+refused at commit while its target domain is held, like a direct
+candidate. The lookup starts from the commit predicted from flops, in the
 order above, and the chain is formed only when the actual commit is the
 predicted one, pair included. The check of the successor is made for
 every source in parallel, and the predicted commit only selects among
@@ -595,17 +598,23 @@ in this cycle. A successor that is not chained waits in the mask.
 
 To keep the lookup to one read of the thread table, every candidate
 register has a companion register with the candidate's successor
-(thread and valid bit). It is written when the candidate is loaded and
-refreshed from the table in every cycle while the candidate waits. For a
-shared-path candidate it holds the successor of the pair when a pair
-formed. The copy is one cycle old, and the only successor it can miss
+(thread and valid bit), the successor's stamp and its re-tag flag and
+target. It is written when the candidate is loaded and refreshed from
+the table in every cycle while the candidate waits. A completion of the
+successor accepted in that cycle reaches the table one cycle later, so
+its re-tag is taken from the completion instead. For a shared-path
+candidate the register holds the successor of the pair when a pair
+formed, but without its re-tag, which would take a third read of the
+table in that cycle. The chain compares the copied re-tag flag with the
+table and is not formed when they differ, so a re-tag successor behind a
+pair goes through the mask. The copy is one cycle old, and the only successor it can miss
 is one linked behind a tail candidate in the previous cycle. Such a
 successor is still running and could not chain anyway. An insertion is
 the other event that changes a successor, and it drops every candidate
 of its domain. Assertions in ``adc_trk_cand`` check in simulation that a
-copy marked valid matches the table and that a missed successor is
-running, so the chain decisions are the same as with a direct read of
-the table.
+copy marked valid matches the table, stamp included, and that a missed
+successor is running, so the chain decisions are the same as with a
+direct read of the table.
 
 Each candidate register also keeps its thread as a one-hot vector next
 to the binary thread. This holds for the two direct registers, the chain
@@ -801,12 +810,18 @@ successor S:
    * - 1
      - C1: P becomes done and is selected directly. Its query runs.
    * - 2
-     - P is released from the completion register. S is found done and
-       its record RAM read and query start.
+     - P is released from the completion register. S is found done, its
+       query runs and its record RAM is read.
    * - 3
      - P's beat is on the stream. S is released.
    * - 4
      - S's beat is on the stream.
+
+S may have completed with a re-tag, in cycle 0 at the latest, and is
+still released in cycle 3 when its query finds neither an older pending
+re-tag into its target nor an older packet there. A successor whose
+re-tag needs the inserter is not chained. It becomes releasable in
+cycle 3 and is handed to the inserter in cycle 5 at the earliest.
 
 A completion of a thread whose predecessor is committed in the same
 cycle is also taken directly, because its predecessor's successor is
@@ -838,14 +853,23 @@ in the cycle before the commit. There are three full copies: one per
 direct source, whose inputs are the registered completion, and one for
 the shared path.
 
-The chain and the successor of an expiry pair use a short form of the
-query that drops the stamp compare: is any packet done with a re-tag to
-this domain that has not yet taken effect? Its input is the domain of
-the packet expected to commit next, which is known from flops, so the
-answer is ready when the successor is found. When the short form says
-yes, the successor is not chained and goes to the mask, where the full
-query decides. A successor with a re-tag of its own never chains either,
-because its effective domain is only known through its own entry.
+The chain runs the query on the successor of every candidate register
+in the lookup cycle, one more copy per register (four in all), on the
+successor's own stamp and effective domain. Both come from the
+register's successor copy (see Release engine), so every input of these
+copies is a flop, and the predicted commit only selects one result. The
+pair uses the copy of the shared-path commit register, which the chain
+does not need in that cycle because no chain is looked up while an
+expiry is in the query stage. Its inputs are the expired head's domain
+and successor stamp, registered when the pick takes the expiry. When
+``pending`` is set, the successor is not chained or paired and goes to
+the mask, where the full query decides again. A re-tag successor is chained only if it would be
+released at once, so ``older`` stops it as well. The exception is a
+re-tag into its own domain, because its only older linked packet is then
+the predecessor that commits in this cycle. A re-tag successor that
+needs the inserter takes the mask path. For example, with S in domain 7
+behind the committing head, a packet X younger than S that is done with
+a re-tag to 7 no longer stops S, while an older one still does.
 
 The query reads the table flops, so a thread committed in the query
 cycle is still counted. This can only hold a candidate back once, or
