@@ -506,11 +506,10 @@ Verification not yet done
        about these heads. The head-bound monitor runs in every
        top-level test, and the runs in which it reports a wait above the
        bound are listed under Failing tests.
-   * - A re-tagged successor never chains, and a chain stops while a
-       re-tag into its domain is pending.
-     - Such packets take the mask path, about two cycles more. Order is
-       kept. The latency target is met with re-tags in the measured
-       mix.
+   * - A re-tagged successor that needs the inserter never chains.
+     - It takes the mask path to the inserter, about two cycles more.
+       Order is kept. Its release waits for the older packets of its
+       target anyway.
    * - A chain gives way to every shared-path read on its record port.
      - The chain reads a successor's record only on a port that the
        shared path leaves free, so a pick on the same port breaks the
