@@ -29,7 +29,7 @@ module adc_trk_commit
     // Holds and the inserter
     input  hold_t   hold_insert_i,
     input  hold_t   hold_flush_i,
-    input  hold_t   hold_expiry_i [4],
+    input  hold_t   hold_expiry_i [3],
     input  logic    insert_ready_i,
     input  logic    insert_done_i,
     output logic    insert_start_o,
@@ -139,11 +139,13 @@ module adc_trk_commit
   assign skid_busy = skid_valid_q != 2'b00;
 
   // Hand-overs into the domain of an expiry on its way to commit wait until it has left, so
-  // that a run of insertions cannot hold the domain at every retake of the expiry.
-  function automatic logic expiry_guarded(hold_t guard[4], domain_t domain);
+  // that a run of insertions cannot hold the domain at every retake of the expiry. An expiry
+  // at commit needs no compare, because no hand-over can fire beside it (see
+  // InsertBesideExpiry).
+  function automatic logic expiry_guarded(hold_t guard[3], domain_t domain);
     logic hit;
     hit = 1'b0;
-    for (int k = 0; k < 4; k++) hit = hit || (guard[k].valid && (guard[k].domain == domain));
+    for (int k = 0; k < 3; k++) hit = hit || (guard[k].valid && (guard[k].domain == domain));
     return hit;
   endfunction
 
@@ -613,6 +615,9 @@ module adc_trk_commit
   `ADC_COVER(CoverSkid, rel_fire[0] && !rel_ready_i)
   `ADC_COVER(CoverInsert, to_ins)
   `ADC_NEVER(InsertIntoExpiry, to_ins && expiry_guarded(hold_expiry_i, win.retag_domain))
+  `ADC_NEVER(
+      InsertBesideExpiry,
+      to_ins && slow_i.cand.valid && slow_i.cand.expiry && !slow_i.blocked && (win.retag_domain == slow_i.cand.domain))
   `ADC_COVER(CoverInsertWaitsForExpiry,
              direct_i[0].cand.valid && direct_to_ins[0] && insert_ready_i && expiry_guarded(
              hold_expiry_i, direct_i[0].cand.retag_domain))

@@ -50,8 +50,9 @@ module adc_trk_pick
     output logic         retry_valid_o,
     output thread_mask_t retry_onehot_o,
 
-    // Domains of the kept expiries, for the hand-over to the inserter
-    output hold_t keep_hold_o[2]
+    // Domains of the expiries in the query stage and in the keep, for the hand-over to the
+    // inserter
+    output hold_t expiry_hold_o[3]
 );
 
   `include "adc_assert.svh"
@@ -79,6 +80,10 @@ module adc_trk_pick
   logic         keep_ok;
   logic         keep_written;
   logic         keep_overflow;
+
+  // Domain of the expiry in the query stage, a copy of the shared-path register
+  hold_t        query_hold_q;
+  hold_t        query_hold_d;
 
   // A kept expiry or a retry is the only request of the pick
   logic         single_valid;
@@ -489,12 +494,33 @@ module adc_trk_pick
     end
   end
 
+  // The query-stage copy is loaded for every applied or kept expiry, whether its pick is
+  // dropped or not, so that its valid bit does not wait for the pick. A dropped one is kept and
+  // refuses the same hand-overs from the keep.
   always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      keep_hold_o[k].valid  = keep_valid_q[k];
-      keep_hold_o[k].domain = keep_domain_q[k];
+    query_hold_d.valid  = keep_valid_q[0] || expire_i.valid;
+    query_hold_d.domain = keep_valid_q[0] ? keep_domain_q[0] : expiry_cand.domain;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_hold_q <= '0;
+    end else begin
+      query_hold_q <= query_hold_d;
     end
   end
+
+  always_comb begin
+    expiry_hold_o[0] = query_hold_q;
+    for (int k = 0; k < 2; k++) begin
+      expiry_hold_o[k+1].valid  = keep_valid_q[k];
+      expiry_hold_o[k+1].domain = keep_domain_q[k];
+    end
+  end
+
+  `ADC_ASSERT(
+      QueryHoldCoversExpiry,
+      (pick_i.valid && pick_i.expiry) |-> (query_hold_q.valid && (query_hold_q.domain == pick_i.domain)))
 
   `ADC_ASSERT(KeepInOrder, keep_valid_q[1] |-> keep_valid_q[0])
   `ADC_ASSERT(KeepOneHot, keep_valid_q[0] |-> $onehot(keep_onehot_q[0]))

@@ -147,8 +147,7 @@ module adc_trk_rel
   logic              direct_ok     [2];
   logic              slow_lost;
   logic              expiry_lost;
-  hold_t             expiry_hold   [4];
-  hold_t             keep_hold     [2];
+  hold_t             expiry_hold   [3];
   logic              fire;
   logic              pair_ok;
   logic              slow_first;
@@ -328,18 +327,8 @@ module adc_trk_rel
       .pick_retry_o       (a_retry_d),
       .retry_valid_o      (retry_valid_d),
       .retry_onehot_o     (retry_onehot_d),
-      .keep_hold_o        (keep_hold)
+      .expiry_hold_o      (expiry_hold)
   );
-
-  // Domains of the expiries between their pick and their commit, all from flops
-  always_comb begin
-    expiry_hold[0].valid  = a_q.valid && a_q.expiry;
-    expiry_hold[0].domain = a_q.domain;
-    expiry_hold[1].valid  = c_q.cand.valid && c_q.cand.expiry;
-    expiry_hold[1].domain = c_q.cand.domain;
-    expiry_hold[2]        = keep_hold[0];
-    expiry_hold[3]        = keep_hold[1];
-  end
 
   // A shared-path candidate that another commit takes away in this cycle is dropped on its
   // way into the next register.
