@@ -349,7 +349,9 @@ finished head has a bound. While the arbiter is ready, a finished head
 that no older pending re-tag into its domain holds back, whose release
 does not wait for the re-tag inserter, and whose domain is not being
 flushed leaves its list within 2 x NUM_THREADS + 8 cycles (520 cycles
-at 256 threads), plus one cycle for every watchdog expiry in that time.
+at 256 threads), plus one cycle for every watchdog expiry and one for
+every cycle in which the release engine holds a kept expiry in that
+time.
 The bound does not depend on ``CHAIN_LIMIT``.
 
 A watchdog expiry preempts a chain. The expired head takes the next
@@ -709,7 +711,8 @@ order like any other record, with status ``REC_DROP_TIMEOUT``. If the
 successor of an expired head has completed without a re-tag when the
 head expires, it is released within 16 cycles of the expiry under any
 load, while the arbiter is ready and no older re-tag into its domain is
-pending. Only this first successor is bounded, because the run of
+pending. To keep this bound, a re-tag into the domain of an expiry
+waits for the inserter until the expiry has been released. Only this first successor is bounded, because the run of
 finished packets behind a hung head can hold up to NUM_THREADS - 1 of
 them, and they leave at one per cycle at best.
 

@@ -526,8 +526,8 @@ The chain does not read in that cycle, so the read costs nothing, and
 the data is used only if the pair forms.
 
 Mask, expiry and flush share one path through a candidate register and
-one query. The expiry has priority on that path, then the flush, then
-the mask. The shared path never waits. Its RAM read in the query stage
+one query. A kept expiry has priority on that path, then an applied
+expiry, then the flush, then the mask (see Progress bound for the keep). The shared path never waits. Its RAM read in the query stage
 always goes ahead, and a chain whose read would need the same record
 port or the context RAM in that cycle is not formed.
 
@@ -747,8 +747,9 @@ packet was pending until then, so the count of a head in that domain
 starts again anyway.
 
 H therefore leaves its list within 2 x NUM_THREADS + 8 cycles (520 at
-256 threads, 72 at 32), plus one cycle for every expiry, applied or
-kept, in that time.
+256 threads, 72 at 32), plus one cycle for every expiry input and one
+for every cycle in which an expiry is kept, in that time. Neither kind
+of cycle has a normal pick.
 ``CHAIN_LIMIT`` does not enter, because the chain can only take the slot
 from a candidate that comes back ahead of it. The bound is loose. The
 longest wait seen was 142 cycles in ``throughput`` (ingress, seed 81)
@@ -757,21 +758,57 @@ and 104 in ``random`` (egress, seed 12), where a head waited more than
 
 An expired head goes first at commit, with its paired successor, three
 cycles after the expiry input, and nothing above delays it. An expiry
-that misses its slot because the inserter holds its domain or the skid
-is full, or that an insertion written into its domain drops on the
-shared path, is kept in a one-entry register of the pick. The pick takes
-it again, as an expiry, in the first cycle without an applied expiry,
-and searches its successor again, so the pair forms once the insertion
-is written. It is dropped there if its thread is no longer a finished
-head that no candidate register holds. An expiry held back by its query
+can still lose its slot to the inserter or to a full skid: its domain is
+held at commit, an insertion is written into its domain in its pick
+cycle or its query stage, or the skid is full. Such an expiry is kept
+in the pick, which has two entries served oldest first. Each entry holds
+the thread (one-hot) and its domain, and nothing else.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Contents
+   * - ``keep_valid_q[2]``
+     - entry 0 is the oldest and is taken first
+   * - ``keep_onehot_q[2]``
+     - the expired thread, one-hot
+   * - ``keep_domain_q[2]``
+     - its domain when it was kept, for the written compare and the
+       hand-over refusal
+
+While entry 0 is valid, the pick takes it as the only request, the same
+way as a retry. The candidate therefore comes from the table of that
+cycle, and the successor is searched again in the query stage, so the
+pair always uses the successor that the table holds then. For example,
+when a re-tag X older than the successor S is linked between E and S in
+the cycle E's expiry is dropped, the retake pairs E with X, and S leaves
+after X. Entry 0 stays while an insertion is written into its domain,
+and it is cleared if its thread is no longer a finished, unparked head
+that no candidate register holds. An applied expiry that finds entry 0
+valid joins the keep behind the entries already there, so a kept expiry
+is never passed by a later one, and each expiry of a run commits at most
+one cycle later than without the keep. An expiry held back by its query
 is not kept, nor is one whose domain is being flushed, because the flush
-takes its thread. A loss that finds the register full goes to the mask,
-which needs expiries in consecutive cycles while the skid is full. The
-successor that was finished without a re-tag at the expiry therefore
-leaves within 16 cycles under any load, with the same conditions on
-``rel_ready_i`` and pending re-tags. A run of finished successors can be
-NUM_THREADS - 1 long and leaves at one per cycle at best, so only the
-first of them has this bound.
+takes its thread. A loss that finds both entries full goes to the mask.
+
+From the cycle after an expiry is applied until it commits, is cleared
+or is held back, no re-tag is handed to the inserter into its domain.
+The hand-over compares its target with the domain of the expiry in the
+query stage (a copy of it in the pick, loaded for every applied or kept
+expiry) and with the domains in the keep, all from flops. An expiry at
+commit needs no compare, because a hand-over can only fire in a cycle in
+which that expiry does not commit, and then the inserter is busy with
+its domain or the skid is full. A refused
+direct candidate keeps its register and a refused shared-path candidate
+goes back to the mask, as with a held target. Only a hand-over made by
+the cycle in which the expiry is applied can then meet it, so an expiry
+loses its slot at most twice. The successor that was finished without a
+re-tag at the expiry therefore leaves within 16 cycles under any load,
+with the same conditions on ``rel_ready_i`` and pending re-tags. A run
+of finished successors can be NUM_THREADS - 1 long and leaves at one per
+cycle at best, so only the first of them has this bound.
 
 Two costs come with the rule. A direct candidate that loses takes three
 cycles more through the mask, and a chain breaks more often while the
@@ -873,8 +910,9 @@ A candidate is dropped from its register when another commit releases
 its thread (a flush) or when an insertion is written into its domain. A
 direct candidate held back by ``pending`` leaves its register in its
 first cycle there and is parked. One that passed its query keeps its
-register while it cannot commit (a held domain or a busy inserter),
-because its query result stays valid. The exception is a flush of its
+register while it cannot commit (a held domain, a busy inserter, or an
+expiry on its way to commit in its target, see Progress bound), because
+its query result stays valid. The exception is a flush of its
 own domain. The flush takes no thread that sits in a candidate
 register, so a direct candidate of the flushed domain leaves its
 register at once and the flush then finds it in the table. Every packet that can hold it
