@@ -2,7 +2,8 @@
 
 const
   THREADS: 3;
-  DOMAINS: 2;
+  DOMAINS: 3;
+  RETAG_THREADS: 2;
   STAMPS: 6;
   HALF: 3;
   CHAIN_LIMIT: 1;
@@ -13,6 +14,7 @@ type
   domain_t: scalarset(DOMAINS);
   stamp_t: 0..STAMPS-1;
   port_t: 0..1;
+  choice_t: 0..2*DOMAINS;
 
   -- RESERVED is a thread taken from the pool whose link is still in flight
   state_t: enum { FREE, RESERVED, RUN, DONE, QUAR };
@@ -74,11 +76,12 @@ type
     target: domain_t;
   end;
 
+  -- query result: held back, or a re-tag for the inserter
   direct_t: record
     valid: boolean;
     thread: thread_t;
     blocked: boolean;
-    older: boolean;
+    insert: boolean;
   end;
 
   pick_t: record
@@ -93,7 +96,7 @@ type
     thread: thread_t;
     expiry: boolean;
     blocked: boolean;
-    older: boolean;
+    insert: boolean;
     paired: boolean;
     pair: thread_t;
     retry: boolean;
@@ -351,10 +354,11 @@ begin
   return cmp_q[port_of(t)].valid & cmp_q[port_of(t)].thread = t;
 end;
 
--- Port 0 serves threads 0 and 1, port 1 thread 2. Choice 0 is idle, then
--- plain and re-tag completions per thread. Only thread 0 re-tags, to keep
--- the state count down.
-function completion_ok(choice: 0..4; port: port_t): boolean;
+-- Port 0 serves threads 0 and 1, port 1 thread 2. Choice 0 is idle. On port
+-- 0 each thread then has DOMAINS choices: a plain completion and a re-tag to
+-- each other domain, in loop order. Port 1 has plain completions only.
+-- Threads from RETAG_THREADS up never re-tag, to keep the state count down.
+function completion_ok(choice: choice_t; port: port_t): boolean;
 var t: thread_t;
 var retag: boolean;
 begin
@@ -362,22 +366,40 @@ begin
     return true;
   end;
   if port = 0 then
-    t := (choice - 1) / 2;
+    t := (choice - 1) / DOMAINS;
+    retag := (choice - 1) % DOMAINS != 0;
   else
     if choice > 1 then
       return false;
     end;
     t := 2;
+    retag := false;
   end;
-  retag := choice % 2 = 0;
-  return !pending_completion(t) & !(retag & t != 0)
+  return !pending_completion(t) & !(retag & t >= RETAG_THREADS)
          & (th[t].state = RUN | (th[t].state = QUAR & !th[t].freed & !retag));
+end;
+
+-- re-tag target of a port 0 choice
+function retag_target(choice: choice_t; own: domain_t): domain_t;
+var n: 0..DOMAINS;
+var target: domain_t;
+begin
+  n := 0;
+  for b: domain_t do
+    if b != own then
+      n := n + 1;
+      if n = (choice - 1) % DOMAINS then
+        target := b;
+      end;
+    end;
+  end;
+  return target;
 end;
 
 -- At most two inputs per cycle, and two only where they meet on shared state:
 -- a dispatch with a completion, two completions, or a completion with an
 -- expiry or skip of the same thread.
-function inputs_ok(dispatch_on: boolean; port0: 0..4; port1: 0..1; kind: event_t;
+function inputs_ok(dispatch_on: boolean; port0: choice_t; port1: 0..1; kind: event_t;
                    t: thread_t): boolean;
 var count: 0..4;
 begin
@@ -395,7 +417,7 @@ begin
   if dispatch_on then
     return false;
   end;
-  return (port0 != 0 & (port0 - 1) / 2 = t) | (port1 != 0 & t = 2);
+  return (port0 != 0 & (port0 - 1) / DOMAINS = t) | (port1 != 0 & t = 2);
 end;
 
 function event_ok(kind: event_t; t: thread_t): boolean;
@@ -410,17 +432,19 @@ end;
 
 -- One clock cycle. The environment picks a dispatch, a completion on each
 -- port, one watchdog expiry or skip, and whether the enqueue arbiter is ready.
--- The arbiter is held not ready only in a cycle without other inputs and
--- never twice in a row, to keep the state count down.
--- The guard tests the parameters alone first. These tests follow from the
--- conditions after them and reject all but 66 of the 720 combinations before
--- any state is read. Guards took over a third of the run before.
+-- To keep the state count down, the arbiter is held not ready only in a
+-- cycle without other inputs and never twice in a row, and only threads that
+-- never re-tag expire or skip outside draining.
+-- The guard is tried for every combination in every state, so it tests the
+-- parameters alone first and rejects all but 81 of the 1,512 before any state
+-- is read.
 ruleset dispatch_on: boolean; dispatch_domain: domain_t;
-        port0: 0..4; port1: 0..1; event_kind: event_t; event_thread: thread_t;
+        port0: choice_t; port1: 0..1; event_kind: event_t; event_thread: thread_t;
         ready: boolean do
 rule "clock"
   (ready | (!dispatch_on & port0 = 0 & port1 = 0 & event_kind = EV_NONE))
   & (event_kind != EV_NONE | event_thread = 0)
+  & (event_kind = EV_NONE | event_thread >= RETAG_THREADS)
   & !(dispatch_on & event_kind != EV_NONE)
   & inputs_ok(dispatch_on, port0, port1, event_kind, event_thread)
   & (!drain | (!dispatch_on & port0 = 0 & port1 = 0 & event_kind = EV_NONE & ready))
@@ -448,7 +472,7 @@ var
   shared_lost: boolean;
   source: source_t;
   win: thread_t;
-  win_older: boolean;
+  win_insert: boolean;
   win_retag: boolean;
   fire: boolean;
   to_ins: boolean;
@@ -504,6 +528,8 @@ var
   needs_record: array[port_t] of boolean;
   e: domain_t;
   pair_found: boolean;
+  retag: boolean;
+  pending: boolean;
 
   taken: tail_t;
   turn_set: tail_t;
@@ -561,7 +587,7 @@ begin
     direct_insert[port] := false;
     if direct[port].valid then
       h := direct[port].thread;
-      direct_insert[port] := pending_retag(pre, h) & direct[port].older;
+      direct_insert[port] := direct[port].insert;
       direct_ok[port] := !direct[port].blocked & !held(hold, pre[h].domain)
                          & !(pending_retag(pre, h) & held(hold, pre[h].target))
                          & (!direct_insert[port] | hold.state = INS_IDLE);
@@ -572,7 +598,7 @@ begin
   shared_insert := false;
   if commit_q.valid then
     h := commit_q.thread;
-    shared_insert := !commit_q.expiry & pending_retag(pre, h) & commit_q.older;
+    shared_insert := commit_q.insert;
     shared_ok := !commit_q.blocked & !held(hold, pre[h].domain)
                  & !(!commit_q.expiry & pending_retag(pre, h) & held(hold, pre[h].target))
                  & (!shared_insert | hold.state = INS_IDLE);
@@ -608,21 +634,21 @@ begin
   fire := source != SRC_NONE;
   shared_lost := shared_ok & !commit_q.expiry & source != SRC_SHARED;
   undefine win;
-  win_older := false;
+  win_insert := false;
   if source = SRC_SHARED then
     win := commit_q.thread;
-    win_older := commit_q.older;
+    win_insert := commit_q.insert;
   elsif source = SRC_CHAIN then
     win := chain_q.thread;
   elsif source = SRC_DIRECT0 then
     win := direct[0].thread;
-    win_older := direct[0].older;
+    win_insert := direct[0].insert;
   elsif source = SRC_DIRECT1 then
     win := direct[1].thread;
-    win_older := direct[1].older;
+    win_insert := direct[1].insert;
   end;
   win_retag := fire & !(source = SRC_SHARED & commit_q.expiry) & pending_retag(pre, win);
-  to_ins := fire & win_retag & win_older;
+  to_ins := fire & win_insert;
   fire_pair := fire & source = SRC_SHARED & commit_q.expiry & commit_q.paired;
 
   -- commit: unlink, records, head move
@@ -1061,10 +1087,12 @@ begin
         else
           e := pre[h].domain;
         end;
+        pending := query_pending(pre, e, pre[h].stamp);
         new_direct[port].valid := true;
         new_direct[port].thread := h;
-        new_direct[port].blocked := query_pending(pre, e, pre[h].stamp);
-        new_direct[port].older := query_older(pre, e, pre[h].stamp);
+        new_direct[port].blocked := pending & !cmp_q[port].retag;
+        new_direct[port].insert := cmp_q[port].retag
+                                   & (pending | query_older(pre, e, pre[h].stamp));
       end;
     end;
   end;
@@ -1195,17 +1223,19 @@ begin
   new_commit.valid := false;
   if pick_grant then
     h := pick_q.thread;
-    if pick_q.expiry then
-      e := pre[h].domain;
+    retag := !pick_q.expiry & pending_retag(pre, h);
+    if retag then
+      e := pre[h].target;
     else
-      e := effective_domain(pre, h);
+      e := pre[h].domain;
     end;
     if !(written & written_domain = pre[h].domain) then
+      pending := query_pending(pre, e, pre[h].stamp);
       new_commit.valid := true;
       new_commit.thread := h;
       new_commit.expiry := pick_q.expiry;
-      new_commit.blocked := query_pending(pre, e, pre[h].stamp);
-      new_commit.older := query_older(pre, e, pre[h].stamp);
+      new_commit.blocked := pending & !retag;
+      new_commit.insert := retag & (pending | query_older(pre, e, pre[h].stamp));
       new_commit.paired := pair_found;
       if pair_found then
         new_commit.pair := pre[h].next;
@@ -1357,14 +1387,10 @@ begin
   end;
   if port0 != 0 then
     new_cmp[0].valid := true;
-    new_cmp[0].thread := (port0 - 1) / 2;
-    new_cmp[0].retag := port0 % 2 = 0;
-    if port0 % 2 = 0 then
-      for b: domain_t do
-        if b != pre[new_cmp[0].thread].domain then
-          new_cmp[0].target := b;
-        end;
-      end;
+    new_cmp[0].thread := (port0 - 1) / DOMAINS;
+    new_cmp[0].retag := (port0 - 1) % DOMAINS != 0;
+    if new_cmp[0].retag then
+      new_cmp[0].target := retag_target(port0, pre[new_cmp[0].thread].domain);
     end;
   end;
   if port1 != 0 then
@@ -1517,6 +1543,20 @@ invariant "turn reaches every waiting thread once the engine is idle"
           & !th[u].passed
         end
     end;
+
+-- re-tag hold
+
+-- A re-tag that finds an older pending re-tag into its target goes to the
+-- inserter and waits in the target, so a parked head is never a re-tag and
+-- always has its own older re-tag to wait for.
+invariant "a parked head waits only for an older re-tag into its own domain"
+  forall t: thread_t do
+    !(th[t].linked & th[t].parked)
+    | (!pending_retag(th, t)
+       & exists p: thread_t do
+           pending_retag(th, p) & th[p].target = th[t].domain & older(th[p].stamp, th[t].stamp)
+         end)
+  end;
 
 -- exactly once
 
