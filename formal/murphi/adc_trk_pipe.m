@@ -150,6 +150,7 @@ var
   skid: skid_t;
   pick_rr: thread_t;
   retry_q: tail_t;
+  keep_q: tail_t;
   step: step_t;
   ins: inserter_t;
 
@@ -163,6 +164,7 @@ var
   records: array[thread_t] of 0..1;
   released: boolean;
   before: array[thread_t] of array[thread_t] of boolean;
+  expiry_due: array[thread_t] of boolean;
 
 -- table helpers
 
@@ -228,6 +230,7 @@ begin
     error "thread freed before its packet was released";
   end;
   records[t] := 0;
+  expiry_due[t] := false;
   e.state := FREE;
   e.linked := false;
   undefine e.domain;
@@ -340,6 +343,8 @@ begin
   pick_rr := 0;
   undefine retry_q;
   retry_q.valid := false;
+  undefine keep_q;
+  keep_q.valid := false;
   undefine step;
   step.valid := false;
   undefine ins;
@@ -521,6 +526,11 @@ var
   pick_leave: boolean;
   pick_grant: boolean;
   expiry_take: boolean;
+  expiry_lost: boolean;
+  keep_take: boolean;
+  keep_ok: boolean;
+  new_keep: tail_t;
+  lost: tail_t;
   take: tail_t;
   new_retry: tail_t;
   busy: array[thread_t] of boolean;
@@ -633,6 +643,7 @@ begin
 
   fire := source != SRC_NONE;
   shared_lost := shared_ok & !commit_q.expiry & source != SRC_SHARED;
+  expiry_lost := commit_q.valid & commit_q.expiry & !commit_q.blocked & source != SRC_SHARED;
   undefine win;
   win_insert := false;
   if source = SRC_SHARED then
@@ -1245,22 +1256,36 @@ begin
   end;
 
   -- Next pick register, which moves on every cycle. An expiry takes it
-  -- over. Otherwise a waiting retry is picked again, without moving the
+  -- over, then a kept expiry, which is cleared if its thread is no longer
+  -- releasable. Otherwise a waiting retry is picked again, without moving the
   -- pointer, or cleared if its thread is no longer releasable. Otherwise the
   -- round-robin pick of the releasable mask. The pointer moves past the pick
   -- even if the query later holds it back, or a blocked head would starve
   -- the others.
   expiry_take := expired.valid
                  & (pre[expired.thread].head | (head_move.valid & head_move.thread = expired.thread));
+  keep_take := !expired.valid & keep_q.valid;
+  keep_ok := false;
+  if keep_q.valid then
+    f := keep_q.thread;
+    if busy[f] then
+      error "kept expiry also in a candidate register";
+    end;
+    keep_ok := pre[f].linked & finished(pre, f) & pre[f].head & !pre[f].parked;
+  end;
   undefine new_pick;
   new_pick.valid := false;
   new_retry := retry_q;
-  if expiry_take then
+  if expiry_take | (keep_take & keep_ok) then
     new_pick.valid := true;
-    new_pick.thread := expired.thread;
+    if expiry_take then
+      new_pick.thread := expired.thread;
+    else
+      new_pick.thread := keep_q.thread;
+    end;
     new_pick.expiry := true;
     new_pick.retry := false;
-  elsif !expired.valid then
+  elsif !expired.valid & !keep_take then
     take.valid := false;
     if retry_q.valid then
       f := retry_q.thread;
@@ -1296,6 +1321,52 @@ begin
   if new_pick.valid & written & written_domain = pre[new_pick.thread].domain then
     undefine new_pick;
     new_pick.valid := false;
+  end;
+
+  -- An expiry lost at commit, in the query stage or at its pick to the
+  -- inserter or the skid is kept, the oldest loss first. A loss that finds
+  -- the register full is left to the mask.
+  lost.valid := false;
+  if expiry_lost then
+    lost.valid := true;
+    lost.thread := commit_q.thread;
+  elsif pick_q.valid & pick_q.expiry & written & written_domain = pre[pick_q.thread].domain then
+    lost.valid := true;
+    lost.thread := pick_q.thread;
+  elsif (expiry_take | (keep_take & keep_ok)) & !new_pick.valid then
+    lost.valid := true;
+    if expiry_take then
+      lost.thread := expired.thread;
+    else
+      lost.thread := keep_q.thread;
+    end;
+  end;
+  new_keep := keep_q;
+  if keep_take then
+    undefine new_keep;
+    new_keep.valid := false;
+  end;
+  if lost.valid & !new_keep.valid then
+    new_keep := lost;
+  end;
+
+  -- checker: an expiry taken as a head stays owed until it commits, is held
+  -- back by its query, is cleared at its pick, or is lost while the keep
+  -- register is full
+  if expiry_take then
+    expiry_due[expired.thread] := true;
+  end;
+  if keep_take & !keep_ok then
+    expiry_due[keep_q.thread] := false;
+  end;
+  if commit_q.valid & commit_q.expiry & commit_q.blocked then
+    expiry_due[commit_q.thread] := false;
+  end;
+  if lost.valid & keep_q.valid & !keep_take then
+    expiry_due[lost.thread] := false;
+  end;
+  if gone_a.valid then
+    expiry_due[gone_a.thread] := false;
   end;
 
   -- next chain register
@@ -1439,6 +1510,7 @@ begin
   commit_q := new_commit;
   chain_q := new_chain;
   retry_q := new_retry;
+  keep_q := new_keep;
 end;
 end;
 
@@ -1556,6 +1628,16 @@ invariant "a parked head waits only for an older re-tag into its own domain"
        & exists p: thread_t do
            pending_retag(th, p) & th[p].target = th[t].domain & older(th[p].stamp, th[t].stamp)
          end)
+  end;
+
+-- kept expiry
+
+invariant "an expiry taken as a head is never lost"
+  forall t: thread_t do
+    !expiry_due[t]
+    | (pick_q.valid & pick_q.expiry & pick_q.thread = t)
+    | (commit_q.valid & commit_q.expiry & commit_q.thread = t)
+    | (keep_q.valid & keep_q.thread = t)
   end;
 
 -- exactly once
