@@ -15,6 +15,8 @@ type
   stamp_t: 0..STAMPS-1;
   port_t: 0..1;
   choice_t: 0..2*DOMAINS;
+  keep_index_t: 0..1;
+  offer_index_t: 0..4;
 
   -- RESERVED is a thread taken from the pool whose link is still in flight
   state_t: enum { FREE, RESERVED, RUN, DONE, QUAR };
@@ -150,7 +152,7 @@ var
   skid: skid_t;
   pick_rr: thread_t;
   retry_q: tail_t;
-  keep_q: tail_t;
+  keep_q: array[keep_index_t] of tail_t;
   step: step_t;
   ins: inserter_t;
 
@@ -302,6 +304,14 @@ begin
   return i.state != INS_IDLE & i.domain = d;
 end;
 
+-- an expiry between its pick and its commit, or kept, in domain d
+function expiry_guarded(var tb: table_t; d: domain_t): boolean;
+begin
+  return (pick_q.valid & pick_q.expiry & tb[pick_q.thread].domain = d)
+         | (commit_q.valid & commit_q.expiry & tb[commit_q.thread].domain = d)
+         | exists k: keep_index_t do keep_q[k].valid & tb[keep_q[k].thread].domain = d end;
+end;
+
 startstate
 begin
   for t: thread_t do
@@ -343,8 +353,10 @@ begin
   pick_rr := 0;
   undefine retry_q;
   retry_q.valid := false;
-  undefine keep_q;
-  keep_q.valid := false;
+  for k: keep_index_t do
+    undefine keep_q[k];
+    keep_q[k].valid := false;
+  end;
   undefine step;
   step.valid := false;
   undefine ins;
@@ -525,12 +537,14 @@ var
   new_chain: chain_t;
   pick_leave: boolean;
   pick_grant: boolean;
+  expiry_apply: boolean;
   expiry_take: boolean;
   expiry_lost: boolean;
   keep_take: boolean;
   keep_ok: boolean;
-  new_keep: tail_t;
-  lost: tail_t;
+  keep_written: boolean;
+  offer: array[offer_index_t] of tail_t;
+  new_keep: array[keep_index_t] of tail_t;
   take: tail_t;
   new_retry: tail_t;
   busy: array[thread_t] of boolean;
@@ -600,7 +614,8 @@ begin
       direct_insert[port] := direct[port].insert;
       direct_ok[port] := !direct[port].blocked & !held(hold, pre[h].domain)
                          & !(pending_retag(pre, h) & held(hold, pre[h].target))
-                         & (!direct_insert[port] | hold.state = INS_IDLE);
+                         & (!direct_insert[port]
+                            | (hold.state = INS_IDLE & !expiry_guarded(pre, pre[h].target)));
     end;
   end;
   chain_ok := chain_q.valid & !held(hold, pre[chain_q.thread].domain);
@@ -611,7 +626,8 @@ begin
     shared_insert := commit_q.insert;
     shared_ok := !commit_q.blocked & !held(hold, pre[h].domain)
                  & !(!commit_q.expiry & pending_retag(pre, h) & held(hold, pre[h].target))
-                 & (!shared_insert | hold.state = INS_IDLE);
+                 & (!shared_insert
+                    | (hold.state = INS_IDLE & !expiry_guarded(pre, pre[h].target)));
   end;
   others_waiting := direct_ok[0] | direct_ok[1] | (shared_ok & !commit_q.expiry);
   chain_go := chain_ok & (chain_q.index <= CHAIN_LIMIT | !others_waiting);
@@ -1255,37 +1271,45 @@ begin
     end;
   end;
 
-  -- Next pick register, which moves on every cycle. An expiry takes it
-  -- over, then a kept expiry, which is cleared if its thread is no longer
-  -- releasable. Otherwise a waiting retry is picked again, without moving the
-  -- pointer, or cleared if its thread is no longer releasable. Otherwise the
-  -- round-robin pick of the releasable mask. The pointer moves past the pick
-  -- even if the query later holds it back, or a blocked head would starve
-  -- the others.
-  expiry_take := expired.valid
-                 & (pre[expired.thread].head | (head_move.valid & head_move.thread = expired.thread));
-  keep_take := !expired.valid & keep_q.valid;
+  -- Next pick register, which moves on every cycle. The oldest kept expiry
+  -- takes it, or is cleared if its thread is no longer releasable, and
+  -- otherwise an expiry of a head. Otherwise a waiting retry is picked again,
+  -- without moving the pointer, or cleared if its thread is no longer
+  -- releasable. Otherwise the round-robin pick of the releasable mask. The
+  -- pointer moves past the pick even if the query later holds it back, or a
+  -- blocked head would starve the others.
+  expiry_apply := expired.valid
+                  & (pre[expired.thread].head | (head_move.valid & head_move.thread = expired.thread));
+  keep_take := keep_q[0].valid;
+  expiry_take := expiry_apply & !keep_take;
   keep_ok := false;
-  if keep_q.valid then
-    f := keep_q.thread;
-    if busy[f] then
+  keep_written := false;
+  for k: keep_index_t do
+    if keep_q[k].valid & busy[keep_q[k].thread] then
       error "kept expiry also in a candidate register";
     end;
+  end;
+  if keep_take then
+    f := keep_q[0].thread;
     keep_ok := pre[f].linked & finished(pre, f) & pre[f].head & !pre[f].parked;
+    keep_written := written & written_domain = pre[f].domain;
   end;
   undefine new_pick;
   new_pick.valid := false;
   new_retry := retry_q;
-  if expiry_take | (keep_take & keep_ok) then
-    new_pick.valid := true;
-    if expiry_take then
-      new_pick.thread := expired.thread;
+  if keep_take | expiry_take then
+    if keep_take then
+      f := keep_q[0].thread;
     else
-      new_pick.thread := keep_q.thread;
+      f := expired.thread;
     end;
-    new_pick.expiry := true;
-    new_pick.retry := false;
-  elsif !expired.valid & !keep_take then
+    if !keep_take | keep_ok then
+      new_pick.valid := true;
+      new_pick.thread := f;
+      new_pick.expiry := true;
+      new_pick.retry := false;
+    end;
+  elsif !expired.valid then
     take.valid := false;
     if retry_q.valid then
       f := retry_q.thread;
@@ -1323,47 +1347,56 @@ begin
     new_pick.valid := false;
   end;
 
-  -- An expiry lost at commit, in the query stage or at its pick to the
-  -- inserter or the skid is kept, the oldest loss first. A loss that finds
-  -- the register full is left to the mask.
-  lost.valid := false;
+  -- Keep, oldest first. Entry 0 stays while an insertion is written into its
+  -- domain and leaves once taken or cleared. Behind it come an expiry lost at
+  -- commit, one dropped in the query stage, and an applied expiry that finds
+  -- the keep busy or is dropped at its pick. One that finds both entries
+  -- full is left to the mask.
+  for k: offer_index_t do
+    offer[k].valid := false;
+  end;
+  if keep_written then
+    offer[0] := keep_q[0];
+  end;
+  offer[1] := keep_q[1];
   if expiry_lost then
-    lost.valid := true;
-    lost.thread := commit_q.thread;
-  elsif pick_q.valid & pick_q.expiry & written & written_domain = pre[pick_q.thread].domain then
-    lost.valid := true;
-    lost.thread := pick_q.thread;
-  elsif (expiry_take | (keep_take & keep_ok)) & !new_pick.valid then
-    lost.valid := true;
-    if expiry_take then
-      lost.thread := expired.thread;
-    else
-      lost.thread := keep_q.thread;
+    offer[2].valid := true;
+    offer[2].thread := commit_q.thread;
+  end;
+  if pick_q.valid & pick_q.expiry & written & written_domain = pre[pick_q.thread].domain then
+    offer[3].valid := true;
+    offer[3].thread := pick_q.thread;
+  end;
+  if expiry_apply & (keep_take | (written & written_domain = pre[expired.thread].domain)) then
+    offer[4].valid := true;
+    offer[4].thread := expired.thread;
+  end;
+  for k: keep_index_t do
+    undefine new_keep[k];
+    new_keep[k].valid := false;
+  end;
+  for k: offer_index_t do
+    if offer[k].valid then
+      if !new_keep[0].valid then
+        new_keep[0] := offer[k];
+      elsif !new_keep[1].valid then
+        new_keep[1] := offer[k];
+      else
+        expiry_due[offer[k].thread] := false;
+      end;
     end;
   end;
-  new_keep := keep_q;
-  if keep_take then
-    undefine new_keep;
-    new_keep.valid := false;
-  end;
-  if lost.valid & !new_keep.valid then
-    new_keep := lost;
-  end;
 
-  -- checker: an expiry taken as a head stays owed until it commits, is held
-  -- back by its query, is cleared at its pick, or is lost while the keep
-  -- register is full
-  if expiry_take then
+  -- checker: an expiry applied to a head stays owed until it commits, is
+  -- held back by its query, is cleared at its pick, or finds the keep full
+  if expiry_apply then
     expiry_due[expired.thread] := true;
   end;
-  if keep_take & !keep_ok then
-    expiry_due[keep_q.thread] := false;
+  if keep_take & !keep_ok & !keep_written then
+    expiry_due[keep_q[0].thread] := false;
   end;
   if commit_q.valid & commit_q.expiry & commit_q.blocked then
     expiry_due[commit_q.thread] := false;
-  end;
-  if lost.valid & keep_q.valid & !keep_take then
-    expiry_due[lost.thread] := false;
   end;
   if gone_a.valid then
     expiry_due[gone_a.thread] := false;
@@ -1632,12 +1665,12 @@ invariant "a parked head waits only for an older re-tag into its own domain"
 
 -- kept expiry
 
-invariant "an expiry taken as a head is never lost"
+invariant "an expiry applied to a head is never lost"
   forall t: thread_t do
     !expiry_due[t]
     | (pick_q.valid & pick_q.expiry & pick_q.thread = t)
     | (commit_q.valid & commit_q.expiry & commit_q.thread = t)
-    | (keep_q.valid & keep_q.thread = t)
+    | exists k: keep_index_t do keep_q[k].valid & keep_q[k].thread = t end
   end;
 
 -- exactly once
