@@ -276,7 +276,7 @@ begin
   end;
 end;
 
--- full query, from flops
+-- query, from flops
 function query_pending(var tb: table_t; e: domain_t; s: stamp_t): boolean;
 begin
   return exists p: thread_t do
@@ -288,14 +288,6 @@ function query_older(var tb: table_t; e: domain_t; s: stamp_t): boolean;
 begin
   return exists p: thread_t do
     tb[p].linked & !pending_retag(tb, p) & tb[p].domain = e & older(tb[p].stamp, s)
-  end;
-end;
-
--- short query of the chain and the expiry pair
-function query_short(var tb: table_t; e: domain_t): boolean;
-begin
-  return exists p: thread_t do
-    pending_retag(tb, p) & tb[p].target = e
   end;
 end;
 
@@ -618,7 +610,11 @@ begin
                             | (hold.state = INS_IDLE & !expiry_guarded(pre, pre[h].target)));
     end;
   end;
-  chain_ok := chain_q.valid & !held(hold, pre[chain_q.thread].domain);
+  chain_ok := false;
+  if chain_q.valid then
+    h := chain_q.thread;
+    chain_ok := !held(hold, pre[h].domain) & !(pending_retag(pre, h) & held(hold, pre[h].target));
+  end;
   shared_ok := false;
   shared_insert := false;
   if commit_q.valid then
@@ -1193,11 +1189,18 @@ begin
     chain_next.valid := true;
     chain_next.thread := pre[predicted_thread].next;
   end;
+  -- The short query takes the successor's stamp. A re-tag successor chains
+  -- only if it would be released at once, and not behind a pair, whose
+  -- successor copy does not carry the re-tag.
   chain_found := false;
   if chain_next.valid then
     h := chain_next.thread;
-    chain_found := pre[h].linked & ((pre[h].state = DONE & !pre[h].retag) | pre[h].state = QUAR)
-                   & !query_short(pre, pre[predicted_thread].domain)
+    retag := pending_retag(pre, h);
+    e := effective_domain(pre, h);
+    chain_found := pre[h].linked & finished(pre, h)
+                   & !query_pending(pre, e, pre[h].stamp)
+                   & !(retag & e != pre[h].domain & query_older(pre, e, pre[h].stamp))
+                   & !(retag & predicted = SRC_SHARED & commit_q.paired)
                    & !(pick_q.valid & pick_q.expiry);
   end;
 
@@ -1208,7 +1211,7 @@ begin
     if !pre[h].tail then
       p := pre[h].next;
       pair_found := pre[p].linked & pre[p].state = DONE & !pre[p].retag
-                    & !query_short(pre, pre[h].domain);
+                    & !query_pending(pre, pre[h].domain, pre[p].stamp);
     end;
   end;
 
