@@ -48,6 +48,11 @@ type
     thread: thread_t;
   end;
 
+  guard_t: record
+    valid: boolean;
+    domain: domain_t;
+  end;
+
   buffer_t: record
     valid: boolean;
     domain: domain_t;
@@ -153,6 +158,7 @@ var
   pick_rr: thread_t;
   retry_q: tail_t;
   keep_q: array[keep_index_t] of tail_t;
+  query_guard: guard_t;
   step: step_t;
   ins: inserter_t;
 
@@ -296,11 +302,13 @@ begin
   return i.state != INS_IDLE & i.domain = d;
 end;
 
--- an expiry between its pick and its commit, or kept, in domain d
+-- An expiry in the query stage or kept, in domain d. The query stage is
+-- covered by a copy of the last pick's expiry, which also refuses for a cycle
+-- after a dropped pick. The commit stage needs no compare, because a
+-- hand-over never commits beside an expiry there.
 function expiry_guarded(var tb: table_t; d: domain_t): boolean;
 begin
-  return (pick_q.valid & pick_q.expiry & tb[pick_q.thread].domain = d)
-         | (commit_q.valid & commit_q.expiry & tb[commit_q.thread].domain = d)
+  return (query_guard.valid & query_guard.domain = d)
          | exists k: keep_index_t do keep_q[k].valid & tb[keep_q[k].thread].domain = d end;
 end;
 
@@ -349,6 +357,8 @@ begin
     undefine keep_q[k];
     keep_q[k].valid := false;
   end;
+  undefine query_guard;
+  query_guard.valid := false;
   undefine step;
   step.valid := false;
   undefine ins;
@@ -673,6 +683,9 @@ begin
   win_retag := fire & !(source = SRC_SHARED & commit_q.expiry) & pending_retag(pre, win);
   to_ins := fire & win_insert;
   fire_pair := fire & source = SRC_SHARED & commit_q.expiry & commit_q.paired;
+  if to_ins & commit_q.valid & commit_q.expiry & !commit_q.blocked then
+    error "hand-over beside an expiry at commit";
+  end;
 
   -- commit: unlink, records, head move
   head_move.valid := false;
@@ -1348,6 +1361,16 @@ begin
   if new_pick.valid & written & written_domain = pre[new_pick.thread].domain then
     undefine new_pick;
     new_pick.valid := false;
+  end;
+
+  undefine query_guard;
+  query_guard.valid := false;
+  if keep_take then
+    query_guard.valid := true;
+    query_guard.domain := pre[keep_q[0].thread].domain;
+  elsif expired.valid then
+    query_guard.valid := true;
+    query_guard.domain := pre[expired.thread].domain;
   end;
 
   -- Keep, oldest first. Entry 0 stays while an insertion is written into its
