@@ -2,7 +2,8 @@
 
 const
   THREADS: 3;
-  DOMAINS: 2;
+  DOMAINS: 3;
+  RETAG_THREADS: 2;
   STAMPS: 6;
   HALF: 3;
   CHAIN_LIMIT: 1;
@@ -13,6 +14,9 @@ type
   domain_t: scalarset(DOMAINS);
   stamp_t: 0..STAMPS-1;
   port_t: 0..1;
+  choice_t: 0..2*DOMAINS;
+  keep_index_t: 0..1;
+  offer_index_t: 0..4;
 
   -- RESERVED is a thread taken from the pool whose link is still in flight
   state_t: enum { FREE, RESERVED, RUN, DONE, QUAR };
@@ -42,6 +46,11 @@ type
   tail_t: record
     valid: boolean;
     thread: thread_t;
+  end;
+
+  guard_t: record
+    valid: boolean;
+    domain: domain_t;
   end;
 
   buffer_t: record
@@ -74,11 +83,12 @@ type
     target: domain_t;
   end;
 
+  -- query result: held back, or a re-tag for the inserter
   direct_t: record
     valid: boolean;
     thread: thread_t;
     blocked: boolean;
-    older: boolean;
+    insert: boolean;
   end;
 
   pick_t: record
@@ -93,7 +103,7 @@ type
     thread: thread_t;
     expiry: boolean;
     blocked: boolean;
-    older: boolean;
+    insert: boolean;
     paired: boolean;
     pair: thread_t;
     retry: boolean;
@@ -147,6 +157,8 @@ var
   skid: skid_t;
   pick_rr: thread_t;
   retry_q: tail_t;
+  keep_q: array[keep_index_t] of tail_t;
+  query_guard: guard_t;
   step: step_t;
   ins: inserter_t;
 
@@ -160,6 +172,7 @@ var
   records: array[thread_t] of 0..1;
   released: boolean;
   before: array[thread_t] of array[thread_t] of boolean;
+  expiry_due: array[thread_t] of boolean;
 
 -- table helpers
 
@@ -225,6 +238,7 @@ begin
     error "thread freed before its packet was released";
   end;
   records[t] := 0;
+  expiry_due[t] := false;
   e.state := FREE;
   e.linked := false;
   undefine e.domain;
@@ -268,7 +282,7 @@ begin
   end;
 end;
 
--- full query, from flops
+-- query, from flops
 function query_pending(var tb: table_t; e: domain_t; s: stamp_t): boolean;
 begin
   return exists p: thread_t do
@@ -283,17 +297,19 @@ begin
   end;
 end;
 
--- short query of the chain and the expiry pair
-function query_short(var tb: table_t; e: domain_t): boolean;
-begin
-  return exists p: thread_t do
-    pending_retag(tb, p) & tb[p].target = e
-  end;
-end;
-
 function held(var i: inserter_t; d: domain_t): boolean;
 begin
   return i.state != INS_IDLE & i.domain = d;
+end;
+
+-- An expiry in the query stage or kept, in domain d. The query stage is
+-- covered by a copy of the last pick's expiry, which also refuses for a cycle
+-- after a dropped pick. The commit stage needs no compare, because a
+-- hand-over never commits beside an expiry there.
+function expiry_guarded(var tb: table_t; d: domain_t): boolean;
+begin
+  return (query_guard.valid & query_guard.domain = d)
+         | exists k: keep_index_t do keep_q[k].valid & tb[keep_q[k].thread].domain = d end;
 end;
 
 startstate
@@ -337,6 +353,12 @@ begin
   pick_rr := 0;
   undefine retry_q;
   retry_q.valid := false;
+  for k: keep_index_t do
+    undefine keep_q[k];
+    keep_q[k].valid := false;
+  end;
+  undefine query_guard;
+  query_guard.valid := false;
   undefine step;
   step.valid := false;
   undefine ins;
@@ -351,10 +373,11 @@ begin
   return cmp_q[port_of(t)].valid & cmp_q[port_of(t)].thread = t;
 end;
 
--- Port 0 serves threads 0 and 1, port 1 thread 2. Choice 0 is idle, then
--- plain and re-tag completions per thread. Only thread 0 re-tags, to keep
--- the state count down.
-function completion_ok(choice: 0..4; port: port_t): boolean;
+-- Port 0 serves threads 0 and 1, port 1 thread 2. Choice 0 is idle. On port
+-- 0 each thread then has DOMAINS choices: a plain completion and a re-tag to
+-- each other domain, in loop order. Port 1 has plain completions only.
+-- Threads from RETAG_THREADS up never re-tag, to keep the state count down.
+function completion_ok(choice: choice_t; port: port_t): boolean;
 var t: thread_t;
 var retag: boolean;
 begin
@@ -362,22 +385,40 @@ begin
     return true;
   end;
   if port = 0 then
-    t := (choice - 1) / 2;
+    t := (choice - 1) / DOMAINS;
+    retag := (choice - 1) % DOMAINS != 0;
   else
     if choice > 1 then
       return false;
     end;
     t := 2;
+    retag := false;
   end;
-  retag := choice % 2 = 0;
-  return !pending_completion(t) & !(retag & t != 0)
+  return !pending_completion(t) & !(retag & t >= RETAG_THREADS)
          & (th[t].state = RUN | (th[t].state = QUAR & !th[t].freed & !retag));
+end;
+
+-- re-tag target of a port 0 choice
+function retag_target(choice: choice_t; own: domain_t): domain_t;
+var n: 0..DOMAINS;
+var target: domain_t;
+begin
+  n := 0;
+  for b: domain_t do
+    if b != own then
+      n := n + 1;
+      if n = (choice - 1) % DOMAINS then
+        target := b;
+      end;
+    end;
+  end;
+  return target;
 end;
 
 -- At most two inputs per cycle, and two only where they meet on shared state:
 -- a dispatch with a completion, two completions, or a completion with an
 -- expiry or skip of the same thread.
-function inputs_ok(dispatch_on: boolean; port0: 0..4; port1: 0..1; kind: event_t;
+function inputs_ok(dispatch_on: boolean; port0: choice_t; port1: 0..1; kind: event_t;
                    t: thread_t): boolean;
 var count: 0..4;
 begin
@@ -395,7 +436,7 @@ begin
   if dispatch_on then
     return false;
   end;
-  return (port0 != 0 & (port0 - 1) / 2 = t) | (port1 != 0 & t = 2);
+  return (port0 != 0 & (port0 - 1) / DOMAINS = t) | (port1 != 0 & t = 2);
 end;
 
 function event_ok(kind: event_t; t: thread_t): boolean;
@@ -410,17 +451,19 @@ end;
 
 -- One clock cycle. The environment picks a dispatch, a completion on each
 -- port, one watchdog expiry or skip, and whether the enqueue arbiter is ready.
--- The arbiter is held not ready only in a cycle without other inputs and
--- never twice in a row, to keep the state count down.
--- The guard tests the parameters alone first. These tests follow from the
--- conditions after them and reject all but 66 of the 720 combinations before
--- any state is read. Guards took over a third of the run before.
+-- To keep the state count down, the arbiter is held not ready only in a
+-- cycle without other inputs and never twice in a row, and only threads that
+-- never re-tag expire or skip outside draining.
+-- The guard is tried for every combination in every state, so it tests the
+-- parameters alone first and rejects all but 81 of the 1,512 before any state
+-- is read.
 ruleset dispatch_on: boolean; dispatch_domain: domain_t;
-        port0: 0..4; port1: 0..1; event_kind: event_t; event_thread: thread_t;
+        port0: choice_t; port1: 0..1; event_kind: event_t; event_thread: thread_t;
         ready: boolean do
 rule "clock"
   (ready | (!dispatch_on & port0 = 0 & port1 = 0 & event_kind = EV_NONE))
   & (event_kind != EV_NONE | event_thread = 0)
+  & (event_kind = EV_NONE | event_thread >= RETAG_THREADS)
   & !(dispatch_on & event_kind != EV_NONE)
   & inputs_ok(dispatch_on, port0, port1, event_kind, event_thread)
   & (!drain | (!dispatch_on & port0 = 0 & port1 = 0 & event_kind = EV_NONE & ready))
@@ -448,7 +491,7 @@ var
   shared_lost: boolean;
   source: source_t;
   win: thread_t;
-  win_older: boolean;
+  win_insert: boolean;
   win_retag: boolean;
   fire: boolean;
   to_ins: boolean;
@@ -496,7 +539,14 @@ var
   new_chain: chain_t;
   pick_leave: boolean;
   pick_grant: boolean;
+  expiry_apply: boolean;
   expiry_take: boolean;
+  expiry_lost: boolean;
+  keep_take: boolean;
+  keep_ok: boolean;
+  keep_written: boolean;
+  offer: array[offer_index_t] of tail_t;
+  new_keep: array[keep_index_t] of tail_t;
   take: tail_t;
   new_retry: tail_t;
   busy: array[thread_t] of boolean;
@@ -504,6 +554,8 @@ var
   needs_record: array[port_t] of boolean;
   e: domain_t;
   pair_found: boolean;
+  retag: boolean;
+  pending: boolean;
 
   taken: tail_t;
   turn_set: tail_t;
@@ -561,21 +613,27 @@ begin
     direct_insert[port] := false;
     if direct[port].valid then
       h := direct[port].thread;
-      direct_insert[port] := pending_retag(pre, h) & direct[port].older;
+      direct_insert[port] := direct[port].insert;
       direct_ok[port] := !direct[port].blocked & !held(hold, pre[h].domain)
                          & !(pending_retag(pre, h) & held(hold, pre[h].target))
-                         & (!direct_insert[port] | hold.state = INS_IDLE);
+                         & (!direct_insert[port]
+                            | (hold.state = INS_IDLE & !expiry_guarded(pre, pre[h].target)));
     end;
   end;
-  chain_ok := chain_q.valid & !held(hold, pre[chain_q.thread].domain);
+  chain_ok := false;
+  if chain_q.valid then
+    h := chain_q.thread;
+    chain_ok := !held(hold, pre[h].domain) & !(pending_retag(pre, h) & held(hold, pre[h].target));
+  end;
   shared_ok := false;
   shared_insert := false;
   if commit_q.valid then
     h := commit_q.thread;
-    shared_insert := !commit_q.expiry & pending_retag(pre, h) & commit_q.older;
+    shared_insert := commit_q.insert;
     shared_ok := !commit_q.blocked & !held(hold, pre[h].domain)
                  & !(!commit_q.expiry & pending_retag(pre, h) & held(hold, pre[h].target))
-                 & (!shared_insert | hold.state = INS_IDLE);
+                 & (!shared_insert
+                    | (hold.state = INS_IDLE & !expiry_guarded(pre, pre[h].target)));
   end;
   others_waiting := direct_ok[0] | direct_ok[1] | (shared_ok & !commit_q.expiry);
   chain_go := chain_ok & (chain_q.index <= CHAIN_LIMIT | !others_waiting);
@@ -607,23 +665,27 @@ begin
 
   fire := source != SRC_NONE;
   shared_lost := shared_ok & !commit_q.expiry & source != SRC_SHARED;
+  expiry_lost := commit_q.valid & commit_q.expiry & !commit_q.blocked & source != SRC_SHARED;
   undefine win;
-  win_older := false;
+  win_insert := false;
   if source = SRC_SHARED then
     win := commit_q.thread;
-    win_older := commit_q.older;
+    win_insert := commit_q.insert;
   elsif source = SRC_CHAIN then
     win := chain_q.thread;
   elsif source = SRC_DIRECT0 then
     win := direct[0].thread;
-    win_older := direct[0].older;
+    win_insert := direct[0].insert;
   elsif source = SRC_DIRECT1 then
     win := direct[1].thread;
-    win_older := direct[1].older;
+    win_insert := direct[1].insert;
   end;
   win_retag := fire & !(source = SRC_SHARED & commit_q.expiry) & pending_retag(pre, win);
-  to_ins := fire & win_retag & win_older;
+  to_ins := fire & win_insert;
   fire_pair := fire & source = SRC_SHARED & commit_q.expiry & commit_q.paired;
+  if to_ins & commit_q.valid & commit_q.expiry & !commit_q.blocked then
+    error "hand-over beside an expiry at commit";
+  end;
 
   -- commit: unlink, records, head move
   head_move.valid := false;
@@ -1061,10 +1123,12 @@ begin
         else
           e := pre[h].domain;
         end;
+        pending := query_pending(pre, e, pre[h].stamp);
         new_direct[port].valid := true;
         new_direct[port].thread := h;
-        new_direct[port].blocked := query_pending(pre, e, pre[h].stamp);
-        new_direct[port].older := query_older(pre, e, pre[h].stamp);
+        new_direct[port].blocked := pending & !cmp_q[port].retag;
+        new_direct[port].insert := cmp_q[port].retag
+                                   & (pending | query_older(pre, e, pre[h].stamp));
       end;
     end;
   end;
@@ -1138,11 +1202,18 @@ begin
     chain_next.valid := true;
     chain_next.thread := pre[predicted_thread].next;
   end;
+  -- The short query takes the successor's stamp. A re-tag successor chains
+  -- only if it would be released at once, and not behind a pair, whose
+  -- successor copy does not carry the re-tag.
   chain_found := false;
   if chain_next.valid then
     h := chain_next.thread;
-    chain_found := pre[h].linked & ((pre[h].state = DONE & !pre[h].retag) | pre[h].state = QUAR)
-                   & !query_short(pre, pre[predicted_thread].domain)
+    retag := pending_retag(pre, h);
+    e := effective_domain(pre, h);
+    chain_found := pre[h].linked & finished(pre, h)
+                   & !query_pending(pre, e, pre[h].stamp)
+                   & !(retag & e != pre[h].domain & query_older(pre, e, pre[h].stamp))
+                   & !(retag & predicted = SRC_SHARED & commit_q.paired)
                    & !(pick_q.valid & pick_q.expiry);
   end;
 
@@ -1153,7 +1224,7 @@ begin
     if !pre[h].tail then
       p := pre[h].next;
       pair_found := pre[p].linked & pre[p].state = DONE & !pre[p].retag
-                    & !query_short(pre, pre[h].domain);
+                    & !query_pending(pre, pre[h].domain, pre[p].stamp);
     end;
   end;
 
@@ -1195,17 +1266,19 @@ begin
   new_commit.valid := false;
   if pick_grant then
     h := pick_q.thread;
-    if pick_q.expiry then
-      e := pre[h].domain;
+    retag := !pick_q.expiry & pending_retag(pre, h);
+    if retag then
+      e := pre[h].target;
     else
-      e := effective_domain(pre, h);
+      e := pre[h].domain;
     end;
     if !(written & written_domain = pre[h].domain) then
+      pending := query_pending(pre, e, pre[h].stamp);
       new_commit.valid := true;
       new_commit.thread := h;
       new_commit.expiry := pick_q.expiry;
-      new_commit.blocked := query_pending(pre, e, pre[h].stamp);
-      new_commit.older := query_older(pre, e, pre[h].stamp);
+      new_commit.blocked := pending & !retag;
+      new_commit.insert := retag & (pending | query_older(pre, e, pre[h].stamp));
       new_commit.paired := pair_found;
       if pair_found then
         new_commit.pair := pre[h].next;
@@ -1214,22 +1287,44 @@ begin
     end;
   end;
 
-  -- Next pick register, which moves on every cycle. An expiry takes it
-  -- over. Otherwise a waiting retry is picked again, without moving the
-  -- pointer, or cleared if its thread is no longer releasable. Otherwise the
-  -- round-robin pick of the releasable mask. The pointer moves past the pick
-  -- even if the query later holds it back, or a blocked head would starve
-  -- the others.
-  expiry_take := expired.valid
-                 & (pre[expired.thread].head | (head_move.valid & head_move.thread = expired.thread));
+  -- Next pick register, which moves on every cycle. The oldest kept expiry
+  -- takes it, or is cleared if its thread is no longer releasable, and
+  -- otherwise an expiry of a head. Otherwise a waiting retry is picked again,
+  -- without moving the pointer, or cleared if its thread is no longer
+  -- releasable. Otherwise the round-robin pick of the releasable mask. The
+  -- pointer moves past the pick even if the query later holds it back, or a
+  -- blocked head would starve the others.
+  expiry_apply := expired.valid
+                  & (pre[expired.thread].head | (head_move.valid & head_move.thread = expired.thread));
+  keep_take := keep_q[0].valid;
+  expiry_take := expiry_apply & !keep_take;
+  keep_ok := false;
+  keep_written := false;
+  for k: keep_index_t do
+    if keep_q[k].valid & busy[keep_q[k].thread] then
+      error "kept expiry also in a candidate register";
+    end;
+  end;
+  if keep_take then
+    f := keep_q[0].thread;
+    keep_ok := pre[f].linked & finished(pre, f) & pre[f].head & !pre[f].parked;
+    keep_written := written & written_domain = pre[f].domain;
+  end;
   undefine new_pick;
   new_pick.valid := false;
   new_retry := retry_q;
-  if expiry_take then
-    new_pick.valid := true;
-    new_pick.thread := expired.thread;
-    new_pick.expiry := true;
-    new_pick.retry := false;
+  if keep_take | expiry_take then
+    if keep_take then
+      f := keep_q[0].thread;
+    else
+      f := expired.thread;
+    end;
+    if !keep_take | keep_ok then
+      new_pick.valid := true;
+      new_pick.thread := f;
+      new_pick.expiry := true;
+      new_pick.retry := false;
+    end;
   elsif !expired.valid then
     take.valid := false;
     if retry_q.valid then
@@ -1266,6 +1361,71 @@ begin
   if new_pick.valid & written & written_domain = pre[new_pick.thread].domain then
     undefine new_pick;
     new_pick.valid := false;
+  end;
+
+  undefine query_guard;
+  query_guard.valid := false;
+  if keep_take then
+    query_guard.valid := true;
+    query_guard.domain := pre[keep_q[0].thread].domain;
+  elsif expired.valid then
+    query_guard.valid := true;
+    query_guard.domain := pre[expired.thread].domain;
+  end;
+
+  -- Keep, oldest first. Entry 0 stays while an insertion is written into its
+  -- domain and leaves once taken or cleared. Behind it come an expiry lost at
+  -- commit, one dropped in the query stage, and an applied expiry that finds
+  -- the keep busy or is dropped at its pick. One that finds both entries
+  -- full is left to the mask.
+  for k: offer_index_t do
+    offer[k].valid := false;
+  end;
+  if keep_written then
+    offer[0] := keep_q[0];
+  end;
+  offer[1] := keep_q[1];
+  if expiry_lost then
+    offer[2].valid := true;
+    offer[2].thread := commit_q.thread;
+  end;
+  if pick_q.valid & pick_q.expiry & written & written_domain = pre[pick_q.thread].domain then
+    offer[3].valid := true;
+    offer[3].thread := pick_q.thread;
+  end;
+  if expiry_apply & (keep_take | (written & written_domain = pre[expired.thread].domain)) then
+    offer[4].valid := true;
+    offer[4].thread := expired.thread;
+  end;
+  for k: keep_index_t do
+    undefine new_keep[k];
+    new_keep[k].valid := false;
+  end;
+  for k: offer_index_t do
+    if offer[k].valid then
+      if !new_keep[0].valid then
+        new_keep[0] := offer[k];
+      elsif !new_keep[1].valid then
+        new_keep[1] := offer[k];
+      else
+        expiry_due[offer[k].thread] := false;
+      end;
+    end;
+  end;
+
+  -- checker: an expiry applied to a head stays owed until it commits, is
+  -- held back by its query, is cleared at its pick, or finds the keep full
+  if expiry_apply then
+    expiry_due[expired.thread] := true;
+  end;
+  if keep_take & !keep_ok & !keep_written then
+    expiry_due[keep_q[0].thread] := false;
+  end;
+  if commit_q.valid & commit_q.expiry & commit_q.blocked then
+    expiry_due[commit_q.thread] := false;
+  end;
+  if gone_a.valid then
+    expiry_due[gone_a.thread] := false;
   end;
 
   -- next chain register
@@ -1357,14 +1517,10 @@ begin
   end;
   if port0 != 0 then
     new_cmp[0].valid := true;
-    new_cmp[0].thread := (port0 - 1) / 2;
-    new_cmp[0].retag := port0 % 2 = 0;
-    if port0 % 2 = 0 then
-      for b: domain_t do
-        if b != pre[new_cmp[0].thread].domain then
-          new_cmp[0].target := b;
-        end;
-      end;
+    new_cmp[0].thread := (port0 - 1) / DOMAINS;
+    new_cmp[0].retag := (port0 - 1) % DOMAINS != 0;
+    if new_cmp[0].retag then
+      new_cmp[0].target := retag_target(port0, pre[new_cmp[0].thread].domain);
     end;
   end;
   if port1 != 0 then
@@ -1413,6 +1569,7 @@ begin
   commit_q := new_commit;
   chain_q := new_chain;
   retry_q := new_retry;
+  keep_q := new_keep;
 end;
 end;
 
@@ -1517,6 +1674,30 @@ invariant "turn reaches every waiting thread once the engine is idle"
           & !th[u].passed
         end
     end;
+
+-- re-tag hold
+
+-- A re-tag that finds an older pending re-tag into its target goes to the
+-- inserter and waits in the target, so a parked head is never a re-tag and
+-- always has its own older re-tag to wait for.
+invariant "a parked head waits only for an older re-tag into its own domain"
+  forall t: thread_t do
+    !(th[t].linked & th[t].parked)
+    | (!pending_retag(th, t)
+       & exists p: thread_t do
+           pending_retag(th, p) & th[p].target = th[t].domain & older(th[p].stamp, th[t].stamp)
+         end)
+  end;
+
+-- kept expiry
+
+invariant "an expiry applied to a head is never lost"
+  forall t: thread_t do
+    !expiry_due[t]
+    | (pick_q.valid & pick_q.expiry & pick_q.thread = t)
+    | (commit_q.valid & commit_q.expiry & commit_q.thread = t)
+    | exists k: keep_index_t do keep_q[k].valid & keep_q[k].thread = t end
+  end;
 
 -- exactly once
 
