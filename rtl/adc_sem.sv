@@ -380,7 +380,6 @@ module adc_sem
   logic                        req_behind;
   logic                        req_held_add;
   logic                        req_push;
-  thread_mask_t                held_next;
   reject_t                     reject_entry;
 
   assign req_thread = req_q.thread;
@@ -423,17 +422,39 @@ module adc_sem
   assign req_held_add = req_valid_q && req_behind && !held_full[req_thread];
   assign req_push = req_reject && !req_held_add;
 
-  // Whether the thread of the next request in the check register has held error grants
+  // Whether the thread of the next request in the check register has held error grants. The
+  // count added now is folded in after the thread reads, so that the late add does not reach
+  // every thread ahead of a 256-wide OR.
+  logic held_in;
+  logic held_here;
+  logic req_same_in;
+
+  assign held_in     = (held & req_hot_in) != '0;
+  assign held_here   = (held & req_hot_q) != '0;
+  assign req_same_in = req_thread == sem_req_data_i.thread;
+
+  always_comb begin
+    if (sem_req_valid_i && sem_req_ready_o) begin
+      req_held_d = held_in || (req_held_add && req_same_in);
+    end else begin
+      req_held_d = held_here || req_held_add;
+    end
+  end
+
+`ifndef SYNTHESIS
+  thread_mask_t held_next;
+  logic         req_held_ref;
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       held_next[t] = held[t] || (req_held_add && req_hot_q[t]);
     end
-    if (sem_req_valid_i && sem_req_ready_o) begin
-      req_held_d = (held_next & req_hot_in) != '0;
-    end else begin
-      req_held_d = (held_next & req_hot_q) != '0;
-    end
+    req_held_ref = ((held_next & ((sem_req_valid_i && sem_req_ready_o) ? req_hot_in : req_hot_q))
+        != '0);
   end
+
+  `ADC_ASSERT(HeldFlagSame, req_held_d == req_held_ref)
+`endif
 
   always_comb begin
     reject_entry.behind = req_behind;
