@@ -100,6 +100,23 @@ semaphore until it joins or is cancelled, and a cancelled thread cannot
 be ready again one cycle later, so this read finds the semaphore that the
 thread had at the pick.
 
+The semaphore picker also builds a taken and a kept pick side by side,
+but it uses no trees, because its pick is followed by the grant head's
+one-hot halves and has the least time of the three. Each of its two
+picks searches a doubled vector, with the candidates above the position
+in the low half and all candidates in the high half, so the first set
+bit of the vector is the pick. That bit is found with a prefix OR of
+seven stages at full size, each kept as a net of its own, because synthesis
+otherwise turned the prefix into long OR chains. The taken flag chooses
+the one-hot pick, and the index and the word of the pick are read
+through it by AND-OR. The word of a semaphore is its queue head together
+with the two one-hot halves of the head's number, decoded from the table
+ahead of the pick, so the halves come out of the picker ready to be
+registered. With no candidate, the picker gives the last index and the
+word of the last semaphore, as a tree does, so the select registers take the same
+values in an idle cycle. In simulation the assertion ``PrefixPickSame``
+compares every pick with the tree form.
+
 State
 -----
 
@@ -420,7 +437,8 @@ that is still waiting and has the flag clear has the head read at the
 selection, so *h* is the tail exactly when the entry's own head and
 tail are equal. The assertion ``HeadMovedExact`` checks this against
 the compare it replaces. The select also registers *h* as two one-hot
-halves of its number (16 bits each at full size), and their AND gives
+halves of its number (16 bits each at full size), which the semaphore
+picker gives with the head, and their AND gives
 a one-hot select of *h* over the threads. The perform stage reads
 ``next[h]`` and whether *h* is still queued and not ending through that
 select, and the table clears the node's linked flag with it, so the

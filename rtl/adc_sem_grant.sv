@@ -89,11 +89,14 @@ module adc_sem_grant
   localparam int unsigned SRC_OWED = 2;
   localparam int unsigned LOW_W = THREAD_W / 2;
   localparam int unsigned HIGH_W = THREAD_W - LOW_W;
+  localparam int unsigned HEAD_W = THREAD_W + (1 << HIGH_W) + (1 << LOW_W);
 
   logic         [   NUM_SEMS-1:0] sem_cand;
   logic                           sem_valid;
   sem_t                           sem_pick;
   thread_t                        sem_head;
+  logic         [(1<<HIGH_W)-1:0] sem_head_high;
+  logic         [ (1<<LOW_W)-1:0] sem_head_low;
   thread_mask_t                   owed_cand_d;
   thread_mask_t                   owed_cand_q;
   logic                           sem_taken_q;
@@ -169,24 +172,40 @@ module adc_sem_grant
       .grant_o (source_pick)
   );
 
-  // The head of each queue is carried up the semaphore picker's tree, so it leaves with the pick
-  // rather than through a read of the table behind it. The picks for a taken and a kept previous
-  // pick are built apart, because the taken flag fans out to every leaf and put the head's
-  // one-hot halves past the clock.
+  // The head of each queue leaves the semaphore picker with the pick, together with the one-hot
+  // halves of its number, which are decoded for every entry ahead of the pick. A decode behind
+  // the pick was the last step of the head's halves. The picks for a taken and a kept previous
+  // pick are built apart, because the taken flag fans out to every position.
+  logic [HEAD_W-1:0] head_word[NUM_SEMS];
+  logic [HEAD_W-1:0] sem_word;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      head_word[s] = {
+        (1 << HIGH_W)'(1) << (head_i[s] >> LOW_W),
+        (1 << LOW_W)'(1) << head_i[s][LOW_W-1:0],
+        head_i[s]
+      };
+    end
+  end
+
+  assign {sem_head_high, sem_head_low, sem_head} = sem_word;
+
   adc_sem_pick #(
       .N          (NUM_SEMS),
-      .DATA_W     (THREAD_W),
-      .SPLIT_TAKEN(1'b1)
+      .DATA_W     (HEAD_W),
+      .SPLIT_TAKEN(1'b1),
+      .PREFIX_PICK(1'b1)
   ) u_sem_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (sem_cand),
-      .data_i       (head_i),
+      .data_i       (head_word),
       .taken_i      (sem_taken_q),
       .taken_index_i(grant_sem_q),
       .valid_o      (sem_valid),
       .index_o      (sem_pick),
-      .data_o       (sem_head),
+      .data_o       (sem_word),
       /* verilator lint_off PINCONNECTEMPTY */
       .last_hot_o   ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -233,8 +252,8 @@ module adc_sem_grant
       grant_sem_hot_q <= NUM_SEMS'(1) << sem_pick;
       grant_thread_q <= owed_pick;
       grant_head_q   <= sem_head;
-      grant_head_high_q <= (1 << HIGH_W)'(1) << (sem_head >> LOW_W);
-      grant_head_low_q <= (1 << LOW_W)'(1) << sem_head[LOW_W-1:0];
+      grant_head_high_q <= sem_head_high;
+      grant_head_low_q <= sem_head_low;
       parity_seen_q  <= parity_fail_i;
     end
   end

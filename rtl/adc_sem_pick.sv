@@ -6,11 +6,13 @@
 // positions at and above it, which is registered, so that in the next cycle a taken pick is kept
 // out and the position moves with no compare or decode of the index. With SPLIT_TAKEN set, the
 // picks for a taken and a kept previous pick are built side by side and the taken flag only
-// chooses between them at the output.
+// chooses between them at the output. With PREFIX_PICK set as well, each pick is found by a
+// prefix OR and read through its one-hot position instead of the trees.
 module adc_sem_pick #(
     parameter  int unsigned N           = 4,
     parameter  int unsigned DATA_W      = 1,
     parameter  bit          SPLIT_TAKEN = 1'b0,
+    parameter  bit          PREFIX_PICK = 1'b0,
     localparam int unsigned INDEX_W     = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic               clk_i,
@@ -110,7 +112,70 @@ module adc_sem_pick #(
   assign above       = taken_i ? taken_above : above_q;
   assign last_hot_o  = taken_hot;
 
-  if (SPLIT_TAKEN) begin : g_split
+  if (SPLIT_TAKEN && PREFIX_PICK) begin : g_prefix
+    // Each case searches a doubled vector, the requests above the position in the low half and
+    // all requests in the high half, so its first set bit is the pick. Every stage of the prefix
+    // OR is kept, because synthesis otherwise turned it into long OR chains. The taken flag
+    // chooses the one-hot pick, and the index and word are read through it by AND-OR.
+    localparam int unsigned STAGES = $clog2(2 * N);
+
+    logic [N-1:0] case_hot  [2];
+    logic [N-1:0] case_from [2];
+    logic         case_valid[2];
+
+    for (genvar taken = 0; taken < 2; taken++) begin : g_case
+      logic [N-1:0] search_all;
+      logic [N-1:0] search_above;
+      logic [2*N-1:0] search;
+      (* keep *) logic [STAGES:0][2*N-1:0] prefix;
+      logic [2*N-1:0] first;
+      logic above_any;
+
+      if (taken == 0) begin : g_kept
+        assign search_all   = req_i;
+        assign search_above = req_i & above_q;
+      end else begin : g_taken
+        assign search_all   = req_i & ~taken_hot;
+        assign search_above = req_i & taken_above;
+      end
+
+      assign search    = {search_all, search_above};
+      assign prefix[0] = search;
+      for (genvar stage = 0; stage < int'(STAGES); stage++) begin : g_stage
+        assign prefix[stage+1] = prefix[stage] | (prefix[stage] << (2 ** stage));
+      end
+
+      assign first = search & ~(prefix[STAGES] << 1);
+      assign above_any = prefix[STAGES][N-1];
+      assign case_hot[taken] = first[N-1:0] | first[2*N-1:N];
+      assign case_valid[taken] = prefix[STAGES][2*N-1];
+      assign case_from[taken] = above_any ? prefix[STAGES][N-1:0] : prefix[STAGES][2*N-1:N];
+    end
+
+    // Without a request the index is all ones and, at a power-of-two size, the word is the last
+    // one, as in the tree form, so the registers behind an idle pick take the same values.
+    logic [N-1:0] pick_hot;
+    logic [N-1:0] read_hot;
+
+    assign pick_hot = taken_i ? case_hot[1] : case_hot[0];
+    assign valid_o  = taken_i ? case_valid[1] : case_valid[0];
+    assign from_d   = taken_i ? case_from[1] : case_from[0];
+
+    always_comb begin
+      read_hot = pick_hot;
+      if (N == WIDTH) begin
+        read_hot[N-1] = pick_hot[N-1] || !valid_o;
+      end
+      index_o = valid_o ? '0 : '1;
+      data_o  = '0;
+      for (int i = 0; i < int'(N); i++) begin
+        if (read_hot[i]) begin
+          index_o |= INDEX_W'(i);
+          data_o |= data_i[i];
+        end
+      end
+    end
+  end else if (SPLIT_TAKEN) begin : g_split
     // Picks for a kept and for a taken previous pick
     logic [      N-1:0] kept_masked_req;
     logic [      N-1:0] taken_masked_req;
@@ -203,6 +268,37 @@ module adc_sem_pick #(
   end
 
   `ADC_ASSERT(TakenMask, taken_i |-> (from_q == taken_index_from))
+
+  // The prefix pick against the trees it replaces
+  if (SPLIT_TAKEN && PREFIX_PICK) begin : g_prefix_check
+    logic [N-1:0] tree_req;
+    logic [N-1:0] tree_above;
+    logic [INDEX_W:0] tree_masked;
+    logic [INDEX_W:0] tree_plain;
+    logic [INDEX_W-1:0] tree_index;
+    logic [DATA_W-1:0] tree_data;
+    logic [N-1:0] tree_from;
+
+    always_comb begin
+      tree_req = req_i & ~(taken_i ? taken_hot : '0);
+      tree_above = taken_i ? taken_above : above_q;
+      tree_masked = lowest(tree_req & tree_above);
+      tree_plain = lowest(tree_req);
+      if (tree_masked[INDEX_W]) begin
+        tree_index = tree_masked[INDEX_W-1:0];
+        tree_data  = lowest_data(tree_req & tree_above, data_i);
+        tree_from  = from_lowest(tree_req & tree_above);
+      end else begin
+        tree_index = tree_plain[INDEX_W-1:0];
+        tree_data  = lowest_data(tree_req, data_i);
+        tree_from  = from_lowest(tree_req);
+      end
+    end
+
+    `ADC_ASSERT(PrefixPickSame,
+                (valid_o == tree_plain[INDEX_W]) && (index_o == tree_index)
+                                && (data_o == tree_data) && (from_d == tree_from))
+  end
   `ADC_ASSERT(PickMask, valid_o |-> (from_d == (~((N'(1) << index_o) - N'(1)))))
   `ADC_ASSERT(NoPickNoMask, !valid_o |-> (from_d == '0))
 `endif
