@@ -320,6 +320,9 @@ thread flops. The append itself is
 registered, so that the table is written from registered operands. An
 end of the thread in the append cycle stops the append, and a parity
 failure of the queue in that cycle turns it into ``GNT_ERR_PARITY``.
+The table applies the parity check of the append to the entry from the
+entry's own flag, so only the node writes wait for the OR over the
+flags.
 
 Appending thread *a* to semaphore *s* writes ``prev[a] = tail``,
 ``next[tail] = a`` and ``tail = a``, or sets head and tail to *a* when
@@ -482,7 +485,10 @@ decode of the message's thread, so the weak driver of the input port
 only drives the decoder. The semaphore is
 registered one-hot beside its number, and the owner and parity checks
 of cycle *c* + 1 are made on every entry ahead of the one-hot select,
-as for requests.
+as for requests. The semaphore freed by a release is formed on every
+entry from the same owner compare, and the entry leaves itself out when
+it fails parity, so no OR over the entries lies ahead of the entry
+writes.
 
 Skips
 ~~~~~
@@ -827,7 +833,9 @@ it was read. If it was a ``GNT_OK`` grant, its semaphore is freed at the
 end of the following cycle, and the next waiter can be granted. The
 thread never counts or revokes that semaphore. For this, an end of the
 thread in the cycle of the read holds back the end of that one
-semaphore for a cycle, until the read is known to be good. The failure
+semaphore for a cycle, until the read is known to be good. The held end
+is kept with a one-hot copy of the semaphore, and each revoke flag takes
+it with its own entry's parity check. The failure
 is logged as ``ERR_PARITY_SEM`` with thread 0 and the semaphore of the
 grant in ``aux``, through the same per-semaphore flag as a table
 failure, so a table failure and a sequence failure of one semaphore

@@ -240,6 +240,7 @@ module adc_sem
   thread_t                     append_thread;
   sem_t                        append_sem;
   logic         [NUM_SEMS-1:0] append_sem_hot;
+  logic                        append_try;
   logic                        append_go;
   logic                        append_to_parity;
   logic         [NUM_SEMS-1:0] free_mask;
@@ -272,6 +273,7 @@ module adc_sem
       .unlink_sem_i       (unlink_sem),
       .unlink_sem_hot_i   (unlink_sem_hot),
       .append_valid_i     (append_go),
+      .append_try_i       (append_try),
       .append_thread_i    (append_thread),
       .append_sem_i       (append_sem),
       .append_sem_hot_i   (append_sem_hot),
@@ -334,6 +336,18 @@ module adc_sem
       && rel_holds;
   assign rel_not_held = rel_valid_q && rel_match && (rel_op_q == SEM_RELEASE) && !rel_sem_fail
       && !rel_holds;
+
+  // The freed semaphore is formed per entry from its owner compare, and the log leaves out an
+  // entry that fails parity. The OR over the entries and its broadcast back to them lay behind
+  // the parity trees ahead of the entry writes.
+  logic [NUM_SEMS-1:0] rel_free_hot;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      rel_free_hot[s] = rel_valid_q && rel_match && (rel_op_q == SEM_RELEASE) && rel_sem_hot_q[s]
+          && rel_owner_is[s];
+    end
+  end
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -488,6 +502,7 @@ module adc_sem
       .append_thread_o   (append_thread),
       .append_sem_o      (append_sem),
       .append_sem_hot_o  (append_sem_hot),
+      .append_try_o      (append_try),
       .append_go_o       (append_go),
       .append_to_parity_o(append_to_parity)
   );
@@ -630,8 +645,7 @@ module adc_sem
       .owner_i             (owner),
       .parity_fail_i       (parity_fail),
       .end_i               (end_q),
-      .rel_free_i          (rel_free),
-      .rel_sem_hot_i       (rel_sem_hot_q),
+      .rel_free_i          (rel_free_hot),
       .late_own_i          (late_own),
       .late_sem_i          (late_sem),
       .late_thread_i       (late_thread),
@@ -678,6 +692,7 @@ module adc_sem
   `ADC_ASSERT(ReleaseOwnerCopies,
               rel_valid_q |-> ((rel_owner_low_q == rel_thread) && (rel_owner_high_q == rel_thread)))
   `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped[rel_thread]))
+  `ADC_ASSERT(ReleaseFreeSame, (rel_free_hot & ~parity_fail) == (rel_free ? rel_sem_hot_q : '0))
 
   // A request that waits for the held error grants of its thread is never overwritten, and no
   // request is accepted while its thread has some

@@ -38,6 +38,7 @@ module adc_sem_join
     output thread_t                append_thread_o,
     output sem_t                   append_sem_o,
     output logic    [NUM_SEMS-1:0] append_sem_hot_o,
+    output logic                   append_try_o,
     output logic                   append_go_o,
     output logic                   append_to_parity_o
 );
@@ -178,6 +179,7 @@ module adc_sem_join
   // The semaphore of the append is also kept one-hot, because it selects the tail in the table
   // and the full build has no time for a binary decode ahead of the pointer writes.
   assign append_fail        = (parity_fail_i & append_sem_hot_q) != '0;
+  assign append_try_o       = append_valid_q && !ends_now(append_thread_q, end_i);
   assign append_go_o        = append_valid_q && !ends_now(append_thread_q, end_i) && !append_fail;
   assign append_to_parity_o = append_valid_q && !ends_now(append_thread_q, end_i) && append_fail;
 

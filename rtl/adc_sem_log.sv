@@ -21,9 +21,8 @@ module adc_sem_log
     // Thread ends applied in this cycle
     input thread_end_t end_i[END_SLOTS],
 
-    // Release of a held semaphore
-    input logic rel_free_i,
-    input logic [NUM_SEMS-1:0] rel_sem_hot_i,
+    // Semaphore freed by a release, one-hot, before the parity check of its entry
+    input logic [NUM_SEMS-1:0] rel_free_i,
 
     // Grant performed in the previous cycle, and whether its sequence number failed parity now
     input logic    late_own_i,
@@ -78,6 +77,7 @@ module adc_sem_log
   logic                   seq_fail_own_q;
   sem_t                   seq_fail_sem_q;
   logic                   held_q;
+  logic    [NUM_SEMS-1:0] held_hot_q;
   logic                   held_complete_q;
   sem_t                   held_sem_q;
   thread_t                held_thread_q;
@@ -100,6 +100,7 @@ module adc_sem_log
       seq_fail_own_q  <= 1'b0;
       seq_fail_sem_q  <= '0;
       held_q          <= 1'b0;
+      held_hot_q      <= '0;
       held_complete_q <= 1'b0;
       held_sem_q      <= '0;
       held_thread_q   <= '0;
@@ -108,6 +109,7 @@ module adc_sem_log
       seq_fail_own_q  <= seq_fail_i && late_own_i;
       seq_fail_sem_q  <= late_sem_i;
       held_q          <= late_end;
+      held_hot_q      <= late_mask;
       held_complete_q <= late_complete;
       held_sem_q      <= late_sem_i;
       held_thread_q   <= late_thread_i;
@@ -191,8 +193,7 @@ module adc_sem_log
 
   assign auto_add = count_sum[LEVELS][0];
 
-  assign free_o = (end_free | seq_free | (held_q ? (NUM_SEMS'(1) << held_sem_q) : '0)
-      | (rel_free_i ? rel_sem_hot_i : '0)) & ~parity_fail_i;
+  assign free_o   = (end_free | seq_free | held_hot_q | rel_free_i) & ~parity_fail_i;
 
   // One parity or revoke entry per cycle, lowest semaphore first, parity before revoke. It uses
   // slot 1 in a cycle without a release or skip error, because the request path is too late to
@@ -294,15 +295,17 @@ module adc_sem_log
         revoke_pend_d = revoke_pend_q & ~revoke_hot;
       end
     end
+    // The held end is applied per entry through its one-hot copy, with the entry's own parity
+    // check. A select of the parity flag by the binary index fanned out to every revoke flop.
     for (int s = 0; s < NUM_SEMS; s++) begin
       if (end_free[s] && !end_complete[s]) begin
         revoke_pend_d[s]   = 1'b1;
         revoke_thread_d[s] = owner_i[s];
       end
-    end
-    if (held_go && !held_complete_q) begin
-      revoke_pend_d[held_sem_q]   = 1'b1;
-      revoke_thread_d[held_sem_q] = held_thread_q;
+      if (held_hot_q[s] && !seq_fail_q && !parity_fail_i[s] && !held_complete_q) begin
+        revoke_pend_d[s]   = 1'b1;
+        revoke_thread_d[s] = held_thread_q;
+      end
     end
     parity_log_d |= clear_hot_o;
     if (seq_fail_q) begin
@@ -354,6 +357,7 @@ module adc_sem_log
   `ADC_ASSERT(ParityWaitCopy, parity_wait_q == parity_first[SEM_W])
   `ADC_ASSERT(ParityTakeCopy, parity_take_q == parity_first[SEM_W])
   `ADC_NEVER(LateOwnerDiffers, late_owner_other)
+  `ADC_ASSERT(HeldHot, held_hot_q == (held_q ? (NUM_SEMS'(1) << held_sem_q) : '0))
   `ADC_NEVER(AutoCountOverflow,
              32'(auto_pend_q) + 32'(auto_add_q) + 32'(auto_add) >= (32'(1) << AUTO_W))
 

@@ -44,8 +44,9 @@ module adc_sem_table
     input sem_t    unlink_sem_i,
     input logic [NUM_SEMS-1:0] unlink_sem_hot_i,
 
-    // Append at a queue tail
+    // Append at a queue tail, and the append before the parity check of its entry
     input logic    append_valid_i,
+    input logic    append_try_i,
     input thread_t append_thread_i,
     input sem_t    append_sem_i,
     input logic [NUM_SEMS-1:0] append_sem_hot_i,
@@ -201,6 +202,19 @@ module adc_sem_table
     end
   end
 
+  // The entry written by the append checks its own parity and forms its own waiting flag, so
+  // that the ORs over the entries reach only the node writes.
+  logic [NUM_SEMS-1:0] append_here;
+  logic [NUM_SEMS-1:0] append_waiting_here;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      append_here[s] = append_try_i && append_sem_hot_i[s] && !parity_fail[s];
+      append_waiting_here[s] = entry_q[s].waiting
+          && !(pop_try_i && pop_sem_hot_i[s] && single[s] && !head_moved_q[s]);
+    end
+  end
+
   // Entries. The parity of each field is carried beside the field through the same choices,
   // because a parity tree after the last choice does not fit in the cycle.
   always_comb begin
@@ -257,9 +271,9 @@ module adc_sem_table
         end
       end
 
-      if (append_valid_i && append_sem_hot_i[s]) begin
+      if (append_here[s]) begin
         touched = 1'b1;
-        if (!append_waiting) begin
+        if (!append_waiting_here[s]) begin
           entry.waiting = 1'b1;
           entry.head    = append_thread_i;
           head_parity   = ^append_thread_i;
@@ -331,7 +345,7 @@ module adc_sem_table
     for (int s = 0; s < NUM_SEMS; s++) begin
       head_moved_d[s] = clear_hot_i[s] || (pop_valid_i && pop_sem_hot_i[s])
           || (unlink_sem_hot_i[s] && unlink_valid_i && !parity_fail[s] && unlink_at_head[s])
-          || (append_valid_i && append_sem_hot_i[s] && !entry_q[s].waiting);
+          || (append_here[s] && !entry_q[s].waiting);
     end
   end
 
@@ -385,6 +399,10 @@ module adc_sem_table
               unlink_valid_i |-> (unlink_thread_hot_i == (NUM_THREADS'(1) << unlink_thread_i)))
   `ADC_ASSERT(UnlinkSemHot, unlink_valid_i |-> (unlink_sem_hot_i == (NUM_SEMS'(1) << unlink_sem_i)))
   `ADC_ASSERT(AppendSemHot, append_valid_i |-> (append_sem_hot_i == (NUM_SEMS'(1) << append_sem_i)))
+  `ADC_ASSERT(AppendHere, append_here == (append_valid_i ? append_sem_hot_i : '0))
+  `ADC_NEVER(AppendWaitingHere,
+             append_valid_i && ((append_sem_hot_i & append_waiting_here) != '0) != append_waiting)
+  `ADC_COVER(AppendToFailing, append_try_i && ((parity_fail & append_sem_hot_i) != '0))
   `ADC_ASSERT(PopSemHot, pop_try_i |-> (pop_sem_hot_i == (NUM_SEMS'(1) << pop_sem_i)))
   `ADC_ASSERT(ClearHot, clear_hot_i == (clear_valid_i ? (NUM_SEMS'(1) << clear_sem_i) : '0))
   `ADC_ASSERT(OpsKnown, !$isunknown({pop_valid_i, unlink_valid_i, append_valid_i, free_i,
