@@ -400,7 +400,11 @@ again later. A flagged entry is never held, because its thread had no
 pending request when the new one was accepted, so it leaves on its own.
 For a ``GNT_OK`` the check reads the registered one-hot halves of the
 head, one bit of each per entry, so it adds no compare of the binary
-head ahead of the pop.
+head ahead of the pop. It reads them from copies kept for it alone, and
+selects the bits by copies of each entry's thread, because the halves
+also drive the 256-way select of the head and the thread drives the
+read of the pending state. Synthesis keeps the copies apart
+(``dont_touch``), and assertions check that they equal the originals.
 
 For example, a thread sends two unordered requests for a free
 semaphore back to back. The first is checked in cycle *c* and appended

@@ -127,6 +127,12 @@ module adc_sem_grant
   thread_t                        grant_head_q;
   logic         [(1<<HIGH_W)-1:0] grant_head_high_q;
   logic         [ (1<<LOW_W)-1:0] grant_head_low_q;
+  // Copies of the head's halves for the reject gate alone. The halves also drive the 256-way
+  // head select, and dont_touch keeps synthesis from merging the copies back.
+  (* dont_touch = "true" *)
+  logic         [(1<<HIGH_W)-1:0] gate_head_high_q;
+  (* dont_touch = "true" *)
+  logic         [ (1<<LOW_W)-1:0] gate_head_low_q;
   thread_mask_t                   grant_head_sel;
   logic                           head_live;
   logic                           grant_pop;
@@ -241,6 +247,8 @@ module adc_sem_grant
       grant_head_q   <= '0;
       grant_head_high_q <= (1 << HIGH_W)'(1);
       grant_head_low_q <= (1 << LOW_W)'(1);
+      gate_head_high_q <= (1 << HIGH_W)'(1);
+      gate_head_low_q <= (1 << LOW_W)'(1);
       parity_seen_q  <= '0;
     end else begin
       owed_cand_q    <= owed_cand_d;
@@ -254,6 +262,8 @@ module adc_sem_grant
       grant_head_q   <= sem_head;
       grant_head_high_q <= sem_head_high;
       grant_head_low_q <= sem_head_low;
+      gate_head_high_q <= sem_head_high;
+      gate_head_low_q <= sem_head_low;
       parity_seen_q  <= parity_fail_i;
     end
   end
@@ -339,7 +349,7 @@ module adc_sem_grant
   //
   // An entry also records whether a later request of its thread was accepted while it waited.
   // The grants of that request are not performed while such an entry is stored.
-  reject_t                   reject_q         [ERR_GRANTS];
+  reject_t                   reject_q            [ERR_GRANTS];
   logic    [ ERR_GRANTS-1:0] reject_valid_q;
   logic    [ ERR_GRANTS-1:0] reject_hold_q;
   logic    [ ERR_GRANTS-1:0] reject_gates_q;
@@ -349,6 +359,10 @@ module adc_sem_grant
   logic    [ERR_INDEX_W-1:0] reject_pick;
   logic    [ERR_INDEX_W-1:0] reject_pick_q;
   logic    [ERR_COUNT_W-1:0] reject_count;
+  // Copy of each entry's thread for the gate of the semaphore grant, whose select lies ahead of
+  // the pop. The thread itself also feeds the hold's read of the pending state and the compares.
+  (* dont_touch = "true" *)
+  thread_t                   reject_gate_thread_q[ERR_GRANTS];
 
   always_comb begin
     reject_pick  = '0;
@@ -362,8 +376,8 @@ module adc_sem_grant
     for (int i = 0; i < ERR_GRANTS; i++) begin
       reject_count += ERR_COUNT_W'(reject_valid_q[i]);
       reject_gate_head[i] = reject_valid_q[i] && reject_gates_q[i]
-          && grant_head_high_q[HIGH_W'(reject_q[i].grant.thread>>LOW_W)]
-          && grant_head_low_q[reject_q[i].grant.thread[LOW_W-1:0]];
+          && gate_head_high_q[HIGH_W'(reject_gate_thread_q[i]>>LOW_W)]
+          && gate_head_low_q[reject_gate_thread_q[i][LOW_W-1:0]];
       reject_gate_owed[i] = reject_valid_q[i] && reject_gates_q[i]
           && (reject_q[i].grant.thread == grant_thread_q);
     end
@@ -373,15 +387,22 @@ module adc_sem_grant
 
 `ifndef SYNTHESIS
   logic reject_marked_held;
+  logic reject_copies_same;
 
   always_comb begin
     reject_marked_held = 1'b1;
+    reject_copies_same = 1'b1;
     for (int i = 0; i < ERR_GRANTS; i++) begin
       if (reject_valid_q[i] && reject_hold_q[i] && !reject_q[i].behind) begin
         reject_marked_held = 1'b0;
       end
+      if (reject_valid_q[i] && (reject_gate_thread_q[i] != reject_q[i].grant.thread)) begin
+        reject_copies_same = 1'b0;
+      end
     end
   end
+
+  `ADC_ASSERT(RejectThreadCopies, reject_copies_same)
 `endif
   assign reject_out = reject_q[reject_pick_q].grant;
   assign reject_count_o = reject_count;
@@ -448,6 +469,9 @@ module adc_sem_grant
 
   always_ff @(posedge clk_i) begin
     reject_q <= reject_d;
+    for (int i = 0; i < ERR_GRANTS; i++) begin
+      reject_gate_thread_q[i] <= reject_d[i].grant.thread;
+    end
   end
 
   // Sequence numbers
@@ -600,6 +624,8 @@ module adc_sem_grant
   // An entry that a later request of its thread waits for is never held, so it leaves without
   // any further request being taken.
   `ADC_NEVER(RejectGatingHeld, (reject_valid_q & reject_gates_q & reject_hold_q) != '0)
+  `ADC_ASSERT(GateHeadCopies,
+              (gate_head_high_q == grant_head_high_q) && (gate_head_low_q == grant_head_low_q))
   `ADC_NEVER(GatedGrantPerformed, (grant_live && head_gated) || (owed_live && owed_gated))
   `ADC_COVER(RejectPassesHeld, reject_take && (reject_hold_q != '0))
   `ADC_COVER(GrantWaitsForReject, grant_valid_q && grant_source_q[SRC_SEM] && head_gated)
