@@ -88,6 +88,11 @@ group at a time.
      - ``u_trk.u_dom.source_sel_q`` from the odd bank's ``rrow_q``
      - +38.6 ps
      - 7
+   * - ingress
+     - ``u_sem.u_table.next_q`` from the semaphore table's
+       ``entry_q``
+     - -5.6 ps
+     - 24
    * - egress
      - ``u_enq.count_q`` from ``u_trk.u_flush.cause_q``
      - +42.4 ps
@@ -106,6 +111,14 @@ copy count, which the tracker's commit selects through nets of fan-out
 36 to 72. Hold before layout misses by 1.9 ps (ingress) and 2.9 ps
 (egress) at the write data pins of the record RAM macros, which the
 layout repairs (``tools/README.rst``).
+
+The semaphore table's next pointers wait for the parity check of the
+entry that an append or unlink works on, which is an OR over the 64
+parity flags of the table, and the check then reaches all 256 pointer
+rows. With the same logic this group had +70.7 ps in another ingress
+run (``make synth-ingress``). In the egress build (``make
+synth-egress``) no semaphore endpoint is among the 500 worst, which
+have +89.6 ps or more.
 
 Failing tests
 -------------
