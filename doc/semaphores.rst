@@ -100,6 +100,23 @@ semaphore until it joins or is cancelled, and a cancelled thread cannot
 be ready again one cycle later, so this read finds the semaphore that the
 thread had at the pick.
 
+The semaphore picker also builds a taken and a kept pick side by side,
+but it uses no trees, because its pick is followed by the grant head's
+one-hot halves and has the least time of the three. Each of its two
+picks searches a doubled vector, with the candidates above the position
+in the low half and all candidates in the high half, so the first set
+bit of the vector is the pick. That bit is found with a prefix OR of
+seven stages at full size, each kept as a net of its own, because synthesis
+otherwise turned the prefix into long OR chains. The taken flag chooses
+the one-hot pick, and the index and the word of the pick are read
+through it by AND-OR. The word of a semaphore is its queue head together
+with the two one-hot halves of the head's number, decoded from the table
+ahead of the pick, so the halves come out of the picker ready to be
+registered. With no candidate, the picker gives the last index and the
+word of the last semaphore, as a tree does, so the select registers take the same
+values in an idle cycle. In simulation the assertion ``PrefixPickSame``
+compares every pick with the tree form.
+
 State
 -----
 
@@ -303,6 +320,9 @@ thread flops. The append itself is
 registered, so that the table is written from registered operands. An
 end of the thread in the append cycle stops the append, and a parity
 failure of the queue in that cycle turns it into ``GNT_ERR_PARITY``.
+The table applies the parity check of the append to the entry from the
+entry's own flag, so only the node writes wait for the OR over the
+flags.
 
 Appending thread *a* to semaphore *s* writes ``prev[a] = tail``,
 ``next[tail] = a`` and ``tail = a``, or sets head and tail to *a* when
@@ -380,7 +400,11 @@ again later. A flagged entry is never held, because its thread had no
 pending request when the new one was accepted, so it leaves on its own.
 For a ``GNT_OK`` the check reads the registered one-hot halves of the
 head, one bit of each per entry, so it adds no compare of the binary
-head ahead of the pop.
+head ahead of the pop. It reads them from copies kept for it alone, and
+selects the bits by copies of each entry's thread, because the halves
+also drive the 256-way select of the head and the thread drives the
+read of the pending state. Synthesis keeps the copies apart
+(``dont_touch``), and assertions check that they equal the originals.
 
 For example, a thread sends two unordered requests for a free
 semaphore back to back. The first is checked in cycle *c* and appended
@@ -420,7 +444,8 @@ that is still waiting and has the flag clear has the head read at the
 selection, so *h* is the tail exactly when the entry's own head and
 tail are equal. The assertion ``HeadMovedExact`` checks this against
 the compare it replaces. The select also registers *h* as two one-hot
-halves of its number (16 bits each at full size), and their AND gives
+halves of its number (16 bits each at full size), which the semaphore
+picker gives with the head, and their AND gives
 a one-hot select of *h* over the threads. The perform stage reads
 ``next[h]`` and whether *h* is still queued and not ending through that
 select, and the table clears the node's linked flag with it, so the
@@ -464,7 +489,10 @@ decode of the message's thread, so the weak driver of the input port
 only drives the decoder. The semaphore is
 registered one-hot beside its number, and the owner and parity checks
 of cycle *c* + 1 are made on every entry ahead of the one-hot select,
-as for requests.
+as for requests. The semaphore freed by a release is formed on every
+entry from the same owner compare, and the entry leaves itself out when
+it fails parity, so no OR over the entries lies ahead of the entry
+writes.
 
 Skips
 ~~~~~
@@ -809,7 +837,9 @@ it was read. If it was a ``GNT_OK`` grant, its semaphore is freed at the
 end of the following cycle, and the next waiter can be granted. The
 thread never counts or revokes that semaphore. For this, an end of the
 thread in the cycle of the read holds back the end of that one
-semaphore for a cycle, until the read is known to be good. The failure
+semaphore for a cycle, until the read is known to be good. The held end
+is kept with a one-hot copy of the semaphore, and each revoke flag takes
+it with its own entry's parity check. The failure
 is logged as ``ERR_PARITY_SEM`` with thread 0 and the semaphore of the
 grant in ``aux``, through the same per-semaphore flag as a table
 failure, so a table failure and a sequence failure of one semaphore
