@@ -28,31 +28,6 @@ Missed targets
        fourth to sixth second request of one thread without the nested
        request. The rule that a held error grant never keeps the channel
        not ready holds for up to three such requests per thread.
-   * - The successor of an expired head can leave later than 16
-       cycles after the expiry when a younger re-tag into the head's
-       domain is pending while the pair is formed.
-     - Take a domain with a running head E and its finished successor
-       S, and a packet X of another domain, younger than S, that
-       completes with a re-tag into E's domain a few cycles before E's
-       watchdog expires. The short query of the pair and of the chain
-       has no stamp compare, so while X is pending it keeps S from
-       being paired or chained, and S waits for a pick of the mask. The
-       unit test ``expiry_retag_load`` (all four builds) gives 17 to 49
-       cycles from the expiry input to S at one to four of its eight
-       offsets, while 64 other heads (24 at the reduced size) complete.
-       The specification (Watchdog) promises 16 cycles unless an older
-       re-tag into the domain is pending, and X is younger. The same
-       happens to a kept expiry, because a younger re-tag into its
-       domain waits for its hand-over until the expiry commits and is
-       pending at the retake. ``expiry_insert_stream`` (six such
-       re-tags, one every three cycles) gives 20 to 27 cycles, and
-       ``expiry_keep_run`` (15 back-to-back expiries) gives 20 and 21
-       cycles for the head whose domain meets an insertion. With a
-       stamp compare in the pair's short query both tests meet the
-       bound in simulation. The three tests run only by name while they
-       fail. ``ExpiryProgress`` restarts on
-       any pending re-tag into the successor's domain, younger ones
-       included, so it does not see the case.
 
 Timing edge
 -----------

@@ -267,16 +267,12 @@ module adc_trk_cand
   endfunction
 
   // The stamp and re-tag copies belong to the successor copy. The shared path leaves the
-  // re-tag unknown after a pair, and may hold a younger stamp when its pair was refused, so
-  // only a stated re-tag and the stamp's direction are checked there.
+  // re-tag unknown after a pair, so only a stated re-tag is checked there. After a refused
+  // pair the shared path's copy is stale and unused.
   function automatic logic successor_current(thread_ref_t next, successor_t successor,
                                              entry_t entry, entry_t next_entry, logic exact);
     if (!next.valid) return 1'b1;
-    if (exact ? (entry.succ_stamp != successor.stamp) : stamp_older(
-            successor.stamp, entry.succ_stamp
-        )) begin
-      return 1'b0;
-    end
+    if (entry.succ_stamp != successor.stamp) return 1'b0;
     if (successor.view.retag) begin
       return entry_pending(next_entry) && (successor.view.target == next_entry.retag_domain);
     end
@@ -317,9 +313,10 @@ module adc_trk_cand
   `ADC_ASSERT(ChainSuccessorCurrent, chain_q.cand.valid |-> successor_current(
                                      chain_next_q, chain_successor_q, table_i[chain_q.cand.thread],
                                      table_i[chain_next_q.thread], 1'b1))
-  `ADC_ASSERT(SlowSuccessorCurrent, slow_q.cand.valid |-> successor_current(
-                                    slow_next_q, slow_successor_q, table_i[slow_last],
-                                    table_i[slow_next_q.thread], 1'b0))
+  `ADC_ASSERT(SlowSuccessorCurrent,
+              (slow_q.cand.valid && !slow_q.pair_refused) |-> successor_current(
+              slow_next_q, slow_successor_q, table_i[slow_last], table_i[slow_next_q.thread],
+              !slow_q.pair))
   `ADC_ASSERT(OneHotThread, pick_q.valid |-> (pick_onehot_q == thread_onehot(pick_q.thread)))
   `ADC_ASSERT(OneHotDirect0, direct_q[0].cand.valid |-> (direct_onehot_q[0] == thread_onehot(
                              direct_q[0].cand.thread)))

@@ -52,7 +52,11 @@ module adc_trk_pick
 
     // Domains of the expiries in the query stage and in the keep, for the hand-over to the
     // inserter
-    output hold_t expiry_hold_o[3]
+    output hold_t expiry_hold_o[3],
+
+    // Oldest kept expiry, for the successor stamp of its retake
+    output logic         keep_front_o,
+    output thread_mask_t keep_onehot_o
 );
 
   `include "adc_assert.svh"
@@ -517,6 +521,9 @@ module adc_trk_pick
       expiry_hold_o[k+1].domain = keep_domain_q[k];
     end
   end
+
+  assign keep_front_o  = keep_valid_q[0];
+  assign keep_onehot_o = keep_onehot_q[0];
 
   `ADC_ASSERT(
       QueryHoldCoversExpiry,

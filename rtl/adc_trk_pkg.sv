@@ -224,6 +224,7 @@ package adc_trk_pkg;
     logic    blocked;
     logic    older;
     logic    pair;
+    logic    pair_refused;
     thread_t pair_thread;
     class_e  pair_cls;
     logic    retry;

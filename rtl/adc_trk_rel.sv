@@ -311,6 +311,8 @@ module adc_trk_rel
   logic a_grant;
   logic a_needs_record[2];
   logic a_needs_context;
+  logic keep_front;
+  thread_mask_t keep_onehot;
 
   assign direct_valid[0]   = direct_q[0].cand.valid;
   assign direct_valid[1]   = direct_q[1].cand.valid;
@@ -348,7 +350,9 @@ module adc_trk_rel
       .pick_retry_o       (a_retry_d),
       .retry_valid_o      (retry_valid_d),
       .retry_onehot_o     (retry_onehot_d),
-      .expiry_hold_o      (expiry_hold)
+      .expiry_hold_o      (expiry_hold),
+      .keep_front_o       (keep_front),
+      .keep_onehot_o      (keep_onehot)
   );
 
   // A shared-path candidate that another commit takes away in this cycle is dropped on its
@@ -498,14 +502,15 @@ module adc_trk_rel
       chain_quar_mask[t]  = table_i[t].linked && (table_i[t].state == THR_QUAR);
       chain_retag_mask[t] = table_i[t].linked && entry_pending(table_i[t]);
     end
-    next_ref[0]   = slow_next_q;
-    next_ref[1]   = chain_next_q;
-    next_ref[2]   = direct_next_q[0];
-    next_ref[3]   = direct_next_q[1];
-    next_info[0]  = slow_successor_q;
-    next_info[1]  = chain_successor_q;
-    next_info[2]  = direct_successor_q[0];
-    next_info[3]  = direct_successor_q[1];
+    next_ref[0] = slow_next_q;
+    next_ref[0].valid = slow_next_q.valid && !c_q.pair_refused;
+    next_ref[1] = chain_next_q;
+    next_ref[2] = direct_next_q[0];
+    next_ref[3] = direct_next_q[1];
+    next_info[0] = slow_successor_q;
+    next_info[1] = chain_successor_q;
+    next_info[2] = direct_successor_q[0];
+    next_info[3] = direct_successor_q[1];
     own_domain[0] = c_q.cand.domain;
     own_domain[1] = chain_q.cand.domain;
     own_domain[2] = direct_q[0].cand.domain;
@@ -576,25 +581,36 @@ module adc_trk_rel
 
   // Short queries of the successors. No chain is looked up while an expiry is in the query
   // stage, so the query of the shared path's successor serves the expiry pair in that cycle.
-  // The pair's stamp is registered when the pick takes the expiry, so that the query's inputs
-  // all come from flops.
+  // The pair's stamp is registered in the cycle the pick takes the expiry, from the kept
+  // thread at a retake and from the applied one otherwise, so that the query's inputs all
+  // come from flops.
   stamp_t  pair_stamp_q;
+  stamp_t  pair_stamp_d;
+  stamp_t  keep_stamp;
   logic    pair_lookup;
   logic    pair_ready;
-  domain_t short_domain [4];
-  stamp_t  short_stamp  [4];
-  logic    short_pending[4];
-  logic    short_older  [4];
-  logic    short_stop   [4];
+  domain_t short_domain  [4];
+  stamp_t  short_stamp   [4];
+  logic    short_pending [4];
+  logic    short_older   [4];
+  logic    short_stop    [4];
   logic    chain_pending;
   logic    chain_older;
   logic    chain_stop;
+
+  always_comb begin
+    keep_stamp = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (keep_onehot[t]) keep_stamp = keep_stamp | table_i[t].succ_stamp;
+    end
+    pair_stamp_d = keep_front ? keep_stamp : table_i[expire_i.thread].succ_stamp;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_stamp_q <= '0;
     end else begin
-      pair_stamp_q <= table_i[expire_i.thread].succ_stamp;
+      pair_stamp_q <= pair_stamp_d;
     end
   end
 
@@ -710,21 +726,21 @@ module adc_trk_rel
     pair_onehot_d = '0;
     slow_next_d = pair_found ? entry_next(pair_entry) : entry_next(a_entry);
     // The stamp follows a pair that its query may still refuse, so that it does not wait for
-    // that query. The refused successor is then compared with a younger stamp, which can only
-    // stop its chain.
+    // that query. A refused pair leaves the copy stale, so the chain does not look at it.
     slow_successor_d = {a_entry.succ_stamp, retag_next[a_entry.next]};
     if (pair_ready) slow_successor_d = {pair_entry.succ_stamp, retag_view_t'('0)};
     if (a_grant) begin
-      slow_onehot_d   = a_onehot_q;
-      pair_onehot_d   = thread_onehot(a_entry.next);
-      c_d.cand        = a_q;
+      slow_onehot_d    = a_onehot_q;
+      pair_onehot_d    = thread_onehot(a_entry.next);
+      c_d.cand         = a_q;
       // A re-tag is handed to the inserter rather than held, as in the direct registers
-      c_d.blocked     = !a_q.flush && slow_pending && !a_q.retag;
-      c_d.older       = !a_q.flush && (slow_older || slow_pending);
-      c_d.pair        = pair_found;
-      c_d.pair_thread = a_entry.next;
-      c_d.pair_cls    = pair_entry.cls;
-      c_d.retry       = a_retry_q;
+      c_d.blocked      = !a_q.flush && slow_pending && !a_q.retag;
+      c_d.older        = !a_q.flush && (slow_older || slow_pending);
+      c_d.pair         = pair_found;
+      c_d.pair_refused = pair_ready && !pair_found;
+      c_d.pair_thread  = a_entry.next;
+      c_d.pair_cls     = pair_entry.cls;
+      c_d.retry        = a_retry_q;
     end
     if (a_leave) begin
       c_d.cand.valid = 1'b0;
@@ -817,9 +833,7 @@ module adc_trk_rel
 
   // The successor's stamp, re-tag flag and target, taken per source, are those of the entry
   // that the chain reads.
-  `ADC_ASSERT(ChainSuccessorStamp, chain_try |-> ((predicted_source == SRC_SLOW) ? !stamp_older(
-                                   chain_next_stamp, chain_entry.stamp
-                                   ) : (chain_next_stamp == chain_entry.stamp)))
+  `ADC_ASSERT(ChainSuccessorStamp, chain_try |-> (chain_next_stamp == chain_entry.stamp))
   `ADC_ASSERT(ChainSuccessorRetag, chain_found |-> (chain_next_retag == entry_pending(chain_entry)))
   `ADC_ASSERT(ChainSuccessorTarget,
               (chain_try && chain_next_retag) |-> (chain_next_target == chain_entry.retag_domain))
@@ -833,6 +847,8 @@ module adc_trk_rel
       ChainAwayOlder,
       chain_d.cand.valid && chain_d.cand.retag && chain_older && (chain_d.cand.retag_domain != chain_d.cand.domain))
   `ADC_NEVER(ChainPending, chain_d.cand.valid && chain_pending)
+  `ADC_NEVER(ChainAfterRefusedPair,
+             chain_try && (predicted_source == SRC_SLOW) && c_q.cand.valid && c_q.pair_refused)
   `ADC_COVER(CoverChainRetag, chain_found && chain_next_retag)
   `ADC_COVER(CoverChainRetagAway,
              chain_found && chain_next_retag && (chain_next_target != predicted.domain))

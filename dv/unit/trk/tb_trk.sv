@@ -1470,6 +1470,7 @@ module tb_trk;
     retag_at(seq[0], DOMAIN_W'(42), start);
     wait_release(seq[0], 20, when);
     check(when == start + DIRECT_CYCLES, $sformatf("re-tag released in %0d", when - start));
+
     drain(1'b0);
     check_quiet(1'b1);
   endtask
@@ -3274,12 +3275,6 @@ module tb_trk;
       test_e test;
       test = test_e'(k);
       if ((only != "all") && (only != "unit") && (only != test_name[k])) continue;
-      // A listed known failure runs only by name, so that a run of every test still fails
-      // only on a new fault.
-      if (((test == T_EXPIRY_RETAG_LOAD) || (test == T_EXPIRY_INSERT_STREAM) ||
-           (test == T_EXPIRY_KEEP_RUN)) && (only != test_name[k])) begin
-        continue;
-      end
       current = test;
       test_run[k] = 1'b1;
       test_start = cycle;
