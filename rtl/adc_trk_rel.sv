@@ -150,6 +150,7 @@ module adc_trk_rel
         .table_i  (table_i),
         .domain_i (cmp_query_domain_i[port]),
         .stamp_i  (cmp_query_stamp_i[port]),
+        .skip_i   ('0),
         .pending_o(direct_pending[port]),
         .older_o  (direct_older[port])
     );
@@ -159,6 +160,7 @@ module adc_trk_rel
       .table_i  (table_i),
       .domain_i (a_q.retag ? a_q.retag_domain : a_q.domain),
       .stamp_i  (a_q.stamp),
+      .skip_i   ('0),
       .pending_o(slow_pending),
       .older_o  (slow_older)
   );
@@ -584,19 +586,20 @@ module adc_trk_rel
   // The pair's stamp is registered in the cycle the pick takes the expiry, from the kept
   // thread at a retake and from the applied one otherwise, so that the query's inputs all
   // come from flops.
-  stamp_t  pair_stamp_q;
-  stamp_t  pair_stamp_d;
-  stamp_t  keep_stamp;
-  logic    pair_lookup;
-  logic    pair_ready;
-  domain_t short_domain  [4];
-  stamp_t  short_stamp   [4];
-  logic    short_pending [4];
-  logic    short_older   [4];
-  logic    short_stop    [4];
-  logic    chain_pending;
-  logic    chain_older;
-  logic    chain_stop;
+  stamp_t       pair_stamp_q;
+  stamp_t       pair_stamp_d;
+  stamp_t       keep_stamp;
+  logic         pair_lookup;
+  logic         pair_ready;
+  domain_t      short_domain  [4];
+  stamp_t       short_stamp   [4];
+  thread_mask_t short_skip    [4];
+  logic         short_pending [4];
+  logic         short_older   [4];
+  logic         short_stop    [4];
+  logic         chain_pending;
+  logic         chain_older;
+  logic         chain_stop;
 
   always_comb begin
     keep_stamp = '0;
@@ -616,6 +619,16 @@ module adc_trk_rel
 
   assign pair_lookup = a_q.valid && a_q.expiry;
 
+  // A source's own re-tag is still pending in its commit cycle. We leave it out of that
+  // source's query when it is released at once, because it has left before the chained
+  // successor commits. The chain forms only when the predicted source commits, so this is
+  // exact. The expiry pair is not tied to that commit and skips nothing.
+  assign short_skip[0] = (c_q.cand.retag && !c_q.older && !c_q.cand.flush && !pair_lookup) ?
+      slow_onehot_q : '0;
+  assign short_skip[1] = chain_onehot_q;
+  assign short_skip[2] = (direct_q[0].cand.retag && !direct_q[0].older) ? direct_onehot_q[0] : '0;
+  assign short_skip[3] = (direct_q[1].cand.retag && !direct_q[1].older) ? direct_onehot_q[1] : '0;
+
   for (genvar k = 0; k < 4; k++) begin : g_short_query
     if (k == 0) begin : g_pair
       assign short_domain[k] = pair_lookup ? a_q.domain : next_domain[k];
@@ -629,6 +642,7 @@ module adc_trk_rel
         .table_i  (table_i),
         .domain_i (short_domain[k]),
         .stamp_i  (short_stamp[k]),
+        .skip_i   (short_skip[k]),
         .pending_o(short_pending[k]),
         .older_o  (short_older[k])
     );
@@ -882,6 +896,22 @@ module adc_trk_rel
 
   `ADC_COVER(CoverChainPastYounger, chain_found && chain_younger)
   `ADC_COVER(CoverPairPastYounger, pair_found && pair_younger)
+
+  // A re-tag left out of the chain's query leaves in the cycle the chain forms.
+  thread_mask_t chain_skip;
+
+  always_comb begin
+    unique case (predicted_source)
+      SRC_SLOW: chain_skip = short_skip[0];
+      SRC_CHAIN: chain_skip = short_skip[1];
+      SRC_DIRECT0: chain_skip = short_skip[2];
+      SRC_DIRECT1: chain_skip = short_skip[3];
+      default: chain_skip = '0;
+    endcase
+  end
+
+  `ADC_ASSERT(ChainSkipReleased, chain_d.cand.valid |-> ((chain_skip & ~retag_clear_o) == '0))
+  `ADC_COVER(CoverChainSkip, chain_d.cand.valid && ((chain_skip & pending_mask) != '0))
 `endif
 
 endmodule

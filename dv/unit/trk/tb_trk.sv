@@ -1470,6 +1470,36 @@ module tb_trk;
     retag_at(seq[0], DOMAIN_W'(42), start);
     wait_release(seq[0], 20, when);
     check(when == start + DIRECT_CYCLES, $sformatf("re-tag released in %0d", when - start));
+    // Successors behind a re-tag that is released at once: a head re-tagging to its own
+    // domain, a head and its successor re-tagging into one empty domain, and two successors
+    // re-tagging into one empty domain behind a plain head
+    for (int variant = 0; variant < 3; variant++) begin
+      domain_t domain;
+      domain_t target;
+      domain = DOMAIN_W'(44 + 2 * variant);
+      target = (variant == 0) ? domain : DOMAIN_W'(45 + 2 * variant);
+      for (int i = 0; i < 3; i++) dispatch(domain, seq[i]);
+      run_cycles(4);
+      case (variant)
+        0: complete_at(seq[1], cycle + 2);
+        1: retag_at(seq[1], target, cycle + 2);
+        default: begin
+          retag_at(seq[1], target, cycle + 2);
+          retag_at(seq[2], target, cycle + 3);
+        end
+      endcase
+      run_cycles(10);
+      start = cycle + 2;
+      if (variant == 2) complete_at(seq[0], start);
+      else retag_at(seq[0], target, start);
+      for (int i = 0; i < ((variant == 2) ? 3 : 2); i++) begin
+        wait_release(seq[i], 20, when);
+        check(when == start + DIRECT_CYCLES + i, $sformatf(
+              "re-tag variant %0d: packet %0d released in cycle %0d, completion in %0d",
+              variant, i, when, start));
+      end
+      drain(1'b0);
+    end
 
     drain(1'b0);
     check_quiet(1'b1);
