@@ -16,7 +16,10 @@ module adc_trk_commit
 
     // Candidate registers
     input direct_t direct_i[2],
+    // The refused-pair mark of the shared-path register is read only by the chain lookup.
+    /* verilator lint_off UNUSEDSIGNAL */
     input slow_t   slow_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input chain_t  chain_i,
     input logic    retry_wait_i,
 
