@@ -607,7 +607,12 @@ candidate the register holds the successor of the pair when a pair
 formed, but without its re-tag, which would take a third read of the
 table in that cycle. The chain compares the copied re-tag flag with the
 table and is not formed when they differ, so a re-tag successor behind a
-pair goes through the mask. The copy is one cycle old, and the only successor it can miss
+pair goes through the mask. The stamp is taken from the pair's entry
+before the pair's query has answered, to keep that query off the path.
+When the query refuses the pair, the copy holds a stamp that is not the
+successor's, so the commit register marks the refused pair
+(``pair_refused``) and no chain is looked up from it. The successor is
+then behind an older pending re-tag and could not chain anyway. The copy is one cycle old, and the only successor it can miss
 is one linked behind a tail candidate in the previous cycle. Such a
 successor is still running and could not chain anyway. An insertion is
 the other event that changes a successor, and it drops every candidate
@@ -914,7 +919,9 @@ copies is a flop, and the predicted commit only selects one result. The
 pair uses the copy of the shared-path commit register, which the chain
 does not need in that cycle because no chain is looked up while an
 expiry is in the query stage. Its inputs are the expired head's domain
-and successor stamp, registered when the pick takes the expiry. When
+and successor stamp (``pair_stamp_q``), registered in the pick cycle
+from the kept thread when the pick retakes a kept expiry, and from the
+applied expiry's thread otherwise. When
 ``pending`` is set, the successor is not chained or paired and goes to
 the mask, where the full query decides again. A re-tag successor is chained only if it would be
 released at once, so ``older`` stops it as well. The exception is a
@@ -923,6 +930,19 @@ the predecessor that commits in this cycle. A re-tag successor that
 needs the inserter takes the mask path. For example, with S in domain 7
 behind the committing head, a packet X younger than S that is done with
 a re-tag to 7 no longer stops S, while an older one still does.
+
+A predecessor that is released at once with a re-tag is still pending
+in the table in its commit cycle, which is the lookup cycle. Each source
+therefore leaves its own thread out of its copy's ``pending`` term when
+its candidate is released at once: always for the chain register, and
+for a direct or shared-path candidate when it re-tags and neither bit of
+its registered query is set. A candidate that goes to the inserter stays
+pending and is not left out. Because the chain forms only when the
+predicted source commits, the thread left out is released in the same
+cycle. For example, a head that completes with a re-tag to its own
+domain is released in c + 2 and its finished successor chains in c + 3.
+The pair leaves nothing out, because it does not wait for the commit of
+the shared-path commit register.
 
 The query reads the table flops, so a thread committed in the query
 cycle is still counted. This can only hold a candidate back once, or
@@ -1219,3 +1239,7 @@ known values of every valid output, and these invariants:
 * The classification of a completion through the hit vector, and the
   expiry check through its one-hot thread, agree with a read of the
   live table through the binary thread.
+* The successor copy that the chain or the pair reads (thread, stamp,
+  re-tag flag and target, and ``pair_stamp_q``) equals the table's, and
+  a re-tag left out of a chain's query is released in the cycle the
+  chain forms.
