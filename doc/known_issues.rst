@@ -123,39 +123,6 @@ so that they run in every CI run without failing it.
        this case out today, and the tracker change that closes it has
        not landed. With gaps of 3, 5 or 6 cycles, or another phase of
        the head's completion, the head leaves within 35 cycles.
-   * - ``expiry_successor_retag`` (ingress_reduced and egress_reduced,
-       on the simulator, and ingress_reduced on Verilator)
-     - At reduced size the finished successor S of an expired head
-       leaves more than 16 cycles after the expiry when packet X of
-       another domain, younger than S, completes with a re-tag into S's
-       domain a few cycles before the expiry. The short query of the
-       pair and the chain has no stamp compare, so the pending X keeps S
-       from being paired or chained (Missed targets). The specification
-       (Watchdog) gives 16 cycles while no older re-tag into the domain
-       is pending, and X is younger. The full-size run passes.
-   * - ``retag_successor_latency`` (ingress, egress, on the simulator
-       and on Verilator)
-     - A successor S that completed with a re-tag, to an empty domain or
-       to its own, leaves six cycles after its head's completion in cycle
-       c, with the head in c + 3 and nothing else in flight. The
-       enqueue latency target (specification, Targets) allows c + 5 for
-       the second packet freed by one completion.
-   * - ``expiry_retag_race`` (ingress, ingress_reduced and
-       egress_reduced, on the simulator, and ingress_reduced on
-       Verilator)
-     - The finished successor of an expired head leaves 18 to 96 cycles
-       after the expiry at full size and 18 to 23 cycles at reduced size
-       whenever a younger re-tag into its domain completes from four
-       cycles before to four after the expiry. The full-size run stops
-       at its tenth error in round 5. Successors without such a re-tag
-       leave within 16 cycles. The specification (Watchdog) gives 16
-       cycles while no older re-tag into the domain is pending.
-   * - ``retag_chain_latency`` (ingress, egress and ingress_reduced, on
-       the simulator, and ingress_reduced on Verilator)
-     - Each re-tagged successor of a chain freed by one completion costs
-       about three cycles, so the second packet of the chain leaves in
-       c + 6 and the eleventh in c + 25, where the enqueue latency target
-       (specification, Targets) allows c + 5 and c + 14.
 
 Verification not yet done
 -------------------------
