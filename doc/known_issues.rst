@@ -28,31 +28,6 @@ Missed targets
        fourth to sixth second request of one thread without the nested
        request. The rule that a held error grant never keeps the channel
        not ready holds for up to three such requests per thread.
-   * - The successor of an expired head can leave later than 16
-       cycles after the expiry when a younger re-tag into the head's
-       domain is pending while the pair is formed.
-     - Take a domain with a running head E and its finished successor
-       S, and a packet X of another domain, younger than S, that
-       completes with a re-tag into E's domain a few cycles before E's
-       watchdog expires. The short query of the pair and of the chain
-       has no stamp compare, so while X is pending it keeps S from
-       being paired or chained, and S waits for a pick of the mask. The
-       unit test ``expiry_retag_load`` (all four builds) gives 17 to 49
-       cycles from the expiry input to S at one to four of its eight
-       offsets, while 64 other heads (24 at the reduced size) complete.
-       The specification (Watchdog) promises 16 cycles unless an older
-       re-tag into the domain is pending, and X is younger. The same
-       happens to a kept expiry, because a younger re-tag into its
-       domain waits for its hand-over until the expiry commits and is
-       pending at the retake. ``expiry_insert_stream`` (six such
-       re-tags, one every three cycles) gives 20 to 27 cycles, and
-       ``expiry_keep_run`` (15 back-to-back expiries) gives 20 and 21
-       cycles for the head whose domain meets an insertion. With a
-       stamp compare in the pair's short query both tests meet the
-       bound in simulation. The three tests run only by name while they
-       fail. ``ExpiryProgress`` restarts on
-       any pending re-tag into the successor's domain, younger ones
-       included, so it does not see the case.
 
 Timing edge
 -----------
@@ -161,39 +136,6 @@ so that they run in every CI run without failing it.
        this case out today, and the tracker change that closes it has
        not landed. With gaps of 3, 5 or 6 cycles, or another phase of
        the head's completion, the head leaves within 35 cycles.
-   * - ``expiry_successor_retag`` (ingress_reduced and egress_reduced,
-       on the simulator, and ingress_reduced on Verilator)
-     - At reduced size the finished successor S of an expired head
-       leaves more than 16 cycles after the expiry when packet X of
-       another domain, younger than S, completes with a re-tag into S's
-       domain a few cycles before the expiry. The short query of the
-       pair and the chain has no stamp compare, so the pending X keeps S
-       from being paired or chained (Missed targets). The specification
-       (Watchdog) gives 16 cycles while no older re-tag into the domain
-       is pending, and X is younger. The full-size run passes.
-   * - ``retag_successor_latency`` (ingress, egress, on the simulator
-       and on Verilator)
-     - A successor S that completed with a re-tag, to an empty domain or
-       to its own, leaves six cycles after its head's completion in cycle
-       c, with the head in c + 3 and nothing else in flight. The
-       enqueue latency target (specification, Targets) allows c + 5 for
-       the second packet freed by one completion.
-   * - ``expiry_retag_race`` (ingress, ingress_reduced and
-       egress_reduced, on the simulator, and ingress_reduced on
-       Verilator)
-     - The finished successor of an expired head leaves 18 to 96 cycles
-       after the expiry at full size and 18 to 23 cycles at reduced size
-       whenever a younger re-tag into its domain completes from four
-       cycles before to four after the expiry. The full-size run stops
-       at its tenth error in round 5. Successors without such a re-tag
-       leave within 16 cycles. The specification (Watchdog) gives 16
-       cycles while no older re-tag into the domain is pending.
-   * - ``retag_chain_latency`` (ingress, egress and ingress_reduced, on
-       the simulator, and ingress_reduced on Verilator)
-     - Each re-tagged successor of a chain freed by one completion costs
-       about three cycles, so the second packet of the chain leaves in
-       c + 6 and the eleventh in c + 25, where the enqueue latency target
-       (specification, Targets) allows c + 5 and c + 14.
 
 Verification not yet done
 -------------------------
