@@ -11,8 +11,12 @@ covers it. Rows 1 to 10 come from the review of the first plan, rows
 followed it, rows 17 to 24 from the review of the change that writes
 the dispatch link into the thread table one cycle after its check, and
 rows 25 to 36 from the review of the planned retry of a shared-path
-candidate that loses the slot. That review was made on the plan, and the
-Fix column of its rows says what was built.
+candidate that loses the slot, and rows 37 to 42 from the review of the
+release engine change that sends a re-tag behind a pending re-tag into
+its target to the inserter, keeps an expiry that loses its slot, and
+gives the short queries of the chain and the pair a stamp compare.
+These two reviews were made on the plans, and the Fix column of their
+rows says what was built.
 
 A test is named by its bench and its name: ``tb_trk retag`` is the
 test ``retag`` of the tracker's unit testbench, which ``make test`` runs
@@ -567,3 +571,92 @@ worked through and nothing was found.
        progress_domains``), ``HeadProgress`` in every simulation, and
        the pipeline model run by hand to its end without an error
        (Known issues)
+   * - 37
+     - A kept expiry could be paired with a successor that an insertion
+       has replaced. Domain 130 holds the running head E (stamp 100) and
+       its finished successor S (stamp 300). Packet X (stamp 200)
+       completes in x - 3 with a re-tag into 130, is handed to the
+       inserter in x - 1 and linked between E and S in x + 1, the cycle
+       in which E's expiry is lost to the written insertion and kept. A
+       keep that held the whole candidate and its successor copy would
+       pair E with S at the retake, so S would leave ahead of the older
+       X and X would stay linked behind a head that has gone.
+     - critical
+     - The keep holds only the one-hot thread and the domain. A retake
+       is loaded through the pick's select, as a retry is, the pair is
+       searched from the table in the query stage, and the pair stamp
+       of a retaken expiry is read through the keep's one-hot copy.
+       ``RetakePairCurrent`` and ``PairStamp`` check the successor and
+       its stamp at every retake. With the stamped short query a
+       refused pair also left the shared path's successor copy with a
+       stamp that did not belong to it, and the chain then released the
+       successor ahead of an older pending re-tag. The commit register
+       now marks a refused pair, and no chain is looked up behind it
+       (``ChainAfterRefusedPair``, ``ChainSuccessorStamp``).
+     - ``tb_trk expiry_keep_between`` (all four builds, losses in the
+       pick, the query stage and the commit), the assertions named, the
+       pipeline model (kept expiry, refused pair)
+   * - 38
+     - Younger re-tags into the expired head's domain, handed to the
+       inserter every three cycles from x - 1, each refuse the kept
+       expiry at its retake, so S leaves in x + 19, and a continuing
+       stream holds E and S back without limit.
+     - high
+     - A hand-over to the inserter into the domain of an expiry that is
+       between its pick and its commit, or kept, is refused. The compare
+       uses a copy of the query stage's domain kept in the pick and the
+       two keep entries, all from flops (``InsertIntoExpiry``,
+       ``InsertBesideExpiry``). A refused direct candidate keeps its
+       register and a refused shared-path candidate returns to the mask.
+     - ``tb_trk expiry_insert_stream`` (all four builds),
+       ``tb_top expiry_retag_race``
+   * - 39
+     - A kept expiry waited behind every newly applied expiry, so in a
+       run of 14 back-to-back expiries it committed in x + 18, and a
+       second loss could go to the mask with the skid empty.
+     - high
+     - The keep has two entries, served oldest first and ahead of newly
+       applied expiries (``KeepInOrder``). A kept expiry is never passed
+       by a later one.
+     - ``tb_trk expiry_keep_run`` (all four builds). Once the keep is
+       active, a hold at the commit becomes a loss in the query stage,
+       so the test checks that each marked expiry meets the insertion in
+       some stage.
+   * - 40
+     - The stamped short query still counted the predecessor's own
+       re-tag in its commit cycle. H and S in domain D, S finished, H
+       completes in c with a re-tag to D (or H and S both re-tag into one
+       empty domain, or two re-tagged successors follow one head). H is
+       released at once in c + 2, but the lookup in c + 2 sees H pending
+       into S's domain, so S goes through the mask and its beat comes in
+       c + 6 against the target of c + 5.
+     - high
+     - Each source's short query leaves out its own candidate when that
+       candidate is released at once: always for the chain, and for a
+       direct or shared-path candidate that re-tags with neither query
+       bit set. A candidate handed to the inserter still counts as
+       pending (``ChainSkipReleased``).
+     - ``tb_trk latency`` (three variants for these cases),
+       ``tb_top retag_chain_latency``, ``tb_top retag_successor_latency``
+   * - 41
+     - The per-source short queries waited for a 256-way read of the
+       successor's re-tag target before their compares, on the group of
+       the chain valid, and the plan gave no figures.
+     - low
+     - Every candidate register keeps its successor's stamp and re-tag
+       target beside the successor's thread, with a forward from the
+       completion stage, and each source has its own query copy, so the
+       predicted commit only selects a result bit. The figures are in
+       the README (``make synth``) and the Timing edge rows of the known
+       issues. The copies cost about 90,000 cells at full size.
+     - ``make synth``, ``tb_trk chain_retag``,
+       ``tb_trk expiry_younger_retag``
+   * - 42
+     - Keep cycles cost mask picks but were not counted in the progress
+       bound, and ``HeadProgress`` did not pause in them.
+     - low
+     - Every cycle with a kept expiry is counted like an expiry cycle in
+       the bound of the specification (Release engine) and the tracker
+       chapter (Progress bound), and ``HeadProgress`` pauses in it.
+     - ``make formal`` (tasks ``trk progress`` and
+       ``trk progress_domains``), ``HeadProgress`` in every simulation
