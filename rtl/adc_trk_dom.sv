@@ -68,7 +68,6 @@ module adc_trk_dom
   logic                     write_en    [2];
   bank_addr_t               write_addr  [2];
   tail_entry_t              write_data  [2];
-  logic                     link_write  [2];
   logic                     l2_write    [2];
   logic                     other_we    [2];
   bank_addr_t               other_addr  [2];
@@ -135,15 +134,26 @@ module adc_trk_dom
   bank_addr_t  l1_index;
   thread_t     tail;
   logic        tail_from_ram;
-  logic        parity_bad;
+  (* keep *)logic        parity_bad;
   logic        tail_in_domain;
-  logic        corrupt;
+  (* keep *)logic        corrupt;
+  logic        tail_bad;
   logic        held;
   logic        l1_stall;
   logic        l1_fire;
   logic        link_fire;
   logic        force_drain;
   logic        buf_cancel;
+
+  // Copies of the tail check of a valid L1 for the select registers, each bank's read port,
+  // the L1 load and the flush request. They are under dont_touch so that synthesis gives each
+  // its own gate behind the kept parity and corrupt nets, because one shared net fanned out to
+  // over a hundred loads through a slow buffer tree right behind the table lookup.
+  (* dont_touch = "true" *)logic        tail_bad_select;
+  (* dont_touch = "true" *)logic        tail_bad_read   [2];
+  (* dont_touch = "true" *)logic        tail_bad_load;
+  (* dont_touch = "true" *)logic        tail_bad_flush;
+  (* keep *)logic        l1_load;
 
   assign l1_bank  = l1_q.domain[0];
   assign l1_index = l1_q.domain[DOMAIN_W-1:1];
@@ -161,7 +171,7 @@ module adc_trk_dom
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         domain_q <= '0;
-      end else if (link_fire) begin
+      end else if (l1_load) begin
         domain_q <= link_i.domain;
       end
     end
@@ -173,6 +183,7 @@ module adc_trk_dom
   thread_mask_t in_domain_mask;
   thread_mask_t tail_mask;
   thread_mask_t turn_mask;
+  thread_mask_t corrupt_mask;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -180,6 +191,7 @@ module adc_trk_dom
           (table_i[t].domain == l1_domain_copy[t/COPY_THREADS]);
       tail_mask[t] = table_i[t].tail;
       turn_mask[t] = table_i[t].turn && table_i[t].passed;
+      corrupt_mask[t] = in_domain_mask[t] && !tail_mask[t];
     end
   end
 
@@ -197,6 +209,7 @@ module adc_trk_dom
   logic                      source_tail_flag[SOURCES];
   logic                      source_turn     [SOURCES];
   logic                      source_flight   [SOURCES];
+  logic                      source_corrupt  [SOURCES];
   logic                      flight_domain;
 
   // Source of the next cycle's tail, one-hot over the sources or the link in L2, and whether
@@ -233,6 +246,8 @@ module adc_trk_dom
           source_flight[k];
       source_tail_flag[k] = tail_mask[source_tail[k].tail] || source_flight[k];
       source_turn[k] = turn_mask[source_tail[k].tail] && !source_flight[k];
+      source_corrupt[k] = source_tail[k].valid && corrupt_mask[source_tail[k].tail] &&
+          !source_flight[k];
     end
   end
 
@@ -263,25 +278,57 @@ module adc_trk_dom
 
   assign parity_bad = (source_sel_q[5] && bank_perr[0]) || (source_sel_q[6] && bank_perr[1]);
 
-  assign corrupt = tail_in_domain && !tail_flag;
+  // The sources are one-hot and the link in L2 is never corrupt, so each source is checked
+  // on its own and only the results are merged.
+  always_comb begin
+    corrupt = 1'b0;
+    for (int k = 0; k < SOURCES; k++) begin
+      corrupt |= source_sel_q[k] && source_corrupt[k];
+    end
+  end
+
+  assign tail_bad = parity_bad || corrupt;
 
   assign held = (hold_insert_i.valid && (hold_insert_i.domain == l1_q.domain)) ||
                 (hold_flush_i.valid && (hold_flush_i.domain == l1_q.domain));
-  assign l1_stall = l1_valid_q && (held || parity_bad || corrupt);
+  assign l1_stall = l1_valid_q && (held || tail_bad);
   assign l1_fire = l1_valid_q && !l1_stall;
 
   // The buffer drains when L1 leaves its bank alone. Once it has waited, L0 takes nothing
   // for a cycle so that L1 is idle in the next one.
   assign force_drain = buf_valid_q && buf_waited_q;
-  assign link_ready_o = init_done && (!l1_valid_q || l1_fire) && !force_drain;
   assign link_fire = link_valid_i && link_ready_o;
   assign buf_cancel = l1_fire && source_sel_q[0];
   assign side_ready_o = !buf_valid_q;
 
+  // Both outcomes of the tail check. The check comes from the RAM read data at the end of
+  // the cycle, so every register behind the stall is computed for a good tail (0) and for a
+  // bad one (1) from the early terms, and the check only picks between the two.
+  logic link_open;
+  logic ready_if    [2];
+  logic l1_fire_if  [2];
+  logic link_fire_if[2];
+
+  assign link_open       = init_done && !force_drain;
+  assign ready_if[0]     = link_open && (!l1_valid_q || !held);
+  assign ready_if[1]     = link_open && !l1_valid_q;
+  assign l1_fire_if[0]   = l1_valid_q && !held;
+  assign l1_fire_if[1]   = 1'b0;
+  assign link_fire_if[0] = link_valid_i && ready_if[0];
+  assign link_fire_if[1] = link_valid_i && ready_if[1];
+
+  // Both outcomes agree while L1 is empty, and the copies take l1_valid_q in so that the
+  // picks stay known in a netlist run from power-up, before the banks are first read.
+  assign tail_bad_select = l1_valid_q && (parity_bad || corrupt);
+  assign tail_bad_load   = l1_valid_q && (parity_bad || corrupt);
+  assign tail_bad_flush  = l1_valid_q && (parity_bad || corrupt);
+  assign link_ready_o    = tail_bad_load ? ready_if[1] : ready_if[0];
+  assign l1_load         = tail_bad_load ? link_fire_if[1] : link_fire_if[0];
+
   // Flush of a corrupt entry, asked for until the flush holds the domain
   always_comb begin
     flush_req_o        = '0;
-    flush_req_o.valid  = l1_valid_q && !held && (parity_bad || corrupt);
+    flush_req_o.valid  = l1_valid_q && !held && tail_bad_flush;
     flush_req_o.domain = l1_q.domain;
     flush_req_o.kind   = parity_bad ? ERR_PARITY_DOMAIN : ERR_TAIL;
     flush_req_o.thread = parity_bad ? l1_q.thread : tail;
@@ -326,24 +373,32 @@ module adc_trk_dom
   assign context_wdata_o.length = l2_q.length;
   assign context_wdata_o.handle = l2_q.handle;
 
-  // Bank read ports
-  // A stalled L1 reads its own bank again and a free L1 takes the next link, so the stall
-  // is the last select and the link's side is decided from flops and the request alone.
-  logic       link_bank_re   [2];
-  bank_addr_t link_bank_raddr[2];
+  // Bank read ports. A stalled L1 reads its own bank again and a free L1 takes the next
+  // link. Enable and address are prepared for both outcomes of the tail check, which picks
+  // them through the bank's own copy.
+  logic       link_bank_re[2];
+  logic       read_link_if[2] [2];
+
+  (* keep *)logic       re_if       [2] [2];
+  (* keep *)bank_addr_t raddr_if    [2] [2];
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      link_bank_re[b] = link_valid_i && init_done && !force_drain && (int'(link_i.domain[0]) == b);
-      link_bank_raddr[b] = link_bank_re[b] ? link_i.domain[DOMAIN_W-1:1] : l1_index;
-      if (l1_stall) begin
-        bank_re[b]    = int'(l1_bank) == b;
-        bank_raddr[b] = l1_index;
-      end else begin
-        bank_re[b]    = link_bank_re[b];
-        bank_raddr[b] = link_bank_raddr[b];
-      end
+      link_bank_re[b] = link_valid_i && link_open && (int'(link_i.domain[0]) == b);
+      read_link_if[b][0] = link_bank_re[b] && !(l1_valid_q && held);
+      read_link_if[b][1] = link_bank_re[b] && !l1_valid_q;
     end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_read
+    for (genvar o = 0; o < 2; o++) begin : g_outcome
+      assign re_if[b][o] = read_link_if[b][o] || (l1_valid_q && (o == 1 || held) && (l1_bank == b));
+      assign raddr_if[b][o] = read_link_if[b][o] ? link_i.domain[DOMAIN_W-1:1] : l1_index;
+    end
+
+    assign tail_bad_read[b] = l1_valid_q && (parity_bad || corrupt);
+    assign bank_re[b] = tail_bad_read[b] ? re_if[b][1] : re_if[b][0];
+    assign bank_raddr[b] = tail_bad_read[b] ? raddr_if[b][1] : raddr_if[b][0];
   end
 
   // Bank write ports. The link's write wins over the others and needs no register of its
@@ -352,7 +407,6 @@ module adc_trk_dom
   // wait for the stall. Without a write the address follows L1, as the RAM ignores it then.
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      link_write[b] = l1_fire && (int'(l1_bank) == b);
       other_we[b]   = 1'b0;
       other_addr[b] = l1_index;
       other_data[b] = '0;
@@ -379,34 +433,49 @@ module adc_trk_dom
     end
   end
 
-  // Side-write buffer in the next cycle
+  // Side-write buffer in the next cycle. A buffer write of the linking domain is cancelled
+  // by the link's write, and one in the bank of a link that writes waits.
   logic    side_take;
-  logic    buf_keep;
-  logic    buf_valid_d;
+  logic    buf_keep_if [2];
+  logic    buf_valid_if[2];
   domain_t buf_domain_d;
 
   assign side_take = side_i.valid && side_ready_o;
-  assign buf_keep = buf_valid_q && !buf_cancel &&
-      !(other_we[buf_domain_q[0]] && !link_write[buf_domain_q[0]]);
-  assign buf_valid_d = side_take || buf_keep;
   assign buf_domain_d = side_take ? side_i.domain : buf_domain_q;
 
+  always_comb begin
+    for (int o = 0; o < 2; o++) begin
+      buf_keep_if[o] = buf_valid_q && !(l1_fire_if[o] && source_sel_q[0]) &&
+          !(other_we[buf_domain_q[0]] && !(l1_fire_if[o] && (l1_bank == buf_domain_q[0])));
+      buf_valid_if[o] = side_take || buf_keep_if[o];
+    end
+  end
+
   // Source select of the next cycle. Every compare is made both for the request on the link
-  // port and for the link held in L1, and the fire of L0 and L1 only picks between the two
-  // results in front of the select registers.
-  logic       link_bank;
-  bank_addr_t link_index;
-  logic       buf_new;
-  logic       buf_held;
-  logic       other_new;
-  logic       other_held;
-  logic       fwd_new;
-  logic       fwd_held;
-  logic       domain_same;
-  logic       next_bank;
-  logic       next_buf;
-  logic       next_other;
-  logic       next_fwd;
+  // port and for the link held in L1, and the fire of L0 and L1 in each outcome of the tail
+  // check picks between the two results. The check then picks the outcome in front of the
+  // select registers.
+  logic                     link_bank;
+  bank_addr_t               link_index;
+  logic                     buf_new;
+  logic                     buf_held;
+  logic                     other_new;
+  logic                     other_held;
+  logic                     fwd_new;
+  logic                     fwd_held;
+  logic                     domain_same;
+  logic                     next_bank;
+  logic                     next_buf;
+  logic                     next_other;
+  logic                     next_fwd;
+  logic       [SOURCES-1:0] source_sel_if   [2];
+  logic                     link_sel_if     [2];
+  logic                     flight_domain_if[2];
+  logic                     l1_valid_if     [2];
+  logic                     l1_valid_d;
+  logic                     l2_valid_d;
+  logic                     buf_valid_d;
+  logic                     buf_keep;
 
   assign link_bank = link_i.domain[0];
   assign link_index = link_i.domain[DOMAIN_W-1:1];
@@ -419,28 +488,40 @@ module adc_trk_dom
   assign domain_same = link_i.domain == l1_q.domain;
 
   // The next L2 write blocks the other writers' registered write in the bank of the next L1
-  assign next_bank = link_fire ? link_bank : l1_bank;
-  assign next_buf = buf_valid_d && (link_fire ? buf_new : buf_held);
-  assign next_other = link_fire ? (other_new && !(l1_fire && (l1_bank == link_bank))) :
-                                  (other_held && !l1_fire);
-  assign next_fwd = link_fire ? fwd_new : fwd_held;
-  assign flight_domain_d = l1_fire && (!link_fire || domain_same);
-
   always_comb begin
-    source_sel_d = '0;
-    link_sel_d   = 1'b0;
-    if (next_buf) begin
-      source_sel_d[0] = 1'b1;
-    end else if (flight_domain_d) begin
-      link_sel_d = 1'b1;
-    end else if (next_other) begin
-      source_sel_d[1+int'(next_bank)] = 1'b1;
-    end else if (next_fwd) begin
-      source_sel_d[3+int'(next_bank)] = 1'b1;
-    end else begin
-      source_sel_d[5+int'(next_bank)] = 1'b1;
+    for (int o = 0; o < 2; o++) begin
+      next_bank = link_fire_if[o] ? link_bank : l1_bank;
+      next_buf = buf_valid_if[o] && (link_fire_if[o] ? buf_new : buf_held);
+      next_other = link_fire_if[o] ?
+          (other_new && !(l1_fire_if[o] && (l1_bank == link_bank))) :
+          (other_held && !l1_fire_if[o]);
+      next_fwd = link_fire_if[o] ? fwd_new : fwd_held;
+      flight_domain_if[o] = l1_fire_if[o] && (!link_fire_if[o] || domain_same);
+      l1_valid_if[o] = link_fire_if[o] || (l1_valid_q && !l1_fire_if[o]);
+
+      source_sel_if[o] = '0;
+      link_sel_if[o] = 1'b0;
+      if (next_buf) begin
+        source_sel_if[o][0] = 1'b1;
+      end else if (flight_domain_if[o]) begin
+        link_sel_if[o] = 1'b1;
+      end else if (next_other) begin
+        source_sel_if[o][1+int'(next_bank)] = 1'b1;
+      end else if (next_fwd) begin
+        source_sel_if[o][3+int'(next_bank)] = 1'b1;
+      end else begin
+        source_sel_if[o][5+int'(next_bank)] = 1'b1;
+      end
     end
   end
+
+  assign source_sel_d    = tail_bad_select ? source_sel_if[1] : source_sel_if[0];
+  assign link_sel_d      = tail_bad_select ? link_sel_if[1] : link_sel_if[0];
+  assign flight_domain_d = tail_bad_select ? flight_domain_if[1] : flight_domain_if[0];
+  assign l1_valid_d      = tail_bad_select ? l1_valid_if[1] : l1_valid_if[0];
+  assign l2_valid_d      = l1_fire_if[0] && !tail_bad_select;
+  assign buf_valid_d     = tail_bad_select ? buf_valid_if[1] : buf_valid_if[0];
+  assign buf_keep        = tail_bad_select ? buf_keep_if[1] : buf_keep_if[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -478,15 +559,13 @@ module adc_trk_dom
         fwd_entry_q[b]  <= '0;
       end
     end else begin
-      if (link_fire) begin
-        l1_valid_q <= 1'b1;
-        l1_q       <= link_i;
-      end else if (l1_fire) begin
-        l1_valid_q <= 1'b0;
+      l1_valid_q <= l1_valid_d;
+      if (l1_load) begin
+        l1_q <= link_i;
       end
       // The data of L2 loads whenever L1 holds a link and only l2_valid_q waits for the
       // stall. Every reader of these registers qualifies them with l2_valid_q.
-      l2_valid_q <= l1_fire;
+      l2_valid_q <= l2_valid_d;
       if (l1_valid_q) begin
         l2_q          <= l1_q;
         l2_has_tail_q <= tail_in_domain;
@@ -623,6 +702,54 @@ module adc_trk_dom
 
   `ADC_ASSERT(TailAsWritePort,
               !l1_valid_q || ((tail == ref_tail) && (tail_from_ram == ref_from_ram)))
+
+  // Stall and next state from the fire of L0 and L1, as the reference for the two outcomes
+  logic               ref_stall;
+  logic               ref_keep;
+  logic               ref_next_buf;
+  logic               ref_next_other;
+  logic               ref_next_fwd;
+  logic               ref_next_bank;
+  logic               ref_flight_d;
+  logic               ref_link_sel_d;
+  logic [SOURCES-1:0] ref_sel_d;
+  logic [        3:0] ref_valid_d;
+
+  assign ref_stall = l1_valid_q && (held || parity_bad || (tail_in_domain && !tail_flag));
+
+  always_comb begin
+    ref_keep = buf_valid_q && !buf_cancel &&
+        !(other_we[buf_domain_q[0]] && !(l1_fire && (l1_bank == buf_domain_q[0])));
+    ref_next_bank = link_fire ? link_bank : l1_bank;
+    ref_next_buf = (side_take || ref_keep) && (link_fire ? buf_new : buf_held);
+    ref_next_other = link_fire ? (other_new && !(l1_fire && (l1_bank == link_bank))) :
+        (other_held && !l1_fire);
+    ref_next_fwd = link_fire ? fwd_new : fwd_held;
+    ref_flight_d = l1_fire && (!link_fire || domain_same);
+    ref_valid_d = {link_fire || (l1_valid_q && !l1_fire), l1_fire, ref_keep, side_take || ref_keep};
+    ref_sel_d = '0;
+    ref_link_sel_d = 1'b0;
+    if (ref_next_buf) begin
+      ref_sel_d[0] = 1'b1;
+    end else if (ref_flight_d) begin
+      ref_link_sel_d = 1'b1;
+    end else if (ref_next_other) begin
+      ref_sel_d[1+int'(ref_next_bank)] = 1'b1;
+    end else if (ref_next_fwd) begin
+      ref_sel_d[3+int'(ref_next_bank)] = 1'b1;
+    end else begin
+      ref_sel_d[5+int'(ref_next_bank)] = 1'b1;
+    end
+  end
+
+  `ADC_ASSERT(SourceOneHot, $onehot({source_sel_q, link_sel_q}))
+  `ADC_ASSERT(StallAsChecks, l1_stall == ref_stall)
+  `ADC_ASSERT(ReadyAsFire, link_ready_o == (init_done && (!l1_valid_q || l1_fire) && !force_drain))
+  `ADC_ASSERT(LoadAsFire, l1_load == link_fire)
+  `ADC_ASSERT(
+      NextSelectAsFire,
+      {source_sel_d, link_sel_d, flight_domain_d} == {ref_sel_d, ref_link_sel_d, ref_flight_d})
+  `ADC_ASSERT(NextValidAsFire, {l1_valid_d, l2_valid_d, buf_keep, buf_valid_d} == ref_valid_d)
 
   for (genvar c = 0; c < DOMAIN_COPIES; c++) begin : g_copy_check
     `ADC_ASSERT(DomainCopyKept, l1_domain_copy[c] == l1_q.domain)
