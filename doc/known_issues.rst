@@ -73,7 +73,7 @@ group at a time.
    * - ingress
      - ``u_trk.u_dom.u_odd_ram`` macro ``ren_in`` from the odd bank's
        ``rrow_q``
-     - +21.8 ps
+     - +107.7 ps
      - 4
    * - ingress
      - ``u_trk.u_rel.u_cand`` ``chain_q`` and the chain's valid copies
@@ -81,12 +81,17 @@ group at a time.
      - +27.7 ps
      - 18
    * - ingress
-     - ``u_trk.u_dom.u_odd_ram`` macro ``raddr_in`` from ``rrow_q``
-     - +29.3 ps
-     - 28
-   * - ingress
      - ``u_trk.u_dom.source_sel_q`` from the odd bank's ``rrow_q``
-     - +38.6 ps
+     - +330.5 ps
+     - 7
+   * - egress
+     - ``u_trk.u_dom.u_odd_ram`` macro ``ren_in`` from the even bank's
+       ``rrow_q``
+     - +114.2 ps
+     - 4
+   * - egress
+     - ``u_trk.u_dom.source_sel_q`` from the even bank's ``rrow_q``
+     - +297.8 ps
      - 7
    * - egress
      - ``u_enq.count_q`` from ``u_trk.u_flush.cause_q``
@@ -98,8 +103,13 @@ group at a time.
      - +48.6 ps
      - 6
 
-The domain table's read enables and addresses come from the RAM read
-data through the thread-table lookups and the stall. The chain valid
+The domain table's read enables and the link's select registers wait
+for the tail check of L1, which comes from the RAM read data through
+the thread-table lookup and picks between values prepared for both of
+its outcomes. Their rows are listed although they are clear of the
+edge, because one synthesis moved this group by about 170 ps. The
+figures are from ``make synth-ingress`` and ``make synth-egress`` on
+the same RTL. The chain valid
 waits for the commit's source, and its 16 copies for the pick add a
 buffer. The enqueue's count and read pointer wait for the release's
 copy count, which the tracker's commit selects through nets of fan-out

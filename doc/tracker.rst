@@ -261,9 +261,28 @@ L2 load whenever L1 holds a link and only the valid bit of L2 waits for
 the stall, which is safe because every reader of L2 qualifies it with
 that bit.
 
-The bank read port takes the stall as its last select. A stalled L1
-reads its own entry again and a free L1 passes the next request's read,
-which is prepared from the request and from flops. The tail is valid
+The stall has an early part and a late one. The early part is a valid
+L1 whose domain is held, and it comes from flops and the hold ports.
+The late part is the tail check, a parity error or a corrupt tail,
+which comes from the RAM read data through the thread-table lookup at
+the end of the cycle. Every register behind the stall is therefore
+computed twice from the early terms, once for a good tail and once for
+a bad one, and the tail check only picks between the two results at the
+last gate. With a bad tail L1 stalls whenever it holds a link, so L0
+takes a request only into an empty L1. For example, the select register
+takes the choice for a link that goes on or the choice for a link that
+stays in L1, and both are ready long before the check. The check is
+made per source from one mask that marks every thread linked in the
+linking domain without the tail flag, so that it needs a single lookup.
+It reaches its loads through separate copies, which synthesis keeps
+apart: one for the select and valid registers, one for each bank's read
+port, one for ``link_ready_o`` and the load of L1 with the four domain
+copies, and one for the flush request.
+
+The bank read port also takes the tail check as its last select. A
+stalled L1 reads its own entry again and a free L1 passes the next
+request's read. The enable and address for both outcomes are prepared
+from the request and from flops. The tail is valid
 when the thread is linked, belongs to the domain and has the tail flag.
 A tail that is not linked in the domain has left it, so the new entry
 becomes the head of an empty domain. A tail that is linked in the
