@@ -106,6 +106,7 @@ type
     insert: boolean;
     paired: boolean;
     pair: thread_t;
+    pair_refused: boolean;
     retry: boolean;
   end;
 
@@ -287,6 +288,15 @@ function query_pending(var tb: table_t; e: domain_t; s: stamp_t): boolean;
 begin
   return exists p: thread_t do
     pending_retag(tb, p) & tb[p].target = e & older(tb[p].stamp, s)
+  end;
+end;
+
+-- chain lookup, without the committing source's own re-tag
+function query_pending_except(var tb: table_t; e: domain_t; s: stamp_t; own: tail_t): boolean;
+begin
+  return exists p: thread_t do
+    pending_retag(tb, p) & tb[p].target = e & older(tb[p].stamp, s)
+    & !(own.valid & own.thread = p)
   end;
 end;
 
@@ -532,6 +542,7 @@ var
   direct_p: array[port_t] of boolean;
   chain_next: tail_t;
   chain_found: boolean;
+  own: tail_t;
 
   new_direct: array[port_t] of direct_t;
   new_pick: pick_t;
@@ -554,6 +565,7 @@ var
   needs_record: array[port_t] of boolean;
   e: domain_t;
   pair_found: boolean;
+  pair_ready: boolean;
   retag: boolean;
   pending: boolean;
 
@@ -1198,10 +1210,34 @@ begin
   elsif predicted = SRC_DIRECT1 then
     predicted_thread := direct[1].thread;
   end;
-  if predicted != SRC_NONE & pre[predicted_thread].linked & !pre[predicted_thread].tail then
+  -- No chain is looked up behind a refused pair. The RTL's successor copy
+  -- then holds the stamp of the pair's successor, which is stale.
+  if predicted != SRC_NONE & pre[predicted_thread].linked & !pre[predicted_thread].tail
+     & !(predicted = SRC_SHARED & commit_q.pair_refused) then
     chain_next.valid := true;
     chain_next.thread := pre[predicted_thread].next;
   end;
+
+  -- own re-tag of the source, when it is released at once
+  undefine own;
+  own.valid := false;
+  if predicted = SRC_CHAIN then
+    own.valid := true;
+    own.thread := chain_q.thread;
+  elsif predicted = SRC_SHARED & !commit_q.expiry then
+    own.valid := pending_retag(pre, commit_q.thread) & !commit_q.insert;
+    own.thread := commit_q.thread;
+  elsif predicted = SRC_DIRECT0 | predicted = SRC_DIRECT1 then
+    if predicted = SRC_DIRECT0 then
+      h := direct[0].thread;
+      own.valid := pending_retag(pre, h) & !direct[0].insert;
+    else
+      h := direct[1].thread;
+      own.valid := pending_retag(pre, h) & !direct[1].insert;
+    end;
+    own.thread := h;
+  end;
+
   -- The short query takes the successor's stamp. A re-tag successor chains
   -- only if it would be released at once, and not behind a pair, whose
   -- successor copy does not carry the re-tag.
@@ -1211,7 +1247,7 @@ begin
     retag := pending_retag(pre, h);
     e := effective_domain(pre, h);
     chain_found := pre[h].linked & finished(pre, h)
-                   & !query_pending(pre, e, pre[h].stamp)
+                   & !query_pending_except(pre, e, pre[h].stamp, own)
                    & !(retag & e != pre[h].domain & query_older(pre, e, pre[h].stamp))
                    & !(retag & predicted = SRC_SHARED & commit_q.paired)
                    & !(pick_q.valid & pick_q.expiry);
@@ -1219,12 +1255,13 @@ begin
 
   -- successor paired with an expired head
   pair_found := false;
+  pair_ready := false;
   if pick_q.valid & pick_q.expiry then
     h := pick_q.thread;
     if !pre[h].tail then
       p := pre[h].next;
-      pair_found := pre[p].linked & pre[p].state = DONE & !pre[p].retag
-                    & !query_pending(pre, pre[h].domain, pre[p].stamp);
+      pair_ready := pre[p].linked & pre[p].state = DONE & !pre[p].retag;
+      pair_found := pair_ready & !query_pending(pre, pre[h].domain, pre[p].stamp);
     end;
   end;
 
@@ -1280,6 +1317,7 @@ begin
       new_commit.blocked := pending & !retag;
       new_commit.insert := retag & (pending | query_older(pre, e, pre[h].stamp));
       new_commit.paired := pair_found;
+      new_commit.pair_refused := pair_ready & !pair_found;
       if pair_found then
         new_commit.pair := pre[h].next;
       end;
@@ -1433,6 +1471,9 @@ begin
   new_chain.valid := false;
   if chain_found & fire & source = predicted
      & !(written & written_domain = pre[chain_next.thread].domain) then
+    if own.valid & !(gone_a.valid & gone_a.thread = own.thread & !to_ins) then
+      error "re-tag left out of a chain query is not released";
+    end;
     new_chain.valid := true;
     new_chain.thread := chain_next.thread;
     if predicted = SRC_CHAIN then
