@@ -337,10 +337,12 @@ Release engine
 Releasable threads (done, and the head of their domain) are flagged in a
 256-bit mask, and the engine takes one per cycle, round-robin. After
 releasing head H the engine reads H's next pointer. If that thread is
-done and has no re-tag, it is released in the next cycle without going
-back through the mask, so a chain of finished packets in one domain
-retires at one per cycle. A successor with a re-tag goes through the
-mask, because its query needs its own target domain. A chain ends after
+done, and has no re-tag or a re-tag that is released at once, it is
+released in the next cycle without going back through the mask, so a
+chain of finished packets in one domain retires at one per cycle. Only
+an older pending re-tag into the successor's effective domain stops the
+chain, and a successor whose re-tag needs the inserter goes through the
+mask. A chain ends after
 8 consecutive chained releases (``CHAIN_LIMIT``) in a cycle in which a
 completing head, the mask or the flush could take the slot instead. Its
 next packet, already done, goes back into the mask and takes its turn
@@ -1114,8 +1116,9 @@ listed thread with no predecessor that is not a head
 
 The pipeline model was written from the plan's timing. The RTL adds
 one cycle to the mask path of the release engine (pick, then query and
-RAM read, then commit) to meet the clock, uses a short query without the
-stamp compare for chain successors, never chains a successor that
-re-tags, and starts the hold of the re-tag target one cycle after the
+RAM read, then commit) to meet the clock, gives each candidate source
+its own short query for the successor, chains a successor that re-tags
+only when it is released at once, and starts the hold of the re-tag
+target one cycle after the
 release that hands the packet over. These change when a packet leaves
 but not the order, and the tracker chapter gives the RTL timing.
