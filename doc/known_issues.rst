@@ -14,6 +14,20 @@ Missed targets
 
    * - Issue
      - Reason
+   * - The ingress build misses 2.08 ns at the slow corner in full-size
+       synthesis.
+     - ``make synth-ingress`` gives -164.1 ps on the chain successor's
+       companion registers and -16.0 ps on the chain valid and its
+       copies (Timing edge). Both groups grew with the per-source short
+       queries and the chaining of re-tag successors. The egress build
+       meets the clock by 19.3 ps, and the layout of the reduced
+       configuration meets it at both corners (README, Layout).
+   * - A finished head held by a stream of younger re-tags into its
+       domain can wait past the release bound.
+     - ``bound_retag_stream`` measures 653 (ingress) and 654 (egress)
+       cycles against the bound of 2 x NUM_THREADS + 8 = 520 (Failing
+       tests). Each insertion drops the candidates of its domain, so
+       the head can miss every pick while the insertions go on.
    * - A thread that sends more than three second requests for the
        semaphore it waits for can close the request channel.
      - Each thread counts up to three held error grants, and a further
@@ -32,18 +46,17 @@ Missed targets
 Timing edge
 -----------
 
-Both builds meet 2.08 ns at the slow and fast corners in ``make synth``
-under the complete constraint file, but not by much. The path groups
-within 50 ps of the clock in the last run are listed here, so that the
-next change knows where the edge is. One synthesis moves a group by
-100 ps and more after changes elsewhere: in this round the semaphore
-unit's per-thread state from its table went from -110.7 ps to +82.3 ps
-with no change to its logic, and the grant head's one-hot halves from
-+139.6 ps to -12.6 ps. The cause is that synthesis builds the buffer
-trees of wide logic nets cheaply, expecting placement to rebuild them,
-while the report times the netlist as it stands. Every late net of wide
-fan-out is therefore a risk, and the rounds so far removed them one
-group at a time.
+The ingress build misses 2.08 ns at the slow corner in ``make synth``
+(``make synth-ingress``) by 164.1 ps, and the egress build meets it by
+19.3 ps (``make synth-egress``). Both meet the fast corner. The table
+lists every path group within 50 ps of the clock in that run. One
+synthesis moves a group by 100 ps and more after changes elsewhere: in
+full-size syntheses of the same logic made while these figures were
+taken, the chain successor group ranged from -194 ps to -5 ps and the
+domain table's link select from -154 ps to +64 ps. The cause is that
+synthesis builds the buffer trees of wide nets cheaply, expecting
+placement to rebuild them, while the report times the netlist as it
+stands. Every late net of wide fan-out is therefore a risk.
 
 .. list-table::
    :header-rows: 1
@@ -54,64 +67,68 @@ group at a time.
      - Slack
      - Endpoints
    * - ingress
-     - ``u_trk.u_dom.u_odd_ram`` macro ``ren_in`` from the odd bank's
-       ``rrow_q``
-     - +107.7 ps
-     - 4
+     - ``u_trk.u_rel.u_cand.chain_successor_q`` from
+       ``u_trk.u_rel.u_cand.retry_valid_q``
+     - -164.1 ps
+     - 13
    * - ingress
      - ``u_trk.u_rel.u_cand`` ``chain_q`` and the chain's valid copies
-       ``g_valid_copy[].valid_copy_q`` from ``u_trk.u_rtg.hold_domain_q``
-     - +27.7 ps
-     - 18
+       ``g_valid_copy[].valid_copy_q`` from ``u_rel.u_cand.pick_q``
+     - -16.0 ps
+     - 17
    * - ingress
-     - ``u_trk.u_dom.source_sel_q`` from the odd bank's ``rrow_q``
-     - +330.5 ps
-     - 7
+     - ``u_trk.u_rel.u_pick.keep_onehot_q`` from
+       ``u_trk.expire_thread_q``
+     - +2.9 ps
+     - 182
+   * - ingress
+     - ``u_sem.u_log.revoke_pend_q`` from ``u_sem.rel_owner_low_q``
+     - +11.6 ps
+     - 1
+   * - ingress
+     - ``u_trk.u_rel.u_cand.direct_successor_q`` from the completion
+       register ``u_cmp.data_q``
+     - +27.4 ps
+     - 3
+   * - ingress
+     - ``u_trk.u_tab.table_q`` from the record RAM read data
+     - +47.5 ps
+     - 1
    * - egress
-     - ``u_trk.u_dom.u_odd_ram`` macro ``ren_in`` from the even bank's
-       ``rrow_q``
-     - +114.2 ps
+     - ``u_enq.count_q`` from the record RAM read data
+     - +19.3 ps
      - 4
    * - egress
-     - ``u_trk.u_dom.source_sel_q`` from the even bank's ``rrow_q``
-     - +297.8 ps
-     - 7
-   * - ingress
-     - ``u_sem.u_table.next_q`` from the semaphore table's
-       ``entry_q``
-     - -5.6 ps
-     - 24
-   * - egress
-     - ``u_enq.count_q`` from ``u_trk.u_flush.cause_q``
-     - +42.4 ps
-     - 4
-   * - egress
-     - ``u_enq.read_ptr_q`` and ``read_ptr_ctrl_q`` from
-       ``u_trk.u_flush.cause_q``
-     - +48.6 ps
+     - ``u_enq.read_ptr_q`` and ``read_ptr_ctrl_q`` from the record RAM
+       read data
+     - +28.1 ps
      - 6
+   * - egress
+     - ``u_trk.u_rel.u_pick.keep_domain_q`` from
+       ``u_trk.expire_thread_q``
+     - +39.5 ps
+     - 2
+   * - egress
+     - ``u_trk.u_rel.u_cand.chain_successor_q`` from
+       ``u_trk.u_rtg.state_q``
+     - +46.2 ps
+     - 2
 
-The domain table's read enables and the link's select registers wait
-for the tail check of L1, which comes from the RAM read data through
-the thread-table lookup and picks between values prepared for both of
-its outcomes. Their rows are listed although they are clear of the
-edge, because one synthesis moved this group by about 170 ps. The
-figures are from ``make synth-ingress`` and ``make synth-egress`` on
-the same RTL. The chain valid
-waits for the commit's source, and its 16 copies for the pick add a
-buffer. The enqueue's count and read pointer wait for the release's
-copy count, which the tracker's commit selects through nets of fan-out
-36 to 72. Hold before layout misses by 1.9 ps (ingress) and 2.9 ps
-(egress) at the write data pins of the record RAM macros, which the
-layout repairs (``tools/README.rst``).
-
-The semaphore table's next pointers wait for the parity check of the
-entry that an append or unlink works on, which is an OR over the 64
-parity flags of the table, and the check then reaches all 256 pointer
-rows. With the same logic this group had +70.7 ps in another ingress
-run (``make synth-ingress``). In the egress build (``make
-synth-egress``) no semaphore endpoint is among the 500 worst, which
-have +89.6 ps or more.
+The chain successor's companion registers (thread, stamp and re-tag
+target of the successor of the commit expected from flops) take the
+predicted source and then two 256-way reads of the thread table through
+binary thread numbers, the successor's entry and then its re-tag view.
+A form that reads each source's successor from its own flops and lets
+the predicted source select last was tried on the unit and swung from
++145.9 ps to -109.8 ps between two syntheses of the same logic, so a
+one-hot copy of each source's successor thread is the likely fix. The
+chain valid waits for the commit's source, and its 16 copies for the
+pick add a buffer. The kept expiry's one-hot thread is loaded from the
+applied expiry's binary thread. The enqueue's count and read pointer
+wait for the release's copy count, which the tracker's commit selects
+through nets of wide fan-out. Hold before layout misses by 2.9 ps
+(ingress) and 2.8 ps (egress) at the write data pins of the record RAM
+macros, which the layout repairs (``tools/README.rst``).
 
 Failing tests
 -------------
@@ -315,7 +332,7 @@ Verification not yet done
        about 31 minutes, which fails the target but names no differing
        point.
    * - The layout covers the reduced configuration only.
-     - The full design of about 440,000 cells is past the 40,000 cells
+     - The full design of about 555,000 cells is past the 40,000 cells
        at which the layout runs whole, so ``make pnr`` lays out
        ``rtl/adc_reduced.f``. Its arrays all stay under 4,096 bits, so
        no memory macro is placed, while the full design has 12
@@ -514,4 +531,23 @@ Verification not yet done
        together grew the full design from about 435,000 to 475,000
        (ingress) and 479,000 (egress) cells, kept logic included. The
        domain table's registered source select and copies alone added
-       about 18,000.
+       about 18,000. The private copies of the link's tail check, of the
+       semaphore grant head's halves and of the reject gate's threads
+       are kept the same way.
+   * - Two tracker modules are past the 600 lines of logic at which a
+       module is split.
+     - ``make lines`` counts 759 lines of logic in ``adc_trk_rel.sv``,
+       which now holds the per-source successor checks and short
+       queries beside the commit register and the pair lookup, and 610
+       in ``adc_trk_dom.sv``, which holds both outcomes of the link's
+       tail check. The successor checks are the natural part to move
+       into a module of their own.
+   * - The per-source short queries cost about 80,000 cells.
+     - The chain and the expiry pair each get a short query of their
+       own with a stamp compare over all 256 entries, and every
+       candidate register keeps its successor's stamp and re-tag target,
+       so that the predicted commit only selects a result bit. Simpler
+       forms missed the clock by 215 ps and more in the tracker's own
+       synthesis. The full design went from 474,722 to 553,617 cells
+       (ingress) and from 478,521 to 556,120 (egress), with the other
+       changes of this version included (``make synth``).

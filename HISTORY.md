@@ -1,5 +1,23 @@
 # History
 
+## Unreleased
+
+Changes on the main line after 1.0. They are not a release, because the full-size synthesis
+does not meet 2.08 ns on them yet (README, Measured results).
+
+- Semaphore error grants: an error grant held for the thread's own pending request no longer
+  holds other threads' error grants or keeps the request channel not ready. Each thread counts
+  up to three such grants, which leave after the answer to its pending request.
+- Release engine: a re-tag whose target has an older pending re-tag moves into the target and
+  waits there, so its old domain goes on. An expiry that loses its slot to the inserter or the
+  skid is kept and committed first, and hand-overs into its domain wait for it. The short
+  queries of the chain and the expiry pair count only older pending re-tags, and a finished
+  successor with a re-tag that is released at once chains.
+- Register block: `QUAR_RELEASE` ignores a thread number that the build does not have.
+- Timing rounds in the domain table link and the semaphore grant picker.
+- Directed and random tests for each of these, the head-bound monitor back in every top-level
+  test, and corrections and additions to the interface and specification.
+
 ## 1.0
 
 The first release of Ansan-DCU: one RTL in two builds, ingress (64 fabric queues, one copy) and
