@@ -2131,6 +2131,33 @@ module tb_sem;
     end
     step(6);
 
+    // an append to a held semaphore, failing in the append cycle (handshake c, append c + 2)
+    dispatch(th(67), 0);
+    dispatch(th(68), 1);
+    step(3);
+    send_req(th(67), thread_seq[th(67)], sm(37), SEM_UNORDERED);
+    wait_grant(th(67), status);
+    expect_true(status == GNT_OK, "owner of the failing semaphore");
+    step(4);
+    send_req(th(68), thread_seq[th(68)], sm(37), SEM_UNORDERED);
+    step(3);
+    flip_parity(sm(37), 9);
+    step(1);
+    expect_true(dut.u_table.entry_q[sm(37)] == '0, "failing semaphore not reset to idle");
+    wait_grant(th(68), status);
+    expect_true(status == GNT_ERR_PARITY, "append to a semaphore failing in the append cycle");
+    step(20);
+    expect_true(count_status(th(68), GNT_ERR_PARITY) == 1 && count_status(th(68), GNT_OK) == 0,
+                "second grant of the failed append");
+    // former owner's release: ERR_SEM_REQUEST, checked by the model
+    send_rel(th(67), thread_seq[th(67)], sm(37), SEM_RELEASE);
+    step(4);
+    send_req(th(68), thread_seq[th(68)], sm(37), SEM_UNORDERED);
+    wait_grant(th(68), status);
+    expect_true(status == GNT_OK, "semaphore unusable after a failed append");
+    send_rel(th(68), thread_seq[th(68)], sm(37), SEM_RELEASE);
+    step(6);
+
     // a free semaphore with a waiter, failing in the first cycle it can be selected
     dispatch(th(65), 0);
     dispatch(th(66), 1);
