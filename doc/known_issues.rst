@@ -173,6 +173,16 @@ Verification not yet done
 
    * - Issue
      - Reason
+   * - Two RTL cover properties are excluded because no test reaches
+       them yet.
+     - ``GrantWaitsForReject`` (semaphore grant: a ``GNT_OK`` that gives
+       up its slot for an older error grant of its thread) and
+       ``CoverKeepOverflow`` (tracker pick: an expiry lost while both
+       keep entries are full) were never hit in ``make coverage``. The
+       first needs an error grant held in the buffer while a later
+       request of its thread is granted, the second losses in three
+       consecutive cycles behind a full skid. No test exercises these
+       two cases. Both are listed in ``dv/cov/exclusions.txt``.
    * - The release bound of finished heads is judged from the ports
        only, and loosely.
      - The head-bound monitor starts each wait at the latest cycle the
