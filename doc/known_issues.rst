@@ -126,8 +126,8 @@ chain valid waits for the commit's source, and its 16 copies for the
 pick add a buffer. The kept expiry's one-hot thread is loaded from the
 applied expiry's binary thread. The enqueue's count and read pointer
 wait for the release's copy count, which the tracker's commit selects
-through nets of wide fan-out. Hold before layout misses by 2.9 ps
-(ingress) and 2.8 ps (egress) at the write data pins of the record RAM
+through nets of wide fan-out. Hold before layout misses by 2.8 ps
+(ingress) and 2.9 ps (egress) at the write data pins of the record RAM
 macros, which the layout repairs (``tools/README.rst``).
 
 Failing tests
