@@ -14,6 +14,7 @@ adc_trk_dom.sv
 adc_trk_cmp.sv
 adc_trk_commit.sv
 adc_trk_pick.sv
+adc_trk_chain.sv
 adc_trk_rel.sv
 adc_trk_rtg.sv
 adc_trk_turn.sv

@@ -1,67 +1,78 @@
-// Candidate registers of the release engine, each with a one-hot copy of its thread and a copy
-// of its thread's successor, with the successor's stamp and re-tag. The direct registers are loaded here from the completion ports,
-// and the other registers take the next state that adc_trk_rel and adc_trk_pick compute. Assertions check the
-// copies against the thread table. The busy vector of the shared-path commit register and the
-// per-group copies of the other valid bits, which the pick's busy mask reads, are kept here too.
+// Candidate registers of the release engine. Each register keeps a one-hot copy of its thread
+// and a copy of its thread's successor, in binary and one-hot, with the successor's stamp and
+// re-tag. The direct registers are loaded here from the completion ports, and the other
+// registers take the next state that adc_trk_rel, adc_trk_chain and adc_trk_pick compute.
+// Assertions check the copies against the thread table. The busy vector of the shared-path
+// commit register and the per-group copies of the valid bits, which the pick reads, are kept
+// here too.
 module adc_trk_cand
   import adc_pkg::*;
   import adc_trk_pkg::*;
 #(
     // One valid copy per group of the pick (PICK_GROUP threads)
-    localparam int unsigned BUSY_GROUPS = (NUM_THREADS < 16) ? 1 : NUM_THREADS / 16
+    localparam int unsigned BUSY_GROUPS = (NUM_THREADS < 16) ? 1 : NUM_THREADS / 16,
+    // One copy of the expiry flag per bit of the pair query's domain and stamp
+    localparam int unsigned PAIR_KEY_W  = DOMAIN_W + STAMP_W
 ) (
     input logic   clk_i,
     input logic   rst_ni,
     input entry_t table_i[NUM_THREADS],
 
     // Direct registers
-    input  cmp_event_t   cmp_i             [          2],
-    input  outcome_t     cmp_outcome_i     [          2],
-    input  domain_t      cmp_domain_i      [          2],
-    input  stamp_t       cmp_query_stamp_i [          2],
-    input  retag_view_t  retag_next_i      [NUM_THREADS],
-    input  logic         cmp_pending_i     [          2],
-    input  logic         cmp_older_i       [          2],
-    input  logic         direct_leave_i    [          2],
-    input  logic         direct_join_i     [          2],
-    output direct_t      direct_o          [          2],
-    output thread_mask_t direct_onehot_o   [          2],
-    output thread_ref_t  direct_next_o     [          2],
-    output successor_t   direct_successor_o[          2],
+    input  cmp_event_t   cmp_i               [          2],
+    input  outcome_t     cmp_outcome_i       [          2],
+    input  domain_t      cmp_domain_i        [          2],
+    input  stamp_t       cmp_query_stamp_i   [          2],
+    input  retag_view_t  retag_next_i        [NUM_THREADS],
+    input  logic         cmp_pending_i       [          2],
+    input  logic         cmp_older_i         [          2],
+    input  logic         direct_leave_i      [          2],
+    input  logic         direct_join_i       [          2],
+    output direct_t      direct_o            [          2],
+    output thread_mask_t direct_onehot_o     [          2],
+    output thread_ref_t  direct_next_o       [          2],
+    output thread_mask_t direct_next_onehot_o[          2],
+    output successor_t   direct_successor_o  [          2],
 
     // Shared path, pick and commit registers
-    input  cand_t        pick_i,
-    input  thread_mask_t pick_onehot_i,
-    input  logic         pick_retry_i,
-    output cand_t        pick_o,
-    output thread_mask_t pick_onehot_o,
-    output logic         pick_retry_o,
-    input  slow_t        slow_i,
-    input  thread_mask_t slow_onehot_i,
-    input  thread_mask_t pair_onehot_i,
-    input  thread_ref_t  slow_next_i,
-    input  successor_t   slow_successor_i,
-    output slow_t        slow_o,
-    output thread_mask_t slow_onehot_o,
-    output thread_mask_t pair_onehot_o,
-    output thread_ref_t  slow_next_o,
-    output successor_t   slow_successor_o,
-    output thread_mask_t slow_busy_o,
+    input  cand_t                         pick_i,
+    input  thread_mask_t                  pick_onehot_i,
+    input  logic                          pick_retry_i,
+    output cand_t                         pick_o,
+    output thread_mask_t                  pick_onehot_o,
+    output logic                          pick_retry_o,
+    output logic         [PAIR_KEY_W-1:0] pair_lookup_o,
+    input  slow_t                         slow_i,
+    input  thread_mask_t                  slow_onehot_i,
+    input  thread_mask_t                  pair_onehot_i,
+    input  thread_ref_t                   slow_next_i,
+    input  thread_mask_t                  slow_next_onehot_i,
+    input  successor_t                    slow_successor_i,
+    output slow_t                         slow_o,
+    output thread_mask_t                  slow_onehot_o,
+    output thread_mask_t                  pair_onehot_o,
+    output thread_ref_t                   slow_next_o,
+    output thread_mask_t                  slow_next_onehot_o,
+    output successor_t                    slow_successor_o,
+    output thread_mask_t                  slow_busy_o,
 
     // Retry of a lost mask candidate
     input  logic         retry_valid_i,
     input  thread_mask_t retry_onehot_i,
     output logic         retry_valid_o,
+    output logic         retry_wait_o,
     output thread_mask_t retry_onehot_o,
 
     // Chain register
     input  chain_t       chain_i,
     input  thread_mask_t chain_onehot_i,
     input  thread_ref_t  chain_next_i,
+    input  thread_mask_t chain_next_onehot_i,
     input  successor_t   chain_successor_i,
     output chain_t       chain_o,
     output thread_mask_t chain_onehot_o,
     output thread_ref_t  chain_next_o,
+    output thread_mask_t chain_next_onehot_o,
     output successor_t   chain_successor_o,
 
     // Valid bits per thread group of the pick: direct 0, direct 1, chain, shared path
@@ -71,14 +82,16 @@ module adc_trk_cand
   `include "adc_assert.svh"
 
   // Registers
-  direct_t      direct_q           [2];
-  direct_t      direct_d           [2];
-  thread_mask_t direct_onehot_q    [2];
-  thread_mask_t direct_onehot_d    [2];
-  thread_ref_t  direct_next_q      [2];
-  thread_ref_t  direct_next_d      [2];
-  successor_t   direct_successor_q [2];
-  successor_t   direct_successor_d [2];
+  direct_t      direct_q            [2];
+  direct_t      direct_d            [2];
+  thread_mask_t direct_onehot_q     [2];
+  thread_mask_t direct_onehot_d     [2];
+  thread_ref_t  direct_next_q       [2];
+  thread_ref_t  direct_next_d       [2];
+  thread_mask_t direct_next_onehot_q[2];
+  thread_mask_t direct_next_onehot_d[2];
+  successor_t   direct_successor_q  [2];
+  successor_t   direct_successor_d  [2];
   cand_t        pick_q;
   thread_mask_t pick_onehot_q;
   logic         pick_retry_q;
@@ -86,6 +99,7 @@ module adc_trk_cand
   thread_mask_t slow_onehot_q;
   thread_mask_t pair_onehot_q;
   thread_ref_t  slow_next_q;
+  thread_mask_t slow_next_onehot_q;
   successor_t   slow_successor_q;
   thread_mask_t slow_busy_q;
   thread_mask_t slow_busy_d;
@@ -94,11 +108,12 @@ module adc_trk_cand
   chain_t       chain_q;
   thread_mask_t chain_onehot_q;
   thread_ref_t  chain_next_q;
+  thread_mask_t chain_next_onehot_q;
   successor_t   chain_successor_q;
 
   // Successor of each direct candidate and its stamp, selected by its one-hot copy
-  thread_ref_t  direct_follow      [2];
-  stamp_t       direct_follow_stamp[2];
+  thread_ref_t  direct_follow       [2];
+  stamp_t       direct_follow_stamp [2];
 
   always_comb begin
     for (int port = 0; port < 2; port++) begin
@@ -122,6 +137,7 @@ module adc_trk_cand
       direct_d[port] = direct_q[port];
       direct_onehot_d[port] = direct_onehot_q[port];
       direct_next_d[port] = direct_follow[port];
+      direct_next_onehot_d[port] = thread_onehot(direct_follow[port].thread);
       direct_successor_d[port] = {
         direct_follow_stamp[port], retag_next_i[direct_follow[port].thread]
       };
@@ -145,6 +161,7 @@ module adc_trk_cand
         direct_d[port].older             = cmp_older_i[port] || cmp_pending_i[port];
         direct_d[port].outcome           = cmp_outcome_i[port];
         direct_next_d[port]              = entry_next(table_i[thread]);
+        direct_next_onehot_d[port]       = thread_onehot(table_i[thread].next);
         direct_successor_d[port]         = loaded;
         direct_onehot_d[port]            = thread_onehot(thread);
       end
@@ -162,46 +179,52 @@ module adc_trk_cand
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int port = 0; port < 2; port++) begin
-        direct_q[port]           <= '0;
-        direct_onehot_q[port]    <= '0;
-        direct_next_q[port]      <= '0;
-        direct_successor_q[port] <= '0;
+        direct_q[port]             <= '0;
+        direct_onehot_q[port]      <= '0;
+        direct_next_q[port]        <= '0;
+        direct_next_onehot_q[port] <= thread_onehot('0);
+        direct_successor_q[port]   <= '0;
       end
-      pick_q            <= '0;
-      pick_onehot_q     <= '0;
-      pick_retry_q      <= 1'b0;
-      slow_q            <= '0;
-      slow_onehot_q     <= '0;
-      pair_onehot_q     <= '0;
-      slow_next_q       <= '0;
-      slow_successor_q  <= '0;
-      slow_busy_q       <= '0;
-      retry_valid_q     <= 1'b0;
-      retry_onehot_q    <= '0;
-      chain_q           <= '0;
-      chain_onehot_q    <= '0;
-      chain_next_q      <= '0;
-      chain_successor_q <= '0;
+      pick_q              <= '0;
+      pick_onehot_q       <= '0;
+      pick_retry_q        <= 1'b0;
+      slow_q              <= '0;
+      slow_onehot_q       <= '0;
+      pair_onehot_q       <= '0;
+      slow_next_q         <= '0;
+      slow_next_onehot_q  <= thread_onehot('0);
+      slow_successor_q    <= '0;
+      slow_busy_q         <= '0;
+      retry_valid_q       <= 1'b0;
+      retry_onehot_q      <= '0;
+      chain_q             <= '0;
+      chain_onehot_q      <= '0;
+      chain_next_q        <= '0;
+      chain_next_onehot_q <= thread_onehot('0);
+      chain_successor_q   <= '0;
     end else begin
-      direct_q           <= direct_d;
-      direct_onehot_q    <= direct_onehot_d;
-      direct_next_q      <= direct_next_d;
-      direct_successor_q <= direct_successor_d;
-      pick_q             <= pick_i;
-      pick_onehot_q      <= pick_onehot_i;
-      pick_retry_q       <= pick_retry_i;
-      slow_q             <= slow_i;
-      slow_onehot_q      <= slow_onehot_i;
-      pair_onehot_q      <= pair_onehot_i;
-      slow_next_q        <= slow_next_i;
-      slow_successor_q   <= slow_successor_i;
-      slow_busy_q        <= slow_busy_d;
-      retry_valid_q      <= retry_valid_i;
-      retry_onehot_q     <= retry_onehot_i;
-      chain_q            <= chain_i;
-      chain_onehot_q     <= chain_onehot_i;
-      chain_next_q       <= chain_next_i;
-      chain_successor_q  <= chain_successor_i;
+      direct_q             <= direct_d;
+      direct_onehot_q      <= direct_onehot_d;
+      direct_next_q        <= direct_next_d;
+      direct_next_onehot_q <= direct_next_onehot_d;
+      direct_successor_q   <= direct_successor_d;
+      pick_q               <= pick_i;
+      pick_onehot_q        <= pick_onehot_i;
+      pick_retry_q         <= pick_retry_i;
+      slow_q               <= slow_i;
+      slow_onehot_q        <= slow_onehot_i;
+      pair_onehot_q        <= pair_onehot_i;
+      slow_next_q          <= slow_next_i;
+      slow_next_onehot_q   <= slow_next_onehot_i;
+      slow_successor_q     <= slow_successor_i;
+      slow_busy_q          <= slow_busy_d;
+      retry_valid_q        <= retry_valid_i;
+      retry_onehot_q       <= retry_onehot_i;
+      chain_q              <= chain_i;
+      chain_onehot_q       <= chain_onehot_i;
+      chain_next_q         <= chain_next_i;
+      chain_next_onehot_q  <= chain_next_onehot_i;
+      chain_successor_q    <= chain_successor_i;
     end
   end
 
@@ -234,25 +257,54 @@ module adc_trk_cand
                 pick_q.valid, chain_q.cand.valid, direct_q[1].cand.valid, direct_q[0].cand.valid})
   end
 
-  assign direct_o           = direct_q;
-  assign direct_onehot_o    = direct_onehot_q;
-  assign direct_next_o      = direct_next_q;
-  assign direct_successor_o = direct_successor_q;
-  assign pick_o             = pick_q;
-  assign pick_onehot_o      = pick_onehot_q;
-  assign pick_retry_o       = pick_retry_q;
-  assign slow_o             = slow_q;
-  assign slow_onehot_o      = slow_onehot_q;
-  assign pair_onehot_o      = pair_onehot_q;
-  assign slow_next_o        = slow_next_q;
-  assign slow_successor_o   = slow_successor_q;
-  assign slow_busy_o        = slow_busy_q;
-  assign retry_valid_o      = retry_valid_q;
-  assign retry_onehot_o     = retry_onehot_q;
-  assign chain_o            = chain_q;
-  assign chain_onehot_o     = chain_onehot_q;
-  assign chain_next_o       = chain_next_q;
-  assign chain_successor_o  = chain_successor_q;
+  // The expected commit reads the retry flag early, and the pair query's domain and stamp
+  // switch on the expiry flag of the pick register, where each bit drives a compare in every
+  // thread. Both get copies of their own, kept apart under dont_touch.
+  (* keep *) logic pair_lookup_d;
+
+  assign pair_lookup_d = pick_i.valid && pick_i.expiry;
+
+  (* dont_touch = "true" *)logic                  retry_wait_q;
+  (* dont_touch = "true" *)logic [PAIR_KEY_W-1:0] pair_lookup_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_wait_q  <= 1'b0;
+      pair_lookup_q <= '0;
+    end else begin
+      retry_wait_q  <= retry_valid_i;
+      pair_lookup_q <= {PAIR_KEY_W{pair_lookup_d}};
+    end
+  end
+
+  assign retry_wait_o  = retry_wait_q;
+  assign pair_lookup_o = pair_lookup_q;
+
+  `ADC_ASSERT(RetryWaitCopy, retry_wait_q == retry_valid_q)
+  `ADC_ASSERT(PairLookupCopy, pair_lookup_q == {PAIR_KEY_W{pick_q.valid && pick_q.expiry}})
+
+  assign direct_o             = direct_q;
+  assign direct_onehot_o      = direct_onehot_q;
+  assign direct_next_o        = direct_next_q;
+  assign direct_next_onehot_o = direct_next_onehot_q;
+  assign direct_successor_o   = direct_successor_q;
+  assign pick_o               = pick_q;
+  assign pick_onehot_o        = pick_onehot_q;
+  assign pick_retry_o         = pick_retry_q;
+  assign slow_o               = slow_q;
+  assign slow_onehot_o        = slow_onehot_q;
+  assign pair_onehot_o        = pair_onehot_q;
+  assign slow_next_o          = slow_next_q;
+  assign slow_next_onehot_o   = slow_next_onehot_q;
+  assign slow_successor_o     = slow_successor_q;
+  assign slow_busy_o          = slow_busy_q;
+  assign retry_valid_o        = retry_valid_q;
+  assign retry_onehot_o       = retry_onehot_q;
+  assign chain_o              = chain_q;
+  assign chain_onehot_o       = chain_onehot_q;
+  assign chain_next_o         = chain_next_q;
+  assign chain_next_onehot_o  = chain_next_onehot_q;
+  assign chain_successor_o    = chain_successor_q;
 
   // A successor copy that says valid must match the table, and one that says none may only
   // miss a successor that is still running, which the chain would not take. The entries are
@@ -329,6 +381,14 @@ module adc_trk_cand
   `ADC_ASSERT(OneHotPair, (slow_q.cand.valid && slow_q.pair) |-> (pair_onehot_q == thread_onehot(
                           slow_q.pair_thread)))
   `ADC_ASSERT(RetryOneHot, retry_valid_q |-> $onehot(retry_onehot_q))
+
+  // The successor copies are reset to the decode of thread 0, so that they match their binary
+  // threads in every cycle and the chain's read of a register that holds no successor stays
+  // what it was.
+  `ADC_ASSERT(OneHotDirectNext0, direct_next_onehot_q[0] == thread_onehot(direct_next_q[0].thread))
+  `ADC_ASSERT(OneHotDirectNext1, direct_next_onehot_q[1] == thread_onehot(direct_next_q[1].thread))
+  `ADC_ASSERT(OneHotSlowNext, slow_next_onehot_q == thread_onehot(slow_next_q.thread))
+  `ADC_ASSERT(OneHotChainNext, chain_next_onehot_q == thread_onehot(chain_next_q.thread))
   `ADC_ASSERT(SlowBusyCopy, slow_busy_q == slow_busy_check)
 
 endmodule

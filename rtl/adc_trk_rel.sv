@@ -4,8 +4,8 @@
 // query answered and its RAM data read in the cycle before it commits. One slot commits
 // per cycle, and an expired head takes its finished successor along in the same slot. A
 // mask candidate that loses the slot is picked again at once and then goes first. The
-// shared path is loaded in adc_trk_pick, and the choice of the slot and the release itself
-// are made in adc_trk_commit.
+// shared path is loaded in adc_trk_pick, the chain's successor is looked up in adc_trk_chain,
+// and the choice of the slot and the release itself are made in adc_trk_commit.
 module adc_trk_rel
   import adc_pkg::*;
   import adc_trk_pkg::*;
@@ -114,12 +114,10 @@ module adc_trk_rel
 
   // Masks of the table
   thread_mask_t releasable;
-  thread_mask_t pending_mask;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      releasable[t]   = entry_finished(table_i[t]) && table_i[t].head && !table_i[t].parked;
-      pending_mask[t] = entry_pending(table_i[t]);
+      releasable[t] = entry_finished(table_i[t]) && table_i[t].head && !table_i[t].parked;
     end
   end
 
@@ -171,7 +169,6 @@ module adc_trk_rel
   logic              slow_lost;
   logic              expiry_lost;
   hold_t             expiry_hold   [3];
-  logic              fire;
   logic              pair_ok;
   logic              slow_first;
   logic              skid_busy;
@@ -236,12 +233,10 @@ module adc_trk_rel
       .err_o          (err_o)
   );
 
-  assign fire = source != SRC_NONE;
-
-  // Successors for the chain lookup come from registers, so that the lookup reads the table
-  // once. A successor linked behind a tail in the cycle its copy is taken shows up one cycle
-  // late, which only delays a chain, and a candidate whose successor changes through an
-  // insertion leaves its register anyway.
+  // Successors for the chain lookup come from registers, so that the lookup starts at the
+  // successor's entry. A successor linked behind a tail in the cycle its copy is taken shows
+  // up one cycle late, which only delays a chain, and a candidate whose successor changes
+  // through an insertion leaves its register anyway.
 
   function automatic logic becomes_head(thread_ref_t head, thread_t thread);
     return head.valid && (head.thread == thread);
@@ -361,16 +356,11 @@ module adc_trk_rel
   // way into the next register.
   assign a_leave = leaves(source, source_thread, unlink_o[1], insert_written_i, a_q);
 
-  // Successor paired with an expired head
+  // Shared-path candidate's entry
   // Only some fields of this entry are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t a_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Only some fields of this entry are read here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  entry_t pair_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic   pair_found;
 
   always_comb begin
     a_entry = '0;
@@ -379,16 +369,15 @@ module adc_trk_rel
     end
   end
 
-  assign pair_entry = table_i[a_entry.next];
+  // The commit expected from flops alone, one bit per source and one for none, for the chain
+  // lookup
+  localparam int unsigned SOURCES = 4;
+  localparam int unsigned NONE = SOURCES;
 
-  // Only some fields of this entry are read here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  cand_t   predicted;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic    predicted_valid;
-  source_e predicted_source;
+  logic [SOURCES:0] expected;
+  logic             retry_wait_q;
+  logic             predicted_valid;
 
-  // The commit expected from flops alone, for the chain lookup
   always_comb begin
     logic p_slow;
     logic p_chain;
@@ -400,179 +389,97 @@ module adc_trk_rel
       p_direct[port] = direct_q[port].cand.valid && !direct_q[port].blocked &&
           !domain_held(hold_insert_i, hold_flush_i, direct_q[port].cand.domain);
     end
-    predicted_source = SRC_NONE;
+    expected = '0;
     if (skid_busy) begin
-      predicted_source = SRC_NONE;
+      expected[NONE] = 1'b1;
     end else if (p_slow && c_q.cand.expiry) begin
-      predicted_source = SRC_SLOW;
-    end else if (p_slow && (c_q.retry || retry_valid_q)) begin
-      predicted_source = SRC_SLOW;
+      expected[0] = 1'b1;
+    end else if (p_slow && (c_q.retry || retry_wait_q)) begin
+      expected[0] = 1'b1;
     end else if (p_chain) begin
-      predicted_source = SRC_CHAIN;
+      expected[1] = 1'b1;
     end else if (p_slow && slow_first) begin
-      predicted_source = SRC_SLOW;
+      expected[0] = 1'b1;
     end else if (p_direct[0]) begin
-      predicted_source = SRC_DIRECT0;
+      expected[2] = 1'b1;
     end else if (p_direct[1]) begin
-      predicted_source = SRC_DIRECT1;
+      expected[3] = 1'b1;
     end else if (p_slow) begin
-      predicted_source = SRC_SLOW;
+      expected[0] = 1'b1;
+    end else begin
+      expected[NONE] = 1'b1;
     end
-    predicted = '0;
-    unique case (predicted_source)
-      SRC_SLOW: predicted = c_q.cand;
-      SRC_CHAIN: predicted = chain_q.cand;
-      SRC_DIRECT0: predicted = direct_q[0].cand;
-      SRC_DIRECT1: predicted = direct_q[1].cand;
-      default: ;
-    endcase
-    predicted_valid = (predicted_source != SRC_NONE) && !predicted.flush;
+    predicted_valid = !expected[NONE] && !(expected[0] && c_q.cand.flush) &&
+        !(expected[1] && chain_q.cand.flush) && !(expected[2] && direct_q[0].cand.flush) &&
+        !(expected[3] && direct_q[1].cand.flush);
   end
 
-  // Chain successor of the expected commit
-  thread_t chain_next;
-  entry_t  chain_entry;
-  logic    chain_try;
-  logic    chain_found;
-  logic    chain_record;
-  logic    chain_context;
+  // Chain lookup and expiry pair
+  thread_t                             chain_next;
+  logic                                chain_try;
+  logic                                chain_record;
+  logic                                chain_context;
+  logic                                chain_next_done;
+  logic                                chain_next_quar;
+  logic                                chain_next_collide;
+  logic                                pair_ready;
+  logic                                pair_found;
+  // Only some fields of this entry are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t                              pair_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [DOMAIN_W+STAMP_W-1:0] pair_lookup_q;
+  thread_mask_t                        direct_next_onehot_q[2];
+  thread_mask_t                        slow_next_onehot_q;
+  thread_mask_t                        slow_next_onehot_d;
+  thread_mask_t                        chain_next_onehot_q;
+  thread_mask_t                        chain_next_onehot_d;
 
-  always_comb begin
-    unique case (predicted_source)
-      SRC_SLOW: chain_next = slow_next_q.thread;
-      SRC_CHAIN: chain_next = chain_next_q.thread;
-      SRC_DIRECT0: chain_next = direct_next_q[0].thread;
-      SRC_DIRECT1: chain_next = direct_next_q[1].thread;
-      default: chain_next = '0;
-    endcase
-  end
-
-  assign chain_entry = table_i[chain_next];
-
-  // The one-hot copy of the chain thread is decoded from each successor register before the
-  // source is known.
-  always_comb begin
-    unique case (predicted_source)
-      SRC_SLOW: chain_onehot_d = thread_onehot(slow_next_q.thread);
-      SRC_CHAIN: chain_onehot_d = thread_onehot(chain_next_q.thread);
-      SRC_DIRECT0: chain_onehot_d = thread_onehot(direct_next_q[0].thread);
-      SRC_DIRECT1: chain_onehot_d = thread_onehot(direct_next_q[1].thread);
-      default: chain_onehot_d = thread_onehot('0);
-    endcase
-  end
-
-  // Successor checks for every possible source in parallel, so that the RAM ports do not
-  // wait for the source choice before the second table lookup. Each source also has its own
-  // short query on its successor's stamp and effective domain, so that the predicted commit
-  // only picks one result and is not in front of the compares.
-  thread_mask_t chain_done_mask;
-  thread_mask_t chain_quar_mask;
-  thread_mask_t chain_retag_mask;
-  logic         next_done          [4];
-  logic         next_quar          [4];
-  logic         next_retag         [4];
-  domain_t      next_target        [4];
-  logic         next_away          [4];
-  logic         next_unknown       [4];
-  domain_t      next_domain        [4];
-  stamp_t       next_stamp         [4];
-  logic         next_collide       [4];
-  logic         chain_next_done;
-  logic         chain_next_quar;
-  logic         chain_next_retag;
-  domain_t      chain_next_target;
-  stamp_t       chain_next_stamp;
-  logic         chain_next_collide;
-  logic         a_reads_record     [2];
-  logic         a_reads_context;
-
-  // Reads of a shared-path candidate other than an expiry, from flops
-  always_comb begin
-    for (int port = 0; port < 2; port++) begin
-      a_reads_record[port] = a_q.valid && !a_q.expiry && (a_q.flush || !a_q.synth) &&
-          (int'(a_q.thread[THREAD_W-1]) == port);
-    end
-    a_reads_context = a_q.valid && !a_q.expiry && (a_q.flush || a_q.synth);
-  end
-
-  always_comb begin
-    thread_ref_t next_ref  [4];
-    successor_t  next_info [4];
-    domain_t     own_domain[4];
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      chain_done_mask[t]  = table_i[t].linked && (table_i[t].state == THR_DONE);
-      chain_quar_mask[t]  = table_i[t].linked && (table_i[t].state == THR_QUAR);
-      chain_retag_mask[t] = table_i[t].linked && entry_pending(table_i[t]);
-    end
-    next_ref[0] = slow_next_q;
-    next_ref[0].valid = slow_next_q.valid && !c_q.pair_refused;
-    next_ref[1] = chain_next_q;
-    next_ref[2] = direct_next_q[0];
-    next_ref[3] = direct_next_q[1];
-    next_info[0] = slow_successor_q;
-    next_info[1] = chain_successor_q;
-    next_info[2] = direct_successor_q[0];
-    next_info[3] = direct_successor_q[1];
-    own_domain[0] = c_q.cand.domain;
-    own_domain[1] = chain_q.cand.domain;
-    own_domain[2] = direct_q[0].cand.domain;
-    own_domain[3] = direct_q[1].cand.domain;
-    for (int k = 0; k < 4; k++) begin
-      next_done[k] = next_ref[k].valid && chain_done_mask[next_ref[k].thread];
-      next_quar[k] = next_ref[k].valid && chain_quar_mask[next_ref[k].thread];
-      next_retag[k] = next_ref[k].valid && next_info[k].view.retag;
-      next_target[k] = next_info[k].view.target;
-      next_unknown[k] = next_ref[k].valid &&
-          (chain_retag_mask[next_ref[k].thread] != next_info[k].view.retag);
-      next_stamp[k] = next_info[k].stamp;
-      next_domain[k] = next_retag[k] ? next_target[k] : own_domain[k];
-      next_away[k] = next_retag[k] && (next_target[k] != own_domain[k]);
-      next_collide[k] = (next_done[k] && a_reads_record[next_ref[k].thread[THREAD_W-1]]) ||
-          (next_quar[k] && a_reads_context);
-    end
-    unique case (predicted_source)
-      SRC_SLOW: begin
-        chain_next_done    = next_done[0];
-        chain_next_quar    = next_quar[0];
-        chain_next_retag   = next_retag[0];
-        chain_next_target  = next_target[0];
-        chain_next_stamp   = next_stamp[0];
-        chain_next_collide = next_collide[0];
-      end
-      SRC_CHAIN: begin
-        chain_next_done    = next_done[1];
-        chain_next_quar    = next_quar[1];
-        chain_next_retag   = next_retag[1];
-        chain_next_target  = next_target[1];
-        chain_next_stamp   = next_stamp[1];
-        chain_next_collide = next_collide[1];
-      end
-      SRC_DIRECT0: begin
-        chain_next_done    = next_done[2];
-        chain_next_quar    = next_quar[2];
-        chain_next_retag   = next_retag[2];
-        chain_next_target  = next_target[2];
-        chain_next_stamp   = next_stamp[2];
-        chain_next_collide = next_collide[2];
-      end
-      SRC_DIRECT1: begin
-        chain_next_done    = next_done[3];
-        chain_next_quar    = next_quar[3];
-        chain_next_retag   = next_retag[3];
-        chain_next_target  = next_target[3];
-        chain_next_stamp   = next_stamp[3];
-        chain_next_collide = next_collide[3];
-      end
-      default: begin
-        chain_next_done    = 1'b0;
-        chain_next_quar    = 1'b0;
-        chain_next_retag   = 1'b0;
-        chain_next_target  = '0;
-        chain_next_stamp   = '0;
-        chain_next_collide = 1'b0;
-      end
-    endcase
-  end
+  adc_trk_chain u_chain (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .table_i             (table_i),
+      .retag_next_i        (retag_next),
+      .expected_i          (expected),
+      .chain_try_i         (chain_try),
+      .chain_thread_o      (chain_next),
+      .successor_done_o    (chain_next_done),
+      .successor_quar_o    (chain_next_quar),
+      .successor_collide_o (chain_next_collide),
+      .source_i            (source),
+      .pair_ok_i           (pair_ok),
+      .insert_written_i    (insert_written_i),
+      .pick_i              (a_q),
+      .pick_entry_i        (a_entry),
+      .pair_lookup_i       (pair_lookup_q),
+      .slow_i              (c_q),
+      .slow_onehot_i       (slow_onehot_q),
+      .slow_next_i         (slow_next_q),
+      .slow_next_onehot_i  (slow_next_onehot_q),
+      .slow_successor_i    (slow_successor_q),
+      .chain_i             (chain_q),
+      .chain_onehot_i      (chain_onehot_q),
+      .chain_next_i        (chain_next_q),
+      .chain_next_onehot_i (chain_next_onehot_q),
+      .chain_successor_i   (chain_successor_q),
+      .direct_i            (direct_q),
+      .direct_onehot_i     (direct_onehot_q),
+      .direct_next_i       (direct_next_q),
+      .direct_next_onehot_i(direct_next_onehot_q),
+      .direct_successor_i  (direct_successor_q),
+      .chain_o             (chain_d),
+      .chain_onehot_o      (chain_onehot_d),
+      .chain_next_o        (chain_next_d),
+      .chain_next_onehot_o (chain_next_onehot_d),
+      .chain_successor_o   (chain_successor_d),
+      .expire_thread_i     (expire_i.thread),
+      .keep_front_i        (keep_front),
+      .keep_onehot_i       (keep_onehot),
+      .pair_entry_o        (pair_entry),
+      .pair_ready_o        (pair_ready),
+      .pair_found_o        (pair_found),
+      .retag_clear_i       (retag_clear_o)
+  );
 
   // The chain takes its RAM port before the short query has answered, which only decides
   // whether the chain candidate is kept. It gives way to a read of the shared path.
@@ -580,113 +487,6 @@ module adc_trk_rel
                      !(a_q.valid && a_q.expiry) && !chain_next_collide;
   assign chain_record = chain_try && chain_next_done;
   assign chain_context = chain_try && chain_next_quar;
-
-  // Short queries of the successors. No chain is looked up while an expiry is in the query
-  // stage, so the query of the shared path's successor serves the expiry pair in that cycle.
-  // The pair's stamp is registered in the cycle the pick takes the expiry, from the kept
-  // thread at a retake and from the applied one otherwise, so that the query's inputs all
-  // come from flops.
-  stamp_t       pair_stamp_q;
-  stamp_t       pair_stamp_d;
-  stamp_t       keep_stamp;
-  logic         pair_lookup;
-  logic         pair_ready;
-  domain_t      short_domain  [4];
-  stamp_t       short_stamp   [4];
-  thread_mask_t short_skip    [4];
-  logic         short_pending [4];
-  logic         short_older   [4];
-  logic         short_stop    [4];
-  logic         chain_pending;
-  logic         chain_older;
-  logic         chain_stop;
-
-  always_comb begin
-    keep_stamp = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (keep_onehot[t]) keep_stamp = keep_stamp | table_i[t].succ_stamp;
-    end
-    pair_stamp_d = keep_front ? keep_stamp : table_i[expire_i.thread].succ_stamp;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pair_stamp_q <= '0;
-    end else begin
-      pair_stamp_q <= pair_stamp_d;
-    end
-  end
-
-  assign pair_lookup = a_q.valid && a_q.expiry;
-
-  // A source's own re-tag is still pending in its commit cycle. We leave it out of that
-  // source's query when it is released at once, because it has left before the chained
-  // successor commits. The chain forms only when the predicted source commits, so this is
-  // exact. The expiry pair is not tied to that commit and skips nothing.
-  assign short_skip[0] = (c_q.cand.retag && !c_q.older && !c_q.cand.flush && !pair_lookup) ?
-      slow_onehot_q : '0;
-  assign short_skip[1] = chain_onehot_q;
-  assign short_skip[2] = (direct_q[0].cand.retag && !direct_q[0].older) ? direct_onehot_q[0] : '0;
-  assign short_skip[3] = (direct_q[1].cand.retag && !direct_q[1].older) ? direct_onehot_q[1] : '0;
-
-  for (genvar k = 0; k < 4; k++) begin : g_short_query
-    if (k == 0) begin : g_pair
-      assign short_domain[k] = pair_lookup ? a_q.domain : next_domain[k];
-      assign short_stamp[k]  = pair_lookup ? pair_stamp_q : next_stamp[k];
-    end else begin : g_chain
-      assign short_domain[k] = next_domain[k];
-      assign short_stamp[k]  = next_stamp[k];
-    end
-
-    adc_trk_qry u_qry (
-        .table_i  (table_i),
-        .domain_i (short_domain[k]),
-        .stamp_i  (short_stamp[k]),
-        .skip_i   (short_skip[k]),
-        .pending_o(short_pending[k]),
-        .older_o  (short_older[k])
-    );
-
-    // A re-tag successor chains only when it would be released at once. For a re-tag into
-    // its own domain the older linked packet is the predecessor committing now, so older is
-    // not asked.
-    assign short_stop[k] = short_pending[k] || (next_away[k] && short_older[k]) || next_unknown[k];
-  end
-
-  always_comb begin
-    unique case (predicted_source)
-      SRC_SLOW: begin
-        chain_pending = short_pending[0];
-        chain_older   = short_older[0];
-        chain_stop    = short_stop[0];
-      end
-      SRC_CHAIN: begin
-        chain_pending = short_pending[1];
-        chain_older   = short_older[1];
-        chain_stop    = short_stop[1];
-      end
-      SRC_DIRECT0: begin
-        chain_pending = short_pending[2];
-        chain_older   = short_older[2];
-        chain_stop    = short_stop[2];
-      end
-      SRC_DIRECT1: begin
-        chain_pending = short_pending[3];
-        chain_older   = short_older[3];
-        chain_stop    = short_stop[3];
-      end
-      default: begin
-        chain_pending = 1'b0;
-        chain_older   = 1'b0;
-        chain_stop    = 1'b0;
-      end
-    endcase
-  end
-
-  assign pair_ready = pair_lookup && a_entry.next_valid && pair_entry.linked &&
-                      (pair_entry.state == THR_DONE) && !pair_entry.retag;
-  assign pair_found = pair_ready && !short_pending[0];
-  assign chain_found = chain_try && !chain_stop;
 
   // RAM reads: the shared path, and the chain on a port that the shared path leaves free
   always_comb begin
@@ -739,6 +539,7 @@ module adc_trk_rel
     slow_onehot_d = '0;
     pair_onehot_d = '0;
     slow_next_d = pair_found ? entry_next(pair_entry) : entry_next(a_entry);
+    slow_next_onehot_d = pair_found ? thread_onehot(pair_entry.next) : thread_onehot(a_entry.next);
     // The stamp follows a pair that its query may still refuse, so that it does not wait for
     // that query. A refused pair leaves the copy stale, so the chain does not look at it.
     slow_successor_d = {a_entry.succ_stamp, retag_next[a_entry.next]};
@@ -761,68 +562,60 @@ module adc_trk_rel
     end
   end
 
-  // Next chain register
-  always_comb begin
-    chain_d = '0;
-    chain_d.cand = cand_of(chain_entry, chain_next);
-    chain_next_d = entry_next(chain_entry);
-    chain_successor_d = {chain_entry.succ_stamp, retag_next[chain_entry.next]};
-    chain_d.cand.valid = chain_found && fire && (source == predicted_source) &&
-                         !((source == SRC_SLOW) && c_q.pair && !pair_ok) &&
-                         !(insert_written_i.valid &&
-                           (insert_written_i.domain == chain_entry.domain));
-    chain_d.index      = (predicted_source == SRC_CHAIN) ?
-        ((32'(chain_q.index) > CHAIN_LIMIT) ? chain_q.index : chain_q.index + 1'b1) :
-        CHAIN_INDEX_W'(1);
-  end
-
   adc_trk_cand u_cand (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .table_i           (table_i),
-      .cmp_i             (cmp_i),
-      .cmp_outcome_i     (cmp_outcome_i),
-      .cmp_domain_i      (cmp_domain_i),
-      .cmp_query_stamp_i (cmp_query_stamp_i),
-      .retag_next_i      (retag_next),
-      .cmp_pending_i     (direct_pending),
-      .cmp_older_i       (direct_older),
-      .direct_leave_i    (direct_leave),
-      .direct_join_i     (direct_join),
-      .direct_o          (direct_q),
-      .direct_onehot_o   (direct_onehot_q),
-      .direct_next_o     (direct_next_q),
-      .direct_successor_o(direct_successor_q),
-      .pick_i            (a_d),
-      .pick_onehot_i     (a_onehot_d),
-      .pick_retry_i      (a_retry_d),
-      .pick_o            (a_q),
-      .pick_onehot_o     (a_onehot_q),
-      .pick_retry_o      (a_retry_q),
-      .slow_i            (c_d),
-      .slow_onehot_i     (slow_onehot_d),
-      .pair_onehot_i     (pair_onehot_d),
-      .slow_next_i       (slow_next_d),
-      .slow_successor_i  (slow_successor_d),
-      .slow_o            (c_q),
-      .slow_onehot_o     (slow_onehot_q),
-      .pair_onehot_o     (pair_onehot_q),
-      .slow_next_o       (slow_next_q),
-      .slow_successor_o  (slow_successor_q),
-      .slow_busy_o       (slow_busy_q),
-      .retry_valid_i     (retry_valid_d),
-      .retry_onehot_i    (retry_onehot_d),
-      .retry_valid_o     (retry_valid_q),
-      .retry_onehot_o    (retry_onehot_q),
-      .chain_i           (chain_d),
-      .chain_onehot_i    (chain_onehot_d),
-      .chain_next_i      (chain_next_d),
-      .chain_successor_i (chain_successor_d),
-      .chain_o           (chain_q),
-      .chain_onehot_o    (chain_onehot_q),
-      .chain_next_o      (chain_next_q),
-      .chain_successor_o (chain_successor_q),
-      .valid_copy_o      (valid_copy_q)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .table_i             (table_i),
+      .cmp_i               (cmp_i),
+      .cmp_outcome_i       (cmp_outcome_i),
+      .cmp_domain_i        (cmp_domain_i),
+      .cmp_query_stamp_i   (cmp_query_stamp_i),
+      .retag_next_i        (retag_next),
+      .cmp_pending_i       (direct_pending),
+      .cmp_older_i         (direct_older),
+      .direct_leave_i      (direct_leave),
+      .direct_join_i       (direct_join),
+      .direct_o            (direct_q),
+      .direct_onehot_o     (direct_onehot_q),
+      .direct_next_o       (direct_next_q),
+      .direct_next_onehot_o(direct_next_onehot_q),
+      .direct_successor_o  (direct_successor_q),
+      .pick_i              (a_d),
+      .pick_onehot_i       (a_onehot_d),
+      .pick_retry_i        (a_retry_d),
+      .pick_o              (a_q),
+      .pick_onehot_o       (a_onehot_q),
+      .pick_retry_o        (a_retry_q),
+      .pair_lookup_o       (pair_lookup_q),
+      .slow_i              (c_d),
+      .slow_onehot_i       (slow_onehot_d),
+      .pair_onehot_i       (pair_onehot_d),
+      .slow_next_i         (slow_next_d),
+      .slow_next_onehot_i  (slow_next_onehot_d),
+      .slow_successor_i    (slow_successor_d),
+      .slow_o              (c_q),
+      .slow_onehot_o       (slow_onehot_q),
+      .pair_onehot_o       (pair_onehot_q),
+      .slow_next_o         (slow_next_q),
+      .slow_next_onehot_o  (slow_next_onehot_q),
+      .slow_successor_o    (slow_successor_q),
+      .slow_busy_o         (slow_busy_q),
+      .retry_valid_i       (retry_valid_d),
+      .retry_onehot_i      (retry_onehot_d),
+      .retry_valid_o       (retry_valid_q),
+      .retry_wait_o        (retry_wait_q),
+      .retry_onehot_o      (retry_onehot_q),
+      .chain_i             (chain_d),
+      .chain_onehot_i      (chain_onehot_d),
+      .chain_next_i        (chain_next_d),
+      .chain_next_onehot_i (chain_next_onehot_d),
+      .chain_successor_i   (chain_successor_d),
+      .chain_o             (chain_q),
+      .chain_onehot_o      (chain_onehot_q),
+      .chain_next_o        (chain_next_q),
+      .chain_next_onehot_o (chain_next_onehot_q),
+      .chain_successor_o   (chain_successor_q),
+      .valid_copy_o        (valid_copy_q)
   );
 
   `ADC_ASSERT(HeadsNextDirect0, heads_next(slot_next, slot_next_sel, cmp_i[0].thread
@@ -842,76 +635,5 @@ module adc_trk_rel
       (chain_record && a_needs_record[chain_next[THREAD_W-1]]) || (chain_context && a_needs_context))
   `ADC_COVER(CoverChainGivesWay,
              predicted_valid && (chain_next_done || chain_next_quar) && chain_next_collide)
-  `ADC_COVER(CoverChainFromDirect, chain_found && (predicted_source == SRC_DIRECT0))
-  `ADC_COVER(CoverChainFromSlow, chain_found && (predicted_source == SRC_SLOW))
-
-  // The successor's stamp, re-tag flag and target, taken per source, are those of the entry
-  // that the chain reads.
-  `ADC_ASSERT(ChainSuccessorStamp, chain_try |-> (chain_next_stamp == chain_entry.stamp))
-  `ADC_ASSERT(ChainSuccessorRetag, chain_found |-> (chain_next_retag == entry_pending(chain_entry)))
-  `ADC_ASSERT(ChainSuccessorTarget,
-              (chain_try && chain_next_retag) |-> (chain_next_target == chain_entry.retag_domain))
-  `ADC_ASSERT(
-      PairSuccessorStamp,
-      (pair_lookup && a_entry.next_valid && pair_entry.linked) |-> (a_entry.succ_stamp == pair_entry.stamp))
-  `ADC_ASSERT(
-      PairStamp,
-      (pair_lookup && a_entry.next_valid && (pair_entry.state == THR_DONE)) |-> (pair_stamp_q == a_entry.succ_stamp))
-  `ADC_NEVER(
-      ChainAwayOlder,
-      chain_d.cand.valid && chain_d.cand.retag && chain_older && (chain_d.cand.retag_domain != chain_d.cand.domain))
-  `ADC_NEVER(ChainPending, chain_d.cand.valid && chain_pending)
-  `ADC_NEVER(ChainAfterRefusedPair,
-             chain_try && (predicted_source == SRC_SLOW) && c_q.cand.valid && c_q.pair_refused)
-  `ADC_COVER(CoverChainRetag, chain_found && chain_next_retag)
-  `ADC_COVER(CoverChainRetagAway,
-             chain_found && chain_next_retag && (chain_next_target != predicted.domain))
-  `ADC_COVER(CoverPairRetagWaits,
-             pair_lookup && a_entry.next_valid && pair_entry.linked && entry_pending(pair_entry))
-
-`ifndef SYNTHESIS
-  // A younger pending re-tag into the successor's domain no longer stops the chain or the pair.
-  function automatic logic younger_pending(entry_t entries[NUM_THREADS], thread_mask_t pending,
-                                           domain_t domain, stamp_t stamp);
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (pending[t] && (entries[t].retag_domain == domain) && stamp_older(
-              stamp, entries[t].stamp
-          )) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  logic chain_younger;
-  logic pair_younger;
-
-  assign chain_younger = younger_pending(
-      table_i,
-      pending_mask,
-      chain_next_retag ? chain_next_target : predicted.domain,
-      chain_next_stamp
-  );
-  assign pair_younger = younger_pending(table_i, pending_mask, a_q.domain, a_entry.succ_stamp);
-
-  `ADC_COVER(CoverChainPastYounger, chain_found && chain_younger)
-  `ADC_COVER(CoverPairPastYounger, pair_found && pair_younger)
-
-  // A re-tag left out of the chain's query leaves in the cycle the chain forms.
-  thread_mask_t chain_skip;
-
-  always_comb begin
-    unique case (predicted_source)
-      SRC_SLOW: chain_skip = short_skip[0];
-      SRC_CHAIN: chain_skip = short_skip[1];
-      SRC_DIRECT0: chain_skip = short_skip[2];
-      SRC_DIRECT1: chain_skip = short_skip[3];
-      default: chain_skip = '0;
-    endcase
-  end
-
-  `ADC_ASSERT(ChainSkipReleased, chain_d.cand.valid |-> ((chain_skip & ~retag_clear_o) == '0))
-  `ADC_COVER(CoverChainSkip, chain_d.cand.valid && ((chain_skip & pending_mask) != '0))
-`endif
 
 endmodule

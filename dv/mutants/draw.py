@@ -23,6 +23,7 @@ UNITS = {
                      "tb_ram:ram_macro unit ingress 1 0"),
     "adc_trk": (["rtl/adc_trk.sv", "rtl/adc_trk_qry.sv", "rtl/adc_trk_tab.sv",
                  "rtl/adc_trk_dom.sv", "rtl/adc_trk_cmp.sv", "rtl/adc_trk_rel.sv",
+                 "rtl/adc_trk_chain.sv",
                  "rtl/adc_trk_commit.sv", "rtl/adc_trk_cand.sv", "rtl/adc_trk_pick.sv",
                  "rtl/adc_trk_rtg.sv", "rtl/adc_trk_turn.sv", "rtl/adc_trk_flush.sv"],
                 "tb_trk all egress 2 0", None),
