@@ -170,10 +170,31 @@ module adc_trk_cand
 
   // Threads of the shared-path commit register and its pair, decoded from the next state. The
   // pick reads this vector, so that it does not wait for the fan-out of the register's valid.
+  // The pair's bit waits for the pair query. Its enable enters at the upper half of the
+  // decode, so that it drives a few dozen gates rather than one per thread.
+  localparam int unsigned LOW_W = THREAD_W / 2;
+  localparam int unsigned HIGH_W = THREAD_W - LOW_W;
+
+  function automatic thread_mask_t onehot_if(logic enable, thread_t thread);
+    logic         [2**HIGH_W-1:0] high;
+    logic         [ 2**LOW_W-1:0] low;
+    thread_mask_t                 onehot;
+    for (int h = 0; h < 2 ** HIGH_W; h++) begin
+      high[h] = enable && (thread[THREAD_W-1:LOW_W] == HIGH_W'(h));
+    end
+    for (int l = 0; l < 2 ** LOW_W; l++) begin
+      low[l] = thread[LOW_W-1:0] == LOW_W'(l);
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      onehot[t] = high[t/(2**LOW_W)] && low[t%(2**LOW_W)];
+    end
+    return onehot;
+  endfunction
+
   always_comb begin
     slow_busy_d = '0;
     if (slow_i.cand.valid) slow_busy_d = slow_onehot_i;
-    if (slow_i.cand.valid && slow_i.pair) slow_busy_d = slow_busy_d | pair_onehot_i;
+    slow_busy_d = slow_busy_d | onehot_if(slow_i.cand.valid && slow_i.pair, slow_i.pair_thread);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

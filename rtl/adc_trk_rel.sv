@@ -533,13 +533,40 @@ module adc_trk_rel
     end
   end
 
+  // The shared path's successor copy chooses between the pair's successor and the expired
+  // head's on the pair query, which arrives late. The choice enters at the upper half of the
+  // decode, so that it drives a few dozen gates rather than one per thread.
+  localparam int unsigned LOW_W = THREAD_W / 2;
+  localparam int unsigned HIGH_W = THREAD_W - LOW_W;
+
+  function automatic thread_mask_t onehot_either(logic take_first, thread_t first, thread_t second);
+    logic         [2**HIGH_W-1:0] first_high;
+    logic         [2**HIGH_W-1:0] second_high;
+    logic         [ 2**LOW_W-1:0] first_low;
+    logic         [ 2**LOW_W-1:0] second_low;
+    thread_mask_t                 onehot;
+    for (int h = 0; h < 2 ** HIGH_W; h++) begin
+      first_high[h]  = take_first && (first[THREAD_W-1:LOW_W] == HIGH_W'(h));
+      second_high[h] = !take_first && (second[THREAD_W-1:LOW_W] == HIGH_W'(h));
+    end
+    for (int l = 0; l < 2 ** LOW_W; l++) begin
+      first_low[l]  = first[LOW_W-1:0] == LOW_W'(l);
+      second_low[l] = second[LOW_W-1:0] == LOW_W'(l);
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      onehot[t] = (first_high[t/(2**LOW_W)] && first_low[t%(2**LOW_W)]) ||
+          (second_high[t/(2**LOW_W)] && second_low[t%(2**LOW_W)]);
+    end
+    return onehot;
+  endfunction
+
   // Next shared-path commit register
   always_comb begin
     c_d = '0;
     slow_onehot_d = '0;
     pair_onehot_d = '0;
     slow_next_d = pair_found ? entry_next(pair_entry) : entry_next(a_entry);
-    slow_next_onehot_d = pair_found ? thread_onehot(pair_entry.next) : thread_onehot(a_entry.next);
+    slow_next_onehot_d = onehot_either(pair_found, pair_entry.next, a_entry.next);
     // The stamp follows a pair that its query may still refuse, so that it does not wait for
     // that query. A refused pair leaves the copy stale, so the chain does not look at it.
     slow_successor_d = {a_entry.succ_stamp, retag_next[a_entry.next]};
