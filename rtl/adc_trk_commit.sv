@@ -127,8 +127,10 @@ module adc_trk_commit
   // Commit eligibility
   logic              direct_ok      [2];
   logic              direct_to_ins  [2];
+  logic              chain_clear;
   logic              chain_ok;
   logic              chain_bad;
+  logic              slow_clear;
   logic              slow_ok;
   logic              slow_bad;
   logic              slow_to_ins;
@@ -169,21 +171,23 @@ module adc_trk_commit
   end
 
   assign chain_bad = !chain_i.cand.synth && record_perr_i[chain_i.cand.thread[THREAD_W-1]];
-  assign chain_ok = chain_i.cand.valid && !domain_held(
+  assign chain_clear = chain_i.cand.valid && !domain_held(
       hold_insert_i, hold_flush_i, chain_i.cand.domain
   ) && !(chain_i.cand.retag && domain_held(
       hold_insert_i, hold_flush_i, chain_i.cand.retag_domain
-  )) && !chain_bad;
+  ));
+  assign chain_ok = chain_clear && !chain_bad;
 
   assign slow_to_ins = slow_i.cand.retag && slow_i.older && !slow_i.cand.flush;
   assign slow_bad = !slow_i.cand.synth && !slow_i.cand.flush && record_perr_i[slow_i.cand.thread[THREAD_W-1]];
-  assign slow_ok = slow_i.cand.valid && !slow_i.blocked && !slow_bad && (slow_i.cand.flush || !domain_held(
+  assign slow_clear = slow_i.cand.valid && !slow_i.blocked && (slow_i.cand.flush || !domain_held(
       hold_insert_i, hold_flush_i, slow_i.cand.domain
   )) && !(slow_i.cand.retag && !slow_i.cand.flush && domain_held(
       hold_insert_i, hold_flush_i, slow_i.cand.retag_domain
   )) && (!slow_to_ins || (insert_ready_i && !expiry_guarded(
       hold_expiry_i, slow_i.cand.retag_domain
   )));
+  assign slow_ok = slow_clear && !slow_bad;
   assign pair_ok = slow_i.pair && !record_perr_i[slow_i.pair_thread[THREAD_W-1]];
 
   // Chain limit, only when another candidate could take the slot
@@ -194,25 +198,71 @@ module adc_trk_commit
   // waits for its pick, so that one retry register is enough.
   assign slow_ahead = slow_ok && (slow_i.retry || retry_wait_i);
 
+  // Source of the slot, one bit per source
+  localparam int unsigned SOURCES = 4;
+  localparam int unsigned SEL_SLOW = 0;
+  localparam int unsigned SEL_CHAIN = 1;
+  localparam int unsigned SEL_DIRECT0 = 2;
+  localparam int unsigned SEL_DIRECT1 = 3;
+
+  typedef logic [SOURCES-1:0] source_mask_t;
+
+  // The record parity settles slow_bad and chain_bad late, behind the RAM read. We pick the
+  // source from the other terms for each of their four values, and the parity only chooses
+  // among the four picks. The kept nets stop synthesis from folding it back into one chain.
+  (* keep *)source_mask_t pick_by_parity[4];
+  (* keep *)source_mask_t source_sel;
+
+  always_comb begin
+    logic [1:0] bad;
+    logic       slow_case;
+    logic       chain_case;
+    logic       others_case;
+    logic       chain_case_go;
+    for (int c = 0; c < 4; c++) begin
+      bad = 2'(c);
+      slow_case = slow_clear && !bad[0];
+      chain_case = chain_clear && !bad[1];
+      others_case = direct_ok[0] || direct_ok[1] || (slow_case && !slow_i.cand.expiry);
+      chain_case_go = chain_case && ((32'(chain_i.index) <= CHAIN_LIMIT) || !others_case);
+      pick_by_parity[c] = '0;
+      if (skid_busy) begin
+        pick_by_parity[c] = '0;
+      end else if (slow_case && (slow_i.cand.expiry || slow_i.retry || retry_wait_i)) begin
+        pick_by_parity[c][SEL_SLOW] = 1'b1;
+      end else if (chain_case_go) begin
+        pick_by_parity[c][SEL_CHAIN] = 1'b1;
+      end else if (slow_case && slow_first_q) begin
+        pick_by_parity[c][SEL_SLOW] = 1'b1;
+      end else if (direct_ok[0]) begin
+        pick_by_parity[c][SEL_DIRECT0] = 1'b1;
+      end else if (direct_ok[1]) begin
+        pick_by_parity[c][SEL_DIRECT1] = 1'b1;
+      end else if (slow_case) begin
+        pick_by_parity[c][SEL_SLOW] = 1'b1;
+      end
+    end
+  end
+
+  // A parity error counts only for a candidate that is otherwise clear. The RAM data of an
+  // idle candidate can be unknown in simulation, and the AND-OR keeps it from the pick.
+  logic [1:0] bad_case;
+
+  assign bad_case = {chain_clear && chain_bad, slow_clear && slow_bad};
+
+  always_comb begin
+    source_sel = '0;
+    for (int c = 0; c < 4; c++) begin
+      source_sel = source_sel | ({SOURCES{bad_case == 2'(c)}} & pick_by_parity[c]);
+    end
+  end
+
   always_comb begin
     source = SRC_NONE;
-    if (skid_busy) begin
-      source = SRC_NONE;
-    end else if (slow_ok && slow_i.cand.expiry) begin
-      source = SRC_SLOW;
-    end else if (slow_ahead) begin
-      source = SRC_SLOW;
-    end else if (chain_go) begin
-      source = SRC_CHAIN;
-    end else if (slow_ok && slow_first_q) begin
-      source = SRC_SLOW;
-    end else if (direct_ok[0]) begin
-      source = SRC_DIRECT0;
-    end else if (direct_ok[1]) begin
-      source = SRC_DIRECT1;
-    end else if (slow_ok) begin
-      source = SRC_SLOW;
-    end
+    if (source_sel[SEL_SLOW]) source = SRC_SLOW;
+    if (source_sel[SEL_CHAIN]) source = SRC_CHAIN;
+    if (source_sel[SEL_DIRECT0]) source = SRC_DIRECT0;
+    if (source_sel[SEL_DIRECT1]) source = SRC_DIRECT1;
   end
 
   // Winner of the slot
@@ -220,66 +270,88 @@ module adc_trk_commit
   /* verilator lint_off UNUSEDSIGNAL */
   cand_t    win;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     win_older;
   logic     fire;
   logic     to_ins;
-  logic     rel_fire  [2];
-  release_t rel_data  [2];
+  logic     rel_fire[2];
+  release_t rel_data[2];
 
   always_comb begin
-    win       = '0;
-    win_older = 1'b0;
-    unique case (source)
-      SRC_SLOW: begin
-        win       = slow_i.cand;
-        win_older = slow_i.older;
-      end
-      SRC_CHAIN: win = chain_i.cand;
-      SRC_DIRECT0: begin
-        win       = direct_i[0].cand;
-        win_older = direct_i[0].older;
-      end
-      SRC_DIRECT1: begin
-        win       = direct_i[1].cand;
-        win_older = direct_i[1].older;
-      end
-      default:   ;
-    endcase
+    win = ({$bits(cand_t) {source_sel[SEL_SLOW]}} & slow_i.cand) |
+        ({$bits(cand_t) {source_sel[SEL_CHAIN]}} & chain_i.cand) |
+        ({$bits(cand_t) {source_sel[SEL_DIRECT0]}} & direct_i[0].cand) |
+        ({$bits(cand_t) {source_sel[SEL_DIRECT1]}} & direct_i[1].cand);
   end
 
-  assign fire        = source != SRC_NONE;
-  assign to_ins      = fire && win.retag && win_older && !win.flush;
-  assign rel_fire[0] = fire && !to_ins;
-  assign rel_fire[1] = fire && (source == SRC_SLOW) && slow_i.cand.expiry && pair_ok;
+  // Release of each source, built before the choice
+  release_t     source_rel    [SOURCES];
+  source_mask_t source_insert;
 
-  // Release contents
-  always_comb begin
-    outcome_t record_win;
-    outcome_t record_pair;
+  // Only some fields of the candidate are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic release_t record_release(cand_t cand, outcome_t record, logic record_bad,
+                                              context_t context_entry, logic context_bad);
     rec_status_e synth_status;
-    record_win = outcome_unpack(BUILD, OUTCOME_W'(record_rdata_i[win.thread[THREAD_W-1]]));
-    record_pair = outcome_unpack(BUILD, OUTCOME_W'(record_rdata_i[slow_i.pair_thread[THREAD_W-1]]));
-    synth_status = context_perr_i ? REC_DROP_FLUSH : REC_DROP_TIMEOUT;
-    rel_data[0] = outcome_release(record_win, win.cls);
-    rel_data[1] = outcome_release(record_pair, slow_i.pair_cls);
-    unique case (source)
-      SRC_DIRECT0: rel_data[0] = outcome_release(direct_i[0].outcome, win.cls);
-      SRC_DIRECT1: rel_data[0] = outcome_release(direct_i[1].outcome, win.cls);
-      default: begin
-        if (win.flush) begin
-          if (!win.synth && !record_perr_i[win.thread[THREAD_W-1]]) begin
-            rel_data[0] =
-                drop_release(record_win.handle, record_win.length, REC_DROP_FLUSH, win.cls);
-          end else begin
-            rel_data[0] = drop_release(context_rdata_i.handle, context_rdata_i.length,
-                                       REC_DROP_FLUSH, win.cls);
-          end
-        end else if (win.synth) begin
-          rel_data[0] =
-              drop_release(context_rdata_i.handle, context_rdata_i.length, synth_status, win.cls);
-        end
+    synth_status = context_bad ? REC_DROP_FLUSH : REC_DROP_TIMEOUT;
+    if (cand.flush) begin
+      if (!cand.synth && !record_bad) begin
+        return drop_release(record.handle, record.length, REC_DROP_FLUSH, cand.cls);
       end
-    endcase
+      return drop_release(context_entry.handle, context_entry.length, REC_DROP_FLUSH, cand.cls);
+    end
+    if (cand.synth) begin
+      return drop_release(context_entry.handle, context_entry.length, synth_status, cand.cls);
+    end
+    return outcome_release(record, cand.cls);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    logic slow_half;
+    logic chain_half;
+    slow_half = slow_i.cand.thread[THREAD_W-1];
+    chain_half = chain_i.cand.thread[THREAD_W-1];
+    source_rel[SEL_SLOW] = record_release(
+      slow_i.cand,
+      outcome_unpack(
+        BUILD, OUTCOME_W'(record_rdata_i[slow_half])
+      ),
+      record_perr_i[slow_half],
+      context_rdata_i,
+      context_perr_i
+    );
+    source_rel[SEL_CHAIN] = record_release(
+      chain_i.cand,
+      outcome_unpack(
+        BUILD, OUTCOME_W'(record_rdata_i[chain_half])
+      ),
+      record_perr_i[chain_half],
+      context_rdata_i,
+      context_perr_i
+    );
+    source_rel[SEL_DIRECT0] = outcome_release(direct_i[0].outcome, direct_i[0].cand.cls);
+    source_rel[SEL_DIRECT1] = outcome_release(direct_i[1].outcome, direct_i[1].cand.cls);
+    source_insert[SEL_SLOW] = slow_to_ins;
+    source_insert[SEL_CHAIN] = 1'b0;
+    for (int port = 0; port < 2; port++) begin
+      source_insert[SEL_DIRECT0+port] = direct_i[port].cand.retag && direct_i[port].older &&
+          !direct_i[port].cand.flush;
+    end
+  end
+
+  assign fire        = source_sel != '0;
+  assign to_ins      = |(source_sel & source_insert);
+  assign rel_fire[0] = |(source_sel & ~source_insert);
+  assign rel_fire[1] = source_sel[SEL_SLOW] && slow_i.cand.expiry && pair_ok;
+
+  // Release contents. Without a source the first release is all zeros.
+  always_comb begin
+    outcome_t record_pair;
+    record_pair = outcome_unpack(BUILD, OUTCOME_W'(record_rdata_i[slow_i.pair_thread[THREAD_W-1]]));
+    rel_data[0] = '0;
+    for (int k = 0; k < SOURCES; k++) begin
+      rel_data[0] = rel_data[0] | ({$bits(release_t) {source_sel[k]}} & source_rel[k]);
+    end
+    rel_data[1] = outcome_release(record_pair, slow_i.pair_cls);
   end
 
   // Successor of each possible last thread, looked up from flops in parallel
@@ -315,26 +387,23 @@ module adc_trk_commit
         if (direct_onehot_i[port][t]) next_of_direct[port] = next_of_direct[port] | next;
       end
     end
-    next_of_slow   = pair_ok ? next_of_pair : next_of_cand;
+    next_of_slow = pair_ok ? next_of_pair : next_of_cand;
     slot_next_o[0] = next_of_cand;
     slot_next_o[1] = next_of_pair;
     slot_next_o[2] = next_of_chain;
     slot_next_o[3] = next_of_direct[0];
     slot_next_o[4] = next_of_direct[1];
-    unique case (source)
-      SRC_SLOW: next_after = next_of_slow;
-      SRC_CHAIN: next_after = next_of_chain;
-      SRC_DIRECT0: next_after = next_of_direct[0];
-      SRC_DIRECT1: next_after = next_of_direct[1];
-      default: next_after = '0;
-    endcase
+    next_after = ({$bits(thread_ref_t) {source_sel[SEL_SLOW]}} & next_of_slow) |
+        ({$bits(thread_ref_t) {source_sel[SEL_CHAIN]}} & next_of_chain) |
+        ({$bits(thread_ref_t) {source_sel[SEL_DIRECT0]}} & next_of_direct[0]) |
+        ({$bits(thread_ref_t) {source_sel[SEL_DIRECT1]}} & next_of_direct[1]);
   end
 
-  assign slot_next_sel_o[0] = (source == SRC_SLOW) && !pair_ok;
-  assign slot_next_sel_o[1] = (source == SRC_SLOW) && pair_ok;
-  assign slot_next_sel_o[2] = source == SRC_CHAIN;
-  assign slot_next_sel_o[3] = source == SRC_DIRECT0;
-  assign slot_next_sel_o[4] = source == SRC_DIRECT1;
+  assign slot_next_sel_o[0] = source_sel[SEL_SLOW] && !pair_ok;
+  assign slot_next_sel_o[1] = source_sel[SEL_SLOW] && pair_ok;
+  assign slot_next_sel_o[2] = source_sel[SEL_CHAIN];
+  assign slot_next_sel_o[3] = source_sel[SEL_DIRECT0];
+  assign slot_next_sel_o[4] = source_sel[SEL_DIRECT1];
 
   // Flush candidates come only through the shared path, so the flush outcomes of the commit
   // are looked up from the shared-path register rather than from the winner, whose thread is
@@ -342,7 +411,7 @@ module adc_trk_commit
   logic slow_fire;
   logic flush_fire;
 
-  assign slow_fire  = source == SRC_SLOW;
+  assign slow_fire  = source_sel[SEL_SLOW];
   assign flush_fire = slow_fire && slow_i.cand.flush;
 
   // Table updates of the commit
@@ -424,15 +493,11 @@ module adc_trk_commit
   // the unlink, the re-tag flag and the retirement, so that a source select drives only one
   // gate per thread for these and one for the head.
   always_comb begin
-    logic         [3:0] source_sel;
-    thread_mask_t       taken       [4];
-    thread_mask_t       pair_taken;
-    thread_mask_t       released;
-    thread_mask_t       skid_retire;
-    logic               slot_unpark;
-    source_sel = {
-      source == SRC_DIRECT1, source == SRC_DIRECT0, source == SRC_CHAIN, source == SRC_SLOW
-    };
+    thread_mask_t taken       [4];
+    thread_mask_t pair_taken;
+    thread_mask_t released;
+    thread_mask_t skid_retire;
+    logic         slot_unpark;
     pair_taken = pair_sel ? pair_onehot_i : '0;
     unlink_mask_o = pair_taken;
     released = (pair_sel && !source_to_ins[1]) ? pair_onehot_i : '0;
@@ -538,7 +603,7 @@ module adc_trk_commit
       revoke_end_q     <= '0;
     end else begin
       unpark_q <= unpark_o;
-      if (source == SRC_SLOW) begin
+      if (source_sel[SEL_SLOW]) begin
         slow_first_q <= 1'b0;
       end else if (slow_ok) begin
         slow_first_q <= 1'b1;
@@ -564,7 +629,7 @@ module adc_trk_commit
   assign revoke_end_o = revoke_end_q;
   assign source_o = source;
   assign direct_ok_o = direct_ok;
-  assign slow_lost_o = slow_ok && !slow_i.cand.expiry && !slow_i.cand.flush && (source != SRC_SLOW);
+  assign slow_lost_o = slow_ok && !slow_i.cand.expiry && !slow_i.cand.flush && !source_sel[SEL_SLOW];
   assign pair_ok_o = pair_ok;
 
   // An expiry goes first, so it misses the slot only behind a full skid or a held domain. It is
@@ -614,6 +679,33 @@ module adc_trk_commit
   `ADC_ASSERT(
       ExpiryLostExact,
       expiry_lost_o == (slow_i.cand.valid && slow_i.cand.expiry && !slow_i.blocked && (source != SRC_SLOW) && !(hold_flush_i.valid && (hold_flush_i.domain == slow_i.cand.domain))))
+  // The pick by parity gives the plain priority of the sources
+`ifndef SYNTHESIS
+  source_e source_plain;
+
+  always_comb begin
+    source_plain = SRC_NONE;
+    if (skid_busy) begin
+      source_plain = SRC_NONE;
+    end else if (slow_ok && slow_i.cand.expiry) begin
+      source_plain = SRC_SLOW;
+    end else if (slow_ahead) begin
+      source_plain = SRC_SLOW;
+    end else if (chain_go) begin
+      source_plain = SRC_CHAIN;
+    end else if (slow_ok && slow_first_q) begin
+      source_plain = SRC_SLOW;
+    end else if (direct_ok[0]) begin
+      source_plain = SRC_DIRECT0;
+    end else if (direct_ok[1]) begin
+      source_plain = SRC_DIRECT1;
+    end else if (slow_ok) begin
+      source_plain = SRC_SLOW;
+    end
+  end
+`endif
+
+  `ADC_NEVER(SourcePick, !$onehot0(source_sel) || (source != source_plain))
   `ADC_NEVER(AheadLost, slow_lost_o && (slow_i.retry || retry_wait_i) && !skid_busy)
   `ADC_COVER(CoverRetryCommit, (source == SRC_SLOW) && slow_i.retry)
   `ADC_COVER(CoverAheadOfChain, slow_ahead && chain_ok && !slow_i.retry)
