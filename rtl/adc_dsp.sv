@@ -219,12 +219,56 @@ module adc_dsp
           length: send_entry.desc.length
       };
 
+  // Head thread and stamp for the watchdog
+  //
+  // The watchdog decodes the dispatch thread into the enables of all its per-thread registers,
+  // so the thread and stamp of the entry at rd_ptr_q are kept in flops of their own rather than
+  // read through the buffer select. The next head is read with a pointer one ahead, and the fill
+  // count shows when the entry being written becomes the head. dont_touch keeps synthesis from
+  // turning the pointer one ahead back into rd_ptr_q plus one.
+  thread_t                 head_thread_d;
+  thread_t                 head_thread_q;
+  stamp_t                  head_stamp_d;
+  stamp_t                  head_stamp_q;
+  (* dont_touch = "true" *)
+  logic    [BUF_PTR_W-1:0] rd_next_q;
+  logic    [BUF_PTR_W-1:0] rd_next_d;
+  thread_t                 follow_thread;
+  stamp_t                  follow_stamp;
+
+  assign rd_next_d     = ptr_step(rd_next_q, dsp_fire);
+  assign follow_thread = buf_q[rd_next_q].thread;
+  assign follow_stamp  = buf_q[rd_next_q].seq[STAMP_W-1:0];
+
+  always_comb begin
+    if (dsp_fire) begin
+      head_thread_d = (used_q == BUF_COUNT_W'(1)) ? offer_thread : follow_thread;
+      head_stamp_d  = (used_q == BUF_COUNT_W'(1)) ? seq_q[STAMP_W-1:0] : follow_stamp;
+    end else begin
+      head_thread_d = (used_q == '0) ? offer_thread : head_thread_q;
+      head_stamp_d  = (used_q == '0) ? seq_q[STAMP_W-1:0] : head_stamp_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_next_q <= BUF_PTR_W'(1);
+    end else begin
+      rd_next_q <= rd_next_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_thread_q <= head_thread_d;
+    head_stamp_q  <= head_stamp_d;
+  end
+
   // Dispatch bus
   assign dsp_valid_o = (linked_q != '0);
   assign dsp_data_o = buf_q[rd_ptr_q];
   assign dispatch_fire_o = dsp_fire;
-  assign dispatch_thread_o = dsp_data_o.thread;
-  assign dispatch_stamp_o = dsp_data_o.seq[STAMP_W-1:0];
+  assign dispatch_thread_o = head_thread_q;
+  assign dispatch_stamp_o = head_stamp_q;
   assign dispatch_count_valid_o = dsp_fire;
   assign dispatch_count_class_o = dsp_data_o.cls;
 
@@ -241,6 +285,10 @@ module adc_dsp
   `ADC_ASSERT(BufferCountsAgree, used_q == unsent + unlinked + linked_q)
   `ADC_NEVER(LinkedWithoutRequest, linked_valid_i && unlinked == '0)
   `ADC_ASSERT(SendSelectOneHot, $onehot(send_sel_q))
+  `ADC_ASSERT(ReadPointerAhead, rd_next_q == rd_ptr_q + 1'b1)
+  `ADC_ASSERT(FillMatchesPointers, BUF_PTR_W'(wr_ptr_q - rd_ptr_q) == BUF_PTR_W'(used_q))
+  `ADC_ASSERT(HeadThreadMatches, dsp_valid_o |-> head_thread_q == dsp_data_o.thread)
+  `ADC_ASSERT(HeadStampMatches, dsp_valid_o |-> head_stamp_q == dsp_data_o.seq[STAMP_W-1:0])
   `ADC_ASSERT(LinkedInOrder, linked_valid_i |-> linked_thread_i == buf_q[link_ptr_q].thread)
   `ADC_NEVER(EpochOverrun, issue && epoch_blocked)
   `ADC_ASSERT(SeqNextAhead, seq_next_q == seq_q + 1'b1)
