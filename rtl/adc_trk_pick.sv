@@ -445,10 +445,23 @@ module adc_trk_pick
   // expiry that finds an older one kept waits behind it. Entry 0 stays while an insertion is
   // written into its domain, and leaves once taken or cleared. The others move up in the
   // order below, and one that finds both entries full goes to the mask.
+  //
+  // The applied expiry comes last in that order, so the first four offers are placed on their
+  // own and the applied expiry then takes the first entry they left free. Its one-hot thread
+  // is formed from every thread's own table entry rather than from the entry read through the
+  // binary thread, so that the 256-way read does not come ahead of the wide entry select.
+  logic         early_valid     [2];
+  thread_mask_t early_onehot    [2];
+  domain_t      early_domain    [2];
+  logic         early_overflow;
+  logic         expiry_keep;
+  thread_mask_t expiry_keep_hit;
+  logic         expiry_place    [2];
+
   always_comb begin
-    logic         offer_valid [5];
-    thread_mask_t offer_onehot[5];
-    domain_t      offer_domain[5];
+    logic         offer_valid [4];
+    thread_mask_t offer_onehot[4];
+    domain_t      offer_domain[4];
     offer_valid[0] = keep_valid_q[0] && keep_written;
     offer_onehot[0] = keep_onehot_q[0];
     offer_domain[0] = keep_domain_q[0];
@@ -461,30 +474,53 @@ module adc_trk_pick
     offer_valid[3] = pick_i.valid && pick_i.expiry && written_into(insert_written_i, pick_i.domain);
     offer_onehot[3] = pick_onehot_i;
     offer_domain[3] = pick_i.domain;
-    offer_valid[4] = expiry_apply && (keep_valid_q[0] || expiry_written);
-    offer_onehot[4] = expiry_onehot;
-    offer_domain[4] = expiry_cand.domain;
 
-    keep_valid_d = '{default: 1'b0};
-    keep_onehot_d = '{default: '0};
-    keep_domain_d = '{default: '0};
-    keep_overflow = 1'b0;
-    for (int k = 0; k < 5; k++) begin
+    early_valid = '{default: 1'b0};
+    early_onehot = '{default: '0};
+    early_domain = '{default: '0};
+    early_overflow = 1'b0;
+    for (int k = 0; k < 4; k++) begin
       if (offer_valid[k]) begin
-        if (!keep_valid_d[0]) begin
-          keep_valid_d[0]  = 1'b1;
-          keep_onehot_d[0] = offer_onehot[k];
-          keep_domain_d[0] = offer_domain[k];
-        end else if (!keep_valid_d[1]) begin
-          keep_valid_d[1]  = 1'b1;
-          keep_onehot_d[1] = offer_onehot[k];
-          keep_domain_d[1] = offer_domain[k];
+        if (!early_valid[0]) begin
+          early_valid[0]  = 1'b1;
+          early_onehot[0] = offer_onehot[k];
+          early_domain[0] = offer_domain[k];
+        end else if (!early_valid[1]) begin
+          early_valid[1]  = 1'b1;
+          early_onehot[1] = offer_onehot[k];
+          early_domain[1] = offer_domain[k];
         end else begin
-          keep_overflow = 1'b1;
+          early_overflow = 1'b1;
         end
       end
     end
   end
+
+  // Applied expiry that is kept, per thread
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      expiry_keep_hit[t] = expiry_onehot[t] && (table_i[t].head || expire_heads_next_i) &&
+          (keep_valid_q[0] || (insert_written_i.valid && written_mask[t]));
+    end
+  end
+
+  assign expiry_keep     = expire_i.valid && (expiry_keep_hit != '0);
+  assign expiry_place[0] = expire_i.valid && !early_valid[0];
+  assign expiry_place[1] = expire_i.valid && early_valid[0] && !early_valid[1];
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      keep_onehot_d[k] = early_onehot[k] | (expiry_place[k] ? expiry_keep_hit : '0);
+      keep_domain_d[k] = (expiry_keep && expiry_place[k]) ? expiry_cand.domain : early_domain[k];
+    end
+    keep_valid_d[0] = early_valid[0] || expiry_keep;
+    keep_valid_d[1] = early_valid[1] || (expiry_keep && early_valid[0]);
+    keep_overflow   = early_overflow || (expiry_keep && early_valid[1]);
+  end
+
+  `ADC_ASSERT(KeepExpiryMatchesRead,
+              expiry_keep == (expiry_apply && (keep_valid_q[0] || expiry_written)))
+  `ADC_ASSERT(KeepExpiryOneHot, expiry_keep |-> (expiry_keep_hit == expiry_onehot))
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
