@@ -37,13 +37,26 @@ module adc_trk_tab
 
   always_comb begin
     for (int i = 0; i < NUM_THREADS; i++) begin
-      thread_t t;
-      entry_t  old_entry;
-      entry_t  entry;
-      logic    old_ready;
-      t         = thread_t'(i);
-      old_entry = table_q[i];
-      entry     = old_entry;
+      thread_t       t;
+      entry_t        old_entry;
+      entry_t        entry;
+      logic          old_ready;
+      logic          still_pending;
+      logic          revoke_hit;
+      logic          insert_hit;
+      logic          turn_set_hit;
+      logic          link_hit;
+      logic          early_passed;
+      thread_state_e state_kept;
+      thread_state_e state_retired;
+      logic          pending_by_late[8];
+      t            = thread_t'(i);
+      old_entry    = table_q[i];
+      entry        = old_entry;
+      revoke_hit   = revoke_i.valid && (revoke_i.thread == t);
+      insert_hit   = insert_i.valid && (insert_i.thread == t);
+      turn_set_hit = turn_set_i.valid && (turn_set_i.thread == t);
+      link_hit     = link_i.valid && (link_i.thread == t);
 
       // Completions
       for (int port = 0; port < 2; port++) begin
@@ -74,7 +87,29 @@ module adc_trk_tab
       end
 
       // Commit of a release or a move to the inserter. Its events come as thread masks,
-      // because the commit decides them late in the cycle.
+      // because the commit decides them late in the cycle. The revoke and the retirement
+      // select the state and the dropped flag last, from values formed beforehand. A revoke
+      // leaves the thread quarantined and not freed, so a retirement in the same cycle only
+      // marks it dropped.
+      early_passed = entry.passed;
+      state_kept    = ((entry.state == THR_QUAR) && entry.dropped && entry.freed) ?
+          THR_FREE : entry.state;
+      state_retired = ((entry.state == THR_QUAR) && !entry.freed) ? THR_QUAR : THR_FREE;
+      if (revoke_hit) begin
+        entry.state   = THR_QUAR;
+        entry.dropped = retire_i[i];
+      end else if (retire_i[i]) begin
+        entry.dropped = entry.dropped || (entry.state == THR_QUAR);
+        entry.state   = state_retired;
+      end else begin
+        entry.state = state_kept;
+      end
+      if (revoke_hit) begin
+        entry.passed = 1'b1;
+        entry.synth  = 1'b1;
+        entry.freed  = 1'b0;
+        entry.retag  = 1'b0;
+      end
       if (unlink_i[i]) begin
         entry.linked = 1'b0;
         entry.head   = 1'b0;
@@ -89,29 +124,9 @@ module adc_trk_tab
         entry.head = 1'b1;
         entry.turn = 1'b1;
       end
-      if (revoke_i.valid && (revoke_i.thread == t)) begin
-        entry.state   = THR_QUAR;
-        entry.passed  = 1'b1;
-        entry.synth   = 1'b1;
-        entry.dropped = 1'b0;
-        entry.freed   = 1'b0;
-        entry.retag   = 1'b0;
-      end
-
-      // Release handed over
-      if (retire_i[i]) begin
-        if (entry.state == THR_QUAR) begin
-          entry.dropped = 1'b1;
-        end else begin
-          entry.state = THR_FREE;
-        end
-      end
-      if ((entry.state == THR_QUAR) && entry.dropped && entry.freed) begin
-        entry.state = THR_FREE;
-      end
 
       // Re-tag insertion, the entry and its neighbours
-      if (insert_i.valid && (insert_i.thread == t)) begin
+      if (insert_hit) begin
         entry.domain     = insert_i.domain;
         entry.linked     = 1'b1;
         entry.next       = insert_i.next;
@@ -133,7 +148,7 @@ module adc_trk_tab
       end
 
       // Turn engine and parking
-      if (turn_set_i.valid && (turn_set_i.thread == t) && entry.linked) begin
+      if (turn_set_hit && entry.linked) begin
         entry.turn = 1'b1;
       end
       if (park_i[i] && entry.linked) begin
@@ -145,7 +160,7 @@ module adc_trk_tab
 
       // Link of a new entry, and its predecessor. It comes last because the link decision
       // is late in its cycle, and no other event touches these fields of these threads.
-      if (link_i.valid && (link_i.thread == t)) begin
+      if (link_hit) begin
         entry.state        = THR_RUNNING;
         entry.linked       = 1'b1;
         entry.domain       = link_i.domain;
@@ -170,11 +185,29 @@ module adc_trk_tab
         entry.tail       = 1'b0;
       end
 
-      // A turn step is owed whenever a listed entry newly holds the turn and has passed
-      old_ready = old_entry.linked && old_entry.turn && old_entry.passed;
-      entry.turn_pending = entry.linked &&
-          ((old_entry.turn_pending && !turn_taken_i[i]) ||
-           (entry.turn && entry.passed && !old_ready));
+      // A turn step is owed whenever a listed entry newly holds the turn and has passed. It is
+      // worked out for every value of the unlink, head and revoke bits, which then select it.
+      // A new link has not passed, so it only keeps a step still owed.
+      old_ready     = old_entry.linked && old_entry.turn && old_entry.passed;
+      still_pending = old_entry.turn_pending && !turn_taken_i[i];
+      for (int late = 0; late < 8; late++) begin
+        logic unlink;
+        logic head;
+        logic revoke;
+        logic linked;
+        logic turn;
+        {unlink, head, revoke} = 3'(late);
+        linked = insert_hit || (old_entry.linked && !unlink);
+        turn = (turn_set_hit && linked) ||
+            (insert_hit ? insert_i.turn : (head || (old_entry.turn && !unlink)));
+        pending_by_late[late] = linked &&
+            (still_pending || (turn && (revoke || early_passed) && !old_ready));
+      end
+      if (link_hit) begin
+        entry.turn_pending = still_pending;
+      end else begin
+        entry.turn_pending = pending_by_late[{unlink_i[i], head_i[i], revoke_hit}];
+      end
 
       table_d[i] = entry;
     end
