@@ -63,6 +63,7 @@ module tb_trk;
     T_EXPIRY_KEEP_RUN,
     T_CHAIN_RETAG,
     T_EXPIRY_YOUNGER_RETAG,
+    T_EXPIRY_KEEP_OVERFLOW,
     T_COUNT
   } test_e;
 
@@ -104,7 +105,8 @@ module tb_trk;
       "expiry_insert_stream",
       "expiry_keep_run",
       "chain_retag",
-      "expiry_younger_retag"
+      "expiry_younger_retag",
+      "expiry_keep_overflow"
   };
   int unsigned test_checks[T_COUNT];
   int unsigned test_errors[T_COUNT];
@@ -3280,6 +3282,81 @@ module tb_trk;
 
 
   // ---------------------------------------------------------------------
+  // Keep overflow. A run of back-to-back expiries meets a full skid, so every expiry misses
+  // its slot at commit and comes back through the keep three cycles later. From the fifth
+  // expiry of the run on, one entry moves up, one loss comes back from commit and a new expiry
+  // is applied in the same cycle, and that expiry finds both entries full and goes to the mask.
+  // Once the skid drains, every head must leave ahead of its finished successor within the
+  // release bound of a finished head, which grows by a cycle for every cycle with a kept
+  // expiry (two for each expiry of the run are allowed).
+  // ---------------------------------------------------------------------
+
+  localparam int unsigned OVERFLOW_RUN = (NUM_THREADS / 2 - 2 < 12) ? NUM_THREADS / 2 - 2 : 12;
+
+  int unsigned seen_keep_overflow;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_rel.u_pick.keep_overflow) seen_keep_overflow++;
+  end
+
+  task automatic test_expiry_keep_overflow();
+    seen_keep_overflow = 0;
+    reset_dut(1'b0);
+    for (int round = 0; round < 4; round++) begin
+      int unsigned heads[OVERFLOW_RUN];
+      int unsigned nexts[OVERFLOW_RUN];
+      int unsigned blocker;
+      domain_t base;
+      int expiry;
+      int open;
+      int waited;
+      int when;
+      base = DOMAIN_W'(900 + 32 * round);
+      for (int i = 0; i < OVERFLOW_RUN; i++) begin
+        dispatch(base + DOMAIN_W'(i), heads[i]);
+        dispatch(base + DOMAIN_W'(i), nexts[i]);
+      end
+      dispatch(base + DOMAIN_W'(OVERFLOW_RUN), blocker);
+      for (int i = 0; i < OVERFLOW_RUN; i++) complete_at(nexts[i], cycle + 2 + i / 2);
+      run_cycles(12);
+
+      // The blocker's release fills the skid while the ready is low
+      ready_low = 1'b1;
+      complete_at(blocker, cycle + 2);
+      waited = 0;
+      while ((rel_valid == 2'b00) && (waited < 40)) begin
+        run_cycles(1);
+        waited++;
+      end
+      check(rel_valid != 2'b00, $sformatf("round %0d: blocker never presented", round));
+
+      expiry = cycle + 3 + round;
+      for (int i = 0; i < OVERFLOW_RUN; i++) begin
+        push_expiry(packets[heads[i]].thread, heads[i], expiry + i);
+      end
+      run_cycles(OVERFLOW_RUN + 6 + 4 * round);
+      ready_low = 1'b0;
+      open = cycle;
+
+      for (int i = 0; i < OVERFLOW_RUN; i++) begin
+        wait_release(nexts[i], 4 * HEAD_BOUND, when);
+        check((when > 0) && (when - open <= int'(HEAD_BOUND) + 2 * int'(OVERFLOW_RUN)),
+              $sformatf("round %0d: successor %0d released %0d cycles after the skid opened",
+                        round, i, (when > 0) ? when - open : -1));
+        check(packets[heads[i]].expired && packets[heads[i]].released &&
+              (packets[heads[i]].rel_cycle <= packets[nexts[i]].rel_cycle), $sformatf(
+              "round %0d: expired head %0d not released ahead of its successor", round, i));
+      end
+      drain(1'b1);
+    end
+    $display("tb_trk: %s: cycles with an expiry lost to a full keep %0d", test_name[current],
+             seen_keep_overflow);
+    check(seen_keep_overflow != 0, "no expiry found both keep entries full");
+    check_quiet(1'b1);
+  endtask
+
+
+  // ---------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------
 
@@ -3346,6 +3423,7 @@ module tb_trk;
         T_EXPIRY_KEEP_RUN: test_expiry_keep_run();
         T_CHAIN_RETAG: test_chain_retag();
         T_EXPIRY_YOUNGER_RETAG: test_expiry_younger_retag();
+        T_EXPIRY_KEEP_OVERFLOW: test_expiry_keep_overflow();
         default: test_reset();
       endcase
       $display("tb_trk: %s done, %0d checks, %0d errors, %0d packets, %0d cycles", test_name[k],
