@@ -450,13 +450,12 @@ module adc_trk_pick
   // own and the applied expiry then takes the first entry they left free. Its one-hot thread
   // is formed from every thread's own table entry rather than from the entry read through the
   // binary thread, so that the 256-way read does not come ahead of the wide entry select.
-  logic         early_valid     [2];
-  thread_mask_t early_onehot    [2];
-  domain_t      early_domain    [2];
+  logic         early_valid    [2];
+  thread_mask_t early_onehot   [2];
+  domain_t      early_domain   [2];
   logic         early_overflow;
   logic         expiry_keep;
-  thread_mask_t expiry_keep_hit;
-  logic         expiry_place    [2];
+  logic         expiry_place   [2];
 
   always_comb begin
     logic         offer_valid [4];
@@ -496,21 +495,31 @@ module adc_trk_pick
     end
   end
 
-  // Applied expiry that is kept, per thread
+  // Applied expiry that is kept, per thread. Whether its thread becomes head in this cycle
+  // comes from the commit's slot choice, which is late, so it enters after the reduction and
+  // reaches the wide select through one gate.
+  thread_mask_t expiry_keep_head;
+  thread_mask_t expiry_keep_any;
+  logic         expiry_keep_next [2];
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      expiry_keep_hit[t] = expiry_onehot[t] && (table_i[t].head || expire_heads_next_i) &&
+      expiry_keep_any[t] = expiry_onehot[t] &&
           (keep_valid_q[0] || (insert_written_i.valid && written_mask[t]));
+      expiry_keep_head[t] = expiry_keep_any[t] && table_i[t].head;
     end
   end
 
-  assign expiry_keep     = expire_i.valid && (expiry_keep_hit != '0);
+  assign expiry_keep = expire_i.valid &&
+      ((expiry_keep_head != '0) || (expire_heads_next_i && (expiry_keep_any != '0)));
   assign expiry_place[0] = expire_i.valid && !early_valid[0];
   assign expiry_place[1] = expire_i.valid && early_valid[0] && !early_valid[1];
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      keep_onehot_d[k] = early_onehot[k] | (expiry_place[k] ? expiry_keep_hit : '0);
+      expiry_keep_next[k] = expiry_place[k] && expire_heads_next_i;
+      keep_onehot_d[k] = early_onehot[k] | (expiry_place[k] ? expiry_keep_head : '0) |
+          (expiry_keep_next[k] ? expiry_keep_any : '0);
       keep_domain_d[k] = (expiry_keep && expiry_place[k]) ? expiry_cand.domain : early_domain[k];
     end
     keep_valid_d[0] = early_valid[0] || expiry_keep;
@@ -520,7 +529,7 @@ module adc_trk_pick
 
   `ADC_ASSERT(KeepExpiryMatchesRead,
               expiry_keep == (expiry_apply && (keep_valid_q[0] || expiry_written)))
-  `ADC_ASSERT(KeepExpiryOneHot, expiry_keep |-> (expiry_keep_hit == expiry_onehot))
+  `ADC_ASSERT(KeepExpiryOneHot, expiry_keep |-> (expiry_keep_any == expiry_onehot))
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
