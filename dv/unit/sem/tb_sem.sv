@@ -327,8 +327,11 @@ module tb_sem;
     t = rq[id].thread;
     foreach (exp_fifo[i]) begin
       if (exp_fifo[i].thread == t && exp_fifo_number[i] < rq[id].errors_before) begin
-        fail($sformatf("grant to thread %0d seq %08x ahead of the error grant of an earlier request",
-                       t, rq[id].seq));
+        fail($sformatf(
+             "grant to thread %0d seq %08x ahead of the error grant of an earlier request",
+             t,
+             rq[id].seq
+             ));
         break;
       end
     end
@@ -629,9 +632,9 @@ module tb_sem;
       if (id >= 0 && rq[id].seq == g.seq && rq[id].sem == s
           && (rq[id].state == RQ_JOIN || rq[id].state == RQ_OWED)) begin
         if (rq[id].state == RQ_JOIN) begin
-          expect_true(owner[s] == -1, $sformatf(
-                      "parity grant of sem %0d to thread %0d while thread %0d owns it", s, t,
-                      owner[s]));
+          expect_true(
+              owner[s] == -1, $sformatf(
+              "parity grant of sem %0d to thread %0d while thread %0d owns it", s, t, owner[s]));
           leave_queue(id);
         end
         check_after_errors(id);
@@ -1854,8 +1857,9 @@ module tb_sem;
       begin
         i_error = i;
       end
-      if (grant_log[i].thread == second && grant_log[i].status == GNT_OK
-          && grant_log[i].sem == sm(3)) begin
+      if (grant_log[i].thread == second && grant_log[i].status == GNT_OK && grant_log[i].sem == sm(
+              3
+          )) begin
         i_ok = i;
       end
     end
@@ -2011,11 +2015,244 @@ module tb_sem;
     end
     wait_grant(many, status);
     expect_true(status == GNT_OK, "request after the held error grants not granted");
-    expect_thread_order(many, '{GNT_OK, GNT_ERR_REQUEST, GNT_ERR_REQUEST, GNT_ERR_REQUEST,
-                                GNT_ERR_REQUEST, GNT_ERR_REQUEST, GNT_ERR_REQUEST, GNT_OK});
+    expect_thread_order(many,
+                        '{
+                            GNT_OK,
+                            GNT_ERR_REQUEST,
+                            GNT_ERR_REQUEST,
+                            GNT_ERR_REQUEST,
+                            GNT_ERR_REQUEST,
+                            GNT_ERR_REQUEST,
+                            GNT_ERR_REQUEST,
+                            GNT_OK
+                        });
     send_rel(many, thread_seq[many], sm(5), SEM_RELEASE);
     send_rel(many, thread_seq[many], sm(6), SEM_RELEASE);
     step(10);
+    finish_test();
+  endtask
+
+  // Grants of the thread's current packet for one semaphore, in the order they were taken
+  function automatic void grants_for(int t, int s, ref gnt_status_e seen[$]);
+    seen.delete();
+    foreach (grant_log[i]) begin
+      if (grant_log[i].thread == t && grant_log[i].seq == thread_seq[t] && grant_log[i].sem == s)
+      begin
+        seen.push_back(grant_log[i].status);
+      end
+    end
+  endfunction
+
+  // Waits until fewer than two requests are queued for the channel, or fails
+  task automatic await_req_room(output bit room);
+    for (int n = 0; n < 500 && req_queue.size() > 1; n++) begin
+      step();
+    end
+    room = req_queue.size() <= 1;
+    if (!room) begin
+      fail("request channel closed for 500 cycles");
+    end
+  endtask
+
+  // Sends a request once fewer than two messages wait ahead of it, and returns the cycle in which
+  // the channel took it
+  task automatic send_req_timed(int t, int s, output longint queued_at, output longint taken_at);
+    bit room;
+    await_req_room(room);
+    send_req(t, thread_seq[t], s, SEM_UNORDERED);
+    queued_at = cycle;
+    taken_at  = NEVER;
+    for (int n = 0; n < 2000 && taken_at == NEVER; n++) begin
+      step();
+      if (req_taken && int'(chk_req.thread) == t && int'(chk_req.sem) == s) begin
+        taken_at = cycle;
+      end
+    end
+  endtask
+
+  // Many second requests for the semaphore that a thread waits for, from several threads at
+  // once, while the owner of that semaphore asks for another one before letting it go. The
+  // second round holds the grant channel at random and lets one waiter expire with its error
+  // grants still held.
+  task automatic test_second_many();
+    localparam int WAITERS = 6;
+    localparam longint NESTED_BOUND = 16;
+    gnt_status_e status;
+    gnt_status_e seen[$];
+    gnt_status_e want[$];
+    int holder;
+    int waiter[WAITERS];
+    int seconds[WAITERS];
+    int left[WAITERS];
+    bit other[WAITERS];
+    int sem_wait;
+    int sem_nested;
+    int sem_other;
+    int pending;
+    bit room;
+    longint queued_at;
+    longint taken_at;
+    start_test("second_many");
+    cfg_msg_gap = 0;
+    sem_wait = sm(25);
+    sem_nested = sm(26);
+    sem_other = sm(27);
+    for (int round = 0; round < 2; round++) begin
+      cfg_backpressure = (round == 0) ? 0 : 300;
+      holder = th(150 + 8 * round);
+      dispatch(holder, 0);
+      for (int i = 0; i < WAITERS; i++) begin
+        waiter[i] = th(151 + 8 * round + i);
+        dispatch(waiter[i], 1 + i % 3);
+        seconds[i] = 4 + below(37);
+        left[i] = seconds[i];
+        other[i] = chance(400);
+      end
+      step(4);
+      send_req(holder, thread_seq[holder], sem_wait, SEM_UNORDERED);
+      wait_grant(holder, status);
+      expect_true(status == GNT_OK, "holder not granted");
+      foreach (waiter[i]) begin
+        send_req(waiter[i], thread_seq[waiter[i]], sem_wait, SEM_UNORDERED);
+      end
+      step(12);
+
+      // second requests in random thread order, with a request for a free semaphore from some
+      pending = 0;
+      foreach (seconds[i]) begin
+        pending += seconds[i];
+      end
+      while (pending > 0) begin
+        int i;
+        i = below(WAITERS);
+        if (left[i] == 0) begin
+          continue;
+        end
+        await_req_room(room);
+        if (!room) begin
+          break;
+        end
+        send_req(waiter[i], thread_seq[waiter[i]], sem_wait, SEM_UNORDERED);
+        left[i]--;
+        pending--;
+        if (other[i] && left[i] == seconds[i] / 2) begin
+          send_req(waiter[i], thread_seq[waiter[i]], sem_other, SEM_UNORDERED);
+        end
+      end
+      foreach (waiter[i]) begin
+        grants_for(waiter[i], sem_wait, seen);
+        expect_true(seen.size() == 0, $sformatf(
+                    "thread %0d has a grant before its first request is answered", waiter[i]));
+      end
+
+      // the owner's nested request goes through while the error grants are held
+      send_req_timed(holder, sem_nested, queued_at, taken_at);
+      expect_true(taken_at - queued_at <= NESTED_BOUND, $sformatf(
+                  "nested request of the owner taken after %0d cycles", taken_at - queued_at));
+      if (round == 1) begin
+        end_thread(waiter[WAITERS-1], END_EXPIRE);
+      end
+      for (int n = 0; n < 200 && count_status(holder, GNT_OK) < 2; n++) begin
+        step();
+      end
+      expect_true(count_status(holder, GNT_OK) == 2, "nested request of the owner not granted");
+      send_rel(holder, thread_seq[holder], sem_nested, SEM_RELEASE);
+      send_rel(holder, thread_seq[holder], sem_wait, SEM_RELEASE);
+
+      // the waiters take the semaphore in turn, each followed by its held error grants
+      foreach (waiter[i]) begin
+        if (round == 1 && i == WAITERS - 1) begin
+          continue;
+        end
+        for (int n = 0; n < 400 && count_status(waiter[i], GNT_OK) == 0; n++) begin
+          step();
+        end
+        expect_true(count_status(waiter[i], GNT_OK) == 1, $sformatf(
+                    "waiter %0d not granted", waiter[i]));
+        step(1 + below(4));
+        send_rel(waiter[i], thread_seq[waiter[i]], sem_wait, SEM_RELEASE);
+      end
+      for (int n = 0; n < 3000 && exp_fifo.size() > 0; n++) begin
+        step();
+      end
+      step(20);
+      foreach (waiter[i]) begin
+        want.delete();
+        if (!(round == 1 && i == WAITERS - 1)) begin
+          want.push_back(GNT_OK);
+        end
+        for (int k = 0; k < seconds[i]; k++) begin
+          want.push_back(GNT_ERR_REQUEST);
+        end
+        grants_for(waiter[i], sem_wait, seen);
+        expect_true(seen == want, $sformatf(
+                    "thread %0d: %0d grants for its semaphore, expected %0d in request order",
+                    waiter[i],
+                    seen.size(),
+                    want.size()
+                    ));
+        grants_for(waiter[i], sem_other, seen);
+        expect_true(seen.size() == int'(other[i]), $sformatf(
+                    "thread %0d: %0d error grants for the other semaphore, expected %0d",
+                    waiter[i],
+                    seen.size(),
+                    int'(other[i])
+                    ));
+      end
+      foreach (waiter[i]) begin
+        end_thread(waiter[i], END_COMPLETE);
+      end
+      end_thread(holder, END_COMPLETE);
+      step(20);
+    end
+    finish_test();
+  endtask
+
+  // A grant from a queue whose thread still has an older error grant gives up its slot. The
+  // grant channel is held while the error grants of other threads fill the output buffer, so the
+  // source arbiter next favours the semaphore, and the thread's error grant and its new request
+  // wait behind them.
+  task automatic test_grant_waits();
+    gnt_status_e seen[$];
+    gnt_status_e want[$];
+    int t;
+    int given_up;
+    start_test("grant_waits");
+    cfg_msg_gap = 0;
+    t = th(90);
+    dispatch(t, 0);
+    step(4);
+    hold_grants = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      send_req(th(200 + i), 32'h0, sm(4), SEM_UNORDERED);
+    end
+    step(16);
+    send_req(t, thread_seq[t] ^ 32'h1, sm(5), SEM_UNORDERED);
+    send_req(t, thread_seq[t], sm(6), SEM_UNORDERED);
+    step(16);
+    expect_true(count_status(t, GNT_OK) == 0, "grant left while the channel was held");
+    given_up = 0;
+    hold_grants = 1'b0;
+    for (int n = 0; n < 100 && count_status(t, GNT_OK) == 0; n++) begin
+      step();
+      if (dut.u_grant.grant_valid_q && dut.u_grant.grant_source_q[0] && dut.u_grant.head_gated)
+      begin
+        given_up++;
+      end
+    end
+    expect_true(given_up > 0, "the semaphore grant never waited for the error grant");
+    expect_true(count_status(t, GNT_ERR_THREAD) == 1 && count_status(t, GNT_OK) == 1,
+                "thread not answered twice");
+    seen.delete();
+    foreach (grant_log[i]) begin
+      if (grant_log[i].thread == t) begin
+        seen.push_back(grant_log[i].status);
+      end
+    end
+    want = '{GNT_ERR_THREAD, GNT_OK};
+    expect_true(seen == want, "grants of the thread out of request order");
+    send_rel(t, thread_seq[t], sm(6), SEM_RELEASE);
+    step(6);
     finish_test();
   endtask
 
@@ -2053,7 +2290,7 @@ module tb_sem;
     end
     step(3);
     for (int i = 0; i < 7; i++) begin
-      send_req(th(100 + i), thread_seq[th(100 + i)], sm(12), SEM_UNORDERED);
+      send_req(th(100 + i), thread_seq[th(100+i)], sm(12), SEM_UNORDERED);
     end
     step(20);
     expect_true(owner[sm(12)] == th(100), "head of the queue not granted");
@@ -2101,7 +2338,7 @@ module tb_sem;
     end
     step(3);
     for (int i = 0; i < 4; i++) begin
-      send_req(th(60 + i), thread_seq[th(60 + i)], sm(33), SEM_UNORDERED);
+      send_req(th(60 + i), thread_seq[th(60+i)], sm(33), SEM_UNORDERED);
     end
     step(20);
     expect_true(owner[sm(33)] == th(60), "owner");
@@ -2216,8 +2453,11 @@ module tb_sem;
     $display("tb_sem: %0d cancelled nodes out %0d cycles after the first end", nodes.size(),
              gone_at - first_end);
     expect_true(gone_at <= deadline, $sformatf(
-                "%0d cancelled nodes out %0d cycles after the first end, limit %0d", nodes.size(),
-                gone_at - first_end, deadline - first_end));
+                "%0d cancelled nodes out %0d cycles after the first end, limit %0d",
+                nodes.size(),
+                gone_at - first_end,
+                deadline - first_end
+                ));
   endtask
 
   // Unlink picks in back-to-back cycles, where a node that joins the candidates late lies between
@@ -2294,7 +2534,7 @@ module tb_sem;
 
     // four ends per cycle where the ports allow, a completion per port, an expiry and a revoke
     victim = '{0, 2, 3, 4, 7, 8, 9, 10, 12, 13, 14, 15};
-    live = '{1, 5, 6, 11};
+    live   = '{1, 5, 6, 11};
     foreach (victim[i]) begin
       victim[i] = waiter[victim[i]];
     end
@@ -2372,10 +2612,10 @@ module tb_sem;
     int younger;
     int older;
     start_test("seq_parity");
-    holder = th(70);
-    first = th(75);
-    second = th(140);
-    older = th(201);
+    holder  = th(70);
+    first   = th(75);
+    second  = th(140);
+    older   = th(201);
     younger = th(231);
     dispatch(holder, 0);
     dispatch(first, 1);
@@ -2460,11 +2700,11 @@ module tb_sem;
     step(3);
     hold_grants = 1'b1;
     for (int i = 0; i < 12; i++) begin
-      send_req(th(i * 9), thread_seq[th(i * 9)], sm(20 + (i % 3)), SEM_UNORDERED);
+      send_req(th(i * 9), thread_seq[th(i*9)], sm(20 + (i % 3)), SEM_UNORDERED);
     end
     step(30);
     for (int i = 0; i < 12; i += 2) begin
-      send_rel(th(i * 9), thread_seq[th(i * 9)], 0, SEM_SKIP);
+      send_rel(th(i * 9), thread_seq[th(i*9)], 0, SEM_SKIP);
     end
     send_req(th(200), 32'h0, sm(20), SEM_UNORDERED);
     send_req(th(201), 32'h0, sm(20), SEM_UNORDERED);
@@ -2551,6 +2791,7 @@ module tb_sem;
 
   initial begin
     longint unsigned seed;
+    string only;
     if (!$value$plusargs("SEED=%d", seed)) begin
       seed = 64'd20261220;
     end
@@ -2565,27 +2806,39 @@ module tb_sem;
     accept = 1'b0;
     hold_grants = 1'b0;
 
-    test_accept();
-    test_unordered_fifo();
-    test_ordered_turn();
-    test_request_errors();
-    test_thread_order();
-    test_reject_order();
-    test_reject_progress();
-    test_reject_nested();
-    test_reject_held();
-    test_stale();
-    test_end_cancel();
-    test_parity();
-    test_seq_parity();
-    test_seq_parity_end();
-    test_backpressure();
-    test_unlink_order();
-    test_unlink_burst();
-    test_random_basic();
-    test_random_ends();
-    test_random_contention();
-    test_reset_traffic();
+    if (!$value$plusargs("TEST=%s", only)) begin
+      only = "unit";
+    end
+    case (only)
+      "unit", "all": begin
+        test_accept();
+        test_unordered_fifo();
+        test_ordered_turn();
+        test_request_errors();
+        test_thread_order();
+        test_reject_order();
+        test_reject_progress();
+        test_reject_nested();
+        test_reject_held();
+        test_second_many();
+        test_grant_waits();
+        test_stale();
+        test_end_cancel();
+        test_parity();
+        test_seq_parity();
+        test_seq_parity_end();
+        test_backpressure();
+        test_unlink_order();
+        test_unlink_burst();
+        test_random_basic();
+        test_random_ends();
+        test_random_contention();
+        test_reset_traffic();
+      end
+      "second_many": test_second_many();
+      "grant_waits": test_grant_waits();
+      default: $fatal(1, "tb_sem: no test %s", only);
+    endcase
 
     $display("tb_sem: %0d checks", checks);
     $display("tb_sem: %0d passed, %0d failed", tests_passed, tests_failed);
