@@ -42,8 +42,9 @@ package adc_sem_pkg;
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_GRANTS + 1);
   localparam int unsigned ERR_INDEX_W = $clog2(ERR_GRANTS);
 
-  // Held error grants counted per thread
-  localparam int unsigned HELD_W = 2;
+  // Held error grants counted per thread. A thread sends fewer than 2^WDOG_W requests before the
+  // watchdog expires it, so the count fills only while the watchdog is off.
+  localparam int unsigned HELD_W = WDOG_W;
   localparam int unsigned HELD_MAX = (1 << HELD_W) - 1;
 
   // Whether one of this cycle's thread ends is for the thread

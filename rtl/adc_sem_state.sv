@@ -228,31 +228,71 @@ module adc_sem_state
 
   // Held error grants. A count is added to only while its thread has a pending request and taken
   // from only while it has none, so the two never meet in one thread. An end leaves the count.
-  logic         [HELD_W-1:0] held_q   [NUM_THREADS];
-  logic         [HELD_W-1:0] held_d   [NUM_THREADS];
+  // At most one thread adds and one takes in a cycle, so we form the two new values once, from
+  // the counts read through the one-hot threads, and each thread only selects. The nonzero and
+  // full flags are kept in flops of their own, because the request check and the channel's
+  // ready read them early in the cycle.
+  logic         [HELD_W-1:0] held_q         [NUM_THREADS];
+  thread_mask_t              held_nonzero_q;
+  thread_mask_t              held_nonzero_d;
+  thread_mask_t              held_full_q;
+  thread_mask_t              held_full_d;
+  thread_mask_t              held_sub_hot;
   thread_mask_t              held_add;
   thread_mask_t              held_sub;
+  logic         [HELD_W-1:0] held_add_count;
+  logic         [HELD_W-1:0] held_sub_count;
+  logic         [HELD_W-1:0] held_add_sum;
+  logic         [HELD_W-1:0] held_sub_sum;
+  logic                      held_add_full;
+  logic                      held_sub_last;
+
+  always_comb begin
+    held_add_count = '0;
+    held_sub_count = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      held_sub_hot[t] = owed_thread_i == thread_t'(t);
+      if (held_hot_i[t]) begin
+        held_add_count |= held_q[t];
+      end
+      if (held_sub_hot[t]) begin
+        held_sub_count |= held_q[t];
+      end
+    end
+  end
+
+  assign held_add_sum  = held_add_count + HELD_W'(1);
+  assign held_sub_sum  = held_sub_count - HELD_W'(1);
+  assign held_add_full = held_add_sum == HELD_W'(HELD_MAX);
+  assign held_sub_last = held_sub_count == HELD_W'(1);
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       held_add[t] = held_add_i && held_hot_i[t];
-      held_sub[t] = held_live_i && (owed_thread_i == thread_t'(t));
-      held_d[t]   = held_q[t] + HELD_W'(held_add[t]) - HELD_W'(held_sub[t]);
+      held_sub[t] = held_live_i && held_sub_hot[t];
+      held_nonzero_d[t] = held_add[t] || (held_nonzero_q[t] && !(held_sub[t] && held_sub_last));
+      held_full_d[t] = held_add[t] ? held_add_full : (held_full_q[t] && !held_sub[t]);
     end
   end
 
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      held_o[t] = held_q[t] != '0;
-      held_full_o[t] = held_q[t] == HELD_W'(HELD_MAX);
-    end
-  end
+  assign held_o      = held_nonzero_q;
+  assign held_full_o = held_full_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= '{default: '0};
+      held_q         <= '{default: '0};
+      held_nonzero_q <= '0;
+      held_full_q    <= '0;
     end else begin
-      held_q <= held_d;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (held_add[t]) begin
+          held_q[t] <= held_add_sum;
+        end else if (held_sub[t]) begin
+          held_q[t] <= held_sub_sum;
+        end
+      end
+      held_nonzero_q <= held_nonzero_d;
+      held_full_q    <= held_full_d;
     end
   end
 
@@ -300,6 +340,36 @@ module adc_sem_state
 
   `ADC_NEVER(OverlayMatches, overlay_wrong != '0)
   `ADC_NEVER(OverlayHotTwice, (req_over_hot_q & join_over_hot_q) != '0)
+
+  // Reference counts without a width limit, so that a wrap or a count below zero shows, and the
+  // flags checked against them
+  longint       held_ref_q [NUM_THREADS];
+  thread_mask_t held_wrong;
+  thread_mask_t held_many;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      held_wrong[t] = (held_ref_q[t] < 0) || (held_ref_q[t] > longint'(HELD_MAX))
+          || (longint'(held_q[t]) != held_ref_q[t])
+          || (held_nonzero_q[t] != (held_ref_q[t] != 0))
+          || (held_full_q[t] != (held_ref_q[t] == longint'(HELD_MAX)));
+      held_many[t] = held_add[t] && (held_ref_q[t] >= longint'(ERR_GRANTS));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_ref_q <= '{default: 0};
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        held_ref_q[t] <= held_ref_q[t] + longint'(held_add[t]) - longint'(held_sub[t]);
+      end
+    end
+  end
+
+  `ADC_NEVER(HeldCountMatches, held_wrong != '0)
+  `ADC_ASSERT(HeldAddOneHot, held_add_i |-> $onehot(held_hot_i))
+  `ADC_COVER(HeldPastBuffer, held_many != '0)
 `endif
 
   `ADC_COVER(OverlayFolded, (req_over_hot_q & req_free_i) != '0)

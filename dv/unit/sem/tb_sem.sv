@@ -1972,8 +1972,8 @@ module tb_sem;
     finish_test();
   endtask
 
-  // Held error grants up to the count and past it, a request of the thread while they wait, and
-  // an end of a thread that still has some
+  // Six held error grants of one thread, a request of the thread while they wait, and an end of
+  // a thread that still has some
   task automatic test_reject_held();
     gnt_status_e status;
     int holder;
@@ -2252,6 +2252,78 @@ module tb_sem;
     want = '{GNT_ERR_THREAD, GNT_OK};
     expect_true(seen == want, "grants of the thread out of request order");
     send_rel(t, thread_seq[t], sm(6), SEM_RELEASE);
+    step(6);
+    finish_test();
+  endtask
+
+  // With the watchdog off, a thread can send enough second requests to fill its count. The
+  // next ones take held entries in the error grant buffer, which the error grant of another
+  // thread passes, and the owner's nested request is still taken.
+  task automatic test_held_full();
+    localparam longint SECONDS = (longint'(1) << WDOG_W) + 1;
+    localparam longint NESTED_BOUND = 16;
+    gnt_status_e status;
+    gnt_status_e seen[$];
+    int holder;
+    int waiter;
+    int other;
+    bit room;
+    longint sent;
+    longint queued_at;
+    longint taken_at;
+    start_test("held_full");
+    cfg_msg_gap = 0;
+    holder = th(40);
+    waiter = th(41);
+    other = th(42);
+    dispatch(holder, 0);
+    dispatch(waiter, 1);
+    dispatch(other, 2);
+    step(4);
+    send_req(holder, thread_seq[holder], sm(1), SEM_UNORDERED);
+    wait_grant(holder, status);
+    expect_true(status == GNT_OK, "holder not granted");
+    send_req(waiter, thread_seq[waiter], sm(1), SEM_UNORDERED);
+    step(8);
+
+    sent = 0;
+    while (sent < SECONDS) begin
+      await_req_room(room);
+      if (!room) begin
+        break;
+      end
+      send_req(waiter, thread_seq[waiter], sm(1), SEM_UNORDERED);
+      sent++;
+    end
+    expect_true(sent == SECONDS, $sformatf("%0d of %0d second requests sent", sent, SECONDS));
+    send_req(other, thread_seq[other] ^ 32'h1, sm(2), SEM_UNORDERED);
+    for (int n = 0; n < 100 && count_status(other, GNT_ERR_THREAD) == 0; n++) begin
+      step();
+    end
+    expect_true(count_status(other, GNT_ERR_THREAD) == 1, "error grant held behind held entries");
+
+    send_req_timed(holder, sm(2), queued_at, taken_at);
+    expect_true(taken_at - queued_at <= NESTED_BOUND, $sformatf(
+                "nested request of the owner taken after %0d cycles", taken_at - queued_at));
+    for (int n = 0; n < 200 && count_status(holder, GNT_OK) < 2; n++) begin
+      step();
+    end
+    expect_true(count_status(holder, GNT_OK) == 2, "nested request of the owner not granted");
+    send_rel(holder, thread_seq[holder], sm(2), SEM_RELEASE);
+    send_rel(holder, thread_seq[holder], sm(1), SEM_RELEASE);
+    for (longint n = 0; n < 8 * SECONDS && exp_fifo.size() > 0; n += 1000) begin
+      step(1000);
+    end
+    grants_for(waiter, sm(1), seen);
+    expect_true(seen.size() == SECONDS + 1 && seen[0] == GNT_OK, $sformatf(
+                "%0d grants for %0d requests", seen.size(), SECONDS + 1));
+    for (int i = 1; i < seen.size(); i++) begin
+      if (seen[i] != GNT_ERR_REQUEST) begin
+        fail($sformatf("grant %0d of the waiter is %s", i, seen[i].name()));
+        break;
+      end
+    end
+    send_rel(waiter, thread_seq[waiter], sm(1), SEM_RELEASE);
     step(6);
     finish_test();
   endtask
@@ -2837,6 +2909,7 @@ module tb_sem;
       end
       "second_many": test_second_many();
       "grant_waits": test_grant_waits();
+      "held_full": test_held_full();
       default: $fatal(1, "tb_sem: no test %s", only);
     endcase
 
