@@ -28,20 +28,19 @@ Missed targets
        cycles against the bound of 2 x NUM_THREADS + 8 = 520 (Failing
        tests). Each insertion drops the candidates of its domain, so
        the head can miss every pick while the insertions go on.
-   * - A thread that sends more than three second requests for the
-       semaphore it waits for can close the request channel.
-     - Each thread counts up to three held error grants, and a further
-       second request of the same thread takes a held entry in the
-       four-entry error grant buffer (semaphore chapter, Backpressure
-       and progress). Four such entries close the request channel until
-       one of the requests that they wait for is answered. If that needs
-       a request of another thread, such as a nested request of the
-       semaphore's owner, only a watchdog expiry reopens the channel.
-       A thread that waits for each grant before its next request never
-       gets there, and ``reject_held`` (semaphore unit test) covers a
-       fourth to sixth second request of one thread without the nested
-       request. The rule that a held error grant never keeps the channel
-       not ready holds for up to three such requests per thread.
+   * - With the watchdog off, a thread that sends 1,048,579 or more
+       second requests for the semaphore it waits for can close the
+       request channel.
+     - Each thread counts up to 1,048,575 held error grants (20 bits),
+       which a thread cannot reach while the watchdog runs. With
+       ``WDOG_LIMIT`` at 0 a further second request of the same thread
+       takes a held entry in the four-entry error grant buffer
+       (semaphore chapter, Backpressure and progress). Four such
+       entries close the request channel until one of the requests that
+       they wait for is answered. If that needs a request of another
+       thread, such as a nested request of the semaphore's owner, only a
+       completion or revoke of a thread reopens the channel.
+       ``held_full`` (semaphore unit test) covers two such entries.
 
 Timing edge
 -----------

@@ -184,9 +184,9 @@ in flops. The slot is read through an overlay, described under Requests.
      - 1
      - The thread has skipped. Cleared when the thread ends.
    * - ``held``
-     - 2
+     - 20
      - Error grants held for second requests of the semaphore of the
-       pending request, up to three. Kept when the thread ends.
+       pending request. Kept when the thread ends.
    * - ``linked``
      - 1
      - The list node is in a queue.
@@ -374,12 +374,26 @@ register and is checked again in the next cycle (see Backpressure and
 progress). Its grants, error grants included, therefore leave after
 the held ones.
 
-The count has room for three grants. A further second request for the
-semaphore while the count is full is marked and goes into the error
-grant buffer, where its entry is held in the same way. The hold of each
-entry is registered from the pending state of its own thread, so a
-marked entry can leave two cycles after the first request is answered
-at the earliest. Once the hold is released it is not set again.
+The count has 20 bits, as many as ``WDOG_LIMIT``. While the watchdog
+runs, a thread expires at most a few hundred cycles after 2^20 cycles
+from its dispatch (the specification, section Watchdog). Its count grows
+at most every second cycle, because the check of a request from a
+thread with held grants closes the request channel for that cycle, so
+the count reaches about half of its range at most and never fills. Only one
+thread adds to the counts and one takes from them in a cycle, so the
+unit forms the incremented and decremented counts once, reading the
+count of the request's thread and of the owed grant's thread through
+their one-hot selects, and each thread only selects its new value. The
+nonzero and full flags of each count are flops of their own, because
+the request check and the request channel's ready read them.
+
+With the watchdog off (``WDOG_LIMIT`` 0) a thread can fill its count
+with 1,048,575 held grants. A further second request for the semaphore
+is then marked and goes into the error grant buffer, where its entry is
+held in the same way. The hold of each entry is registered from the
+pending state of its own thread, so a marked entry can leave two cycles
+after the first request is answered at the earliest. Once the hold is
+released it is not set again.
 
 The buffer keeps its entries in age order and closes up behind an
 entry that leaves. The first free entry takes the word of the request
@@ -894,11 +908,12 @@ buffer, so any number of threads can wait with a second request for
 their semaphore, and the owner of that semaphore can still request
 another one before it releases the first.
 
-Only a thread that sends more than three second requests for the
-semaphore it waits for puts held entries into the buffer. Four such
-entries close the channel until one of the requests that they wait for
-is answered, and if that needs a request of another thread, only the
-end of a thread (an expiry by the watchdog) reopens it. A thread that
+While the watchdog runs, no held entry ever goes into the buffer. With
+the watchdog off, a thread that sends more than 1,048,575 second
+requests for the semaphore it waits for puts held entries there, and
+four such entries close the channel until one of the requests that they
+wait for is answered. If that needs a request of another thread, only
+the end of a thread (a completion or a revoke) reopens it. A thread that
 waits for each grant before its next request never gets there.
 
 Cases that meet in one cycle
@@ -1085,9 +1100,30 @@ parity bit of a word of the sequence RAM.
        with a second request for the semaphore. Every held error grant
        follows its thread's ``GNT_OK``.
    * - ``reject_held``
-     - Six second requests of one thread, three of them past the count,
-       a request for another semaphore sent right after the answer, and
-       an expiry of a thread with two held error grants.
+     - Six second requests of one thread, a request for another
+       semaphore sent right after the answer, and an expiry of a thread
+       with two held error grants.
+   * - ``second_many``
+     - Six threads send 4 to 40 second requests each for the semaphore
+       they wait for, some with a request for another semaphore among
+       them, while the owner's nested request must be taken within 16
+       cycles. The second round holds the grant channel at random and
+       lets one waiter expire with its grants held. Every thread's
+       grants for the semaphore are its ``GNT_OK`` and then one error
+       grant per second request.
+   * - ``grant_waits``
+     - The grant channel is held while error grants of other threads
+       fill the output buffer, and a thread's error grant and its next
+       request wait behind them. The ``GNT_OK`` of that request is
+       selected first, gives up its slot and leaves after the error
+       grant.
+   * - ``held_full``
+     - One thread fills its count and sends two more second requests,
+       which take held entries in the error grant buffer. An error grant
+       of another thread passes them, the owner's nested request is
+       taken, and all 1,048,578 grants of the thread follow in order.
+       Not part of ``unit``, because it runs for about five million
+       cycles.
    * - ``stale``
      - Requests, releases and skips with a stale stamp or from threads
        that are not running, and a change in the high bits of ``seq``.
