@@ -384,8 +384,12 @@ thread adds to the counts and one takes from them in a cycle, so the
 unit forms the incremented and decremented counts once, reading the
 count of the request's thread and of the owed grant's thread through
 their one-hot selects, and each thread only selects its new value. The
-nonzero and full flags of each count are flops of their own, because
-the request check and the request channel's ready read them.
+add is decided late behind the request check, too late to select every
+bit of every count, so the incremented count is registered and written
+in the next cycle, and an add of the same thread in that cycle reads the
+registered value in place of the count. The nonzero and full flags of
+each count are flops of their own that follow the add in its own cycle,
+because the request check and the request channel's ready read them.
 
 With the watchdog off (``WDOG_LIMIT`` 0) a thread can fill its count
 with 1,048,575 held grants. A further second request for the semaphore

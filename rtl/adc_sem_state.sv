@@ -232,7 +232,12 @@ module adc_sem_state
   // the counts read through the one-hot threads, and each thread only selects. The nonzero and
   // full flags are kept in flops of their own, because the request check and the channel's
   // ready read them early in the cycle.
-  logic         [HELD_W-1:0] held_q         [NUM_THREADS];
+  //
+  // The add is decided late behind the request check, and as the select of every bit of every
+  // count it needed a buffer tree that did not fit. We therefore write the new count one cycle
+  // later from registers, and an add of the same thread in that cycle reads the registered sum in
+  // place of the count. The flags still follow the add in its own cycle.
+  logic         [HELD_W-1:0] held_q          [NUM_THREADS];
   thread_mask_t              held_nonzero_q;
   thread_mask_t              held_nonzero_d;
   thread_mask_t              held_full_q;
@@ -240,6 +245,9 @@ module adc_sem_state
   thread_mask_t              held_sub_hot;
   thread_mask_t              held_add;
   thread_mask_t              held_sub;
+  thread_t                   held_add_thread;
+  logic                      held_add_again;
+  logic         [HELD_W-1:0] held_add_read;
   logic         [HELD_W-1:0] held_add_count;
   logic         [HELD_W-1:0] held_sub_count;
   logic         [HELD_W-1:0] held_add_sum;
@@ -247,13 +255,21 @@ module adc_sem_state
   logic                      held_add_full;
   logic                      held_sub_last;
 
+  logic                      write_valid_q;
+  thread_t                   write_thread_q;
+  logic         [HELD_W-1:0] write_count_q;
+  thread_mask_t              write_hot;
+
   always_comb begin
-    held_add_count = '0;
-    held_sub_count = '0;
+    held_add_read   = '0;
+    held_sub_count  = '0;
+    held_add_thread = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       held_sub_hot[t] = owed_thread_i == thread_t'(t);
+      write_hot[t] = write_valid_q && (write_thread_q == thread_t'(t));
       if (held_hot_i[t]) begin
-        held_add_count |= held_q[t];
+        held_add_read |= held_q[t];
+        held_add_thread |= thread_t'(t);
       end
       if (held_sub_hot[t]) begin
         held_sub_count |= held_q[t];
@@ -261,10 +277,12 @@ module adc_sem_state
     end
   end
 
-  assign held_add_sum  = held_add_count + HELD_W'(1);
-  assign held_sub_sum  = held_sub_count - HELD_W'(1);
-  assign held_add_full = held_add_sum == HELD_W'(HELD_MAX);
-  assign held_sub_last = held_sub_count == HELD_W'(1);
+  assign held_add_again = write_valid_q && (write_thread_q == held_add_thread);
+  assign held_add_count = held_add_again ? write_count_q : held_add_read;
+  assign held_add_sum   = held_add_count + HELD_W'(1);
+  assign held_sub_sum   = held_sub_count - HELD_W'(1);
+  assign held_add_full  = held_add_sum == HELD_W'(HELD_MAX);
+  assign held_sub_last  = held_sub_count == HELD_W'(1);
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -283,16 +301,22 @@ module adc_sem_state
       held_q         <= '{default: '0};
       held_nonzero_q <= '0;
       held_full_q    <= '0;
+      write_valid_q  <= 1'b0;
+      write_thread_q <= '0;
+      write_count_q  <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (held_add[t]) begin
-          held_q[t] <= held_add_sum;
+        if (write_hot[t]) begin
+          held_q[t] <= write_count_q;
         end else if (held_sub[t]) begin
           held_q[t] <= held_sub_sum;
         end
       end
       held_nonzero_q <= held_nonzero_d;
       held_full_q    <= held_full_d;
+      write_valid_q  <= held_add_i;
+      write_thread_q <= held_add_thread;
+      write_count_q  <= held_add_sum;
     end
   end
 
@@ -350,7 +374,7 @@ module adc_sem_state
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       held_wrong[t] = (held_ref_q[t] < 0) || (held_ref_q[t] > longint'(HELD_MAX))
-          || (longint'(held_q[t]) != held_ref_q[t])
+          || ((write_hot[t] ? longint'(write_count_q) : longint'(held_q[t])) != held_ref_q[t])
           || (held_nonzero_q[t] != (held_ref_q[t] != 0))
           || (held_full_q[t] != (held_ref_q[t] == longint'(HELD_MAX)));
       held_many[t] = held_add[t] && (held_ref_q[t] >= longint'(ERR_GRANTS));
@@ -368,6 +392,7 @@ module adc_sem_state
   end
 
   `ADC_NEVER(HeldCountMatches, held_wrong != '0)
+  `ADC_NEVER(HeldSubBeforeWrite, (held_sub & write_hot) != '0)
   `ADC_ASSERT(HeldAddOneHot, held_add_i |-> $onehot(held_hot_i))
   `ADC_COVER(HeldPastBuffer, held_many != '0)
 `endif
