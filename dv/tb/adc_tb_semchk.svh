@@ -270,10 +270,15 @@ class adc_sem_checker;
           index = i;
           break;
         end
+    // A request cancelled by its thread's end draws no grant made after the end, so a later
+    // error grant for the same semaphore answers a rejected request of the thread
     if (index < 0)
       foreach (pending[i])
         if (!pending[i].granted && pending[i].req.thread == gnt.thread && pending[i].req.seq == gnt.seq &&
             pending[i].req.sem == gnt.sem) begin
+          if (pending[i].outcome == EXPECT_OK && pending[i].cancel_cycle >= 0 && pending[i].packet != null &&
+              last_grant_cycle(pending[i].packet) >= 0 && !made_by(last_grant_cycle(pending[i].packet), cycle))
+            continue;
           index = i;
           break;
         end
@@ -500,8 +505,9 @@ class adc_sem_checker;
     foreach (pending[i]) begin
       adc_sem_request entry;
       entry = pending[i];
-      if (entry.cancel_cycle >= 0) continue;
-      if (entry.packet != null && (entry.packet.state == PKT_TIMEOUT || entry.packet.flushed)) continue;
+      // The error grant of a rejected request is sent even if its thread ends first
+      if (entry.outcome == EXPECT_OK && entry.cancel_cycle >= 0) continue;
+      if (entry.outcome == EXPECT_OK && entry.packet != null && (entry.packet.state == PKT_TIMEOUT || entry.packet.flushed)) continue;
       error($sformatf("request of thread %0d for semaphore %0d at cycle %0d was never answered", entry.req.thread, entry.req.sem, entry.req_cycle));
     end
   endfunction
