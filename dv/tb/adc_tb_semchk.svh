@@ -186,10 +186,14 @@ class adc_sem_checker;
     model.log_event(1 << kind, thread, aux, optional, source, group);
   endfunction
 
-  // A rejected request queues nothing, so it does not count even while its error grant waits
+  // A rejected request queues nothing, so it does not count even while its error grant waits.
+  // An end in cycle e cancels the pending request in e + 3, after the check of a request
+  // taken in e + 1, so a request in e or e + 1 still finds it pending.
   function bit has_pending(adc_packet packet, cycle_t cycle);
     foreach (pending[i])
-      if (pending[i].packet == packet && !pending[i].granted && pending[i].cancel_cycle < 0 && pending[i].outcome == EXPECT_OK) return 1;
+      if (pending[i].packet == packet && !pending[i].granted && (pending[i].cancel_cycle < 0 || cycle <= pending[i].cancel_cycle + 1) &&
+          pending[i].outcome == EXPECT_OK)
+        return 1;
     return 0;
   endfunction
 
