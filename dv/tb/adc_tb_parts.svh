@@ -102,6 +102,7 @@ task automatic run_part();
   run_bound_test(found);
 `elsif ADC_TB_PART_ports
   run_ports_test(found);
+  if (!found) run_second_test(found);
 `elsif ADC_TB_PART_retag
   run_retag_test(found);
 `else

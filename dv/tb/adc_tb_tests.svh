@@ -381,6 +381,7 @@ endfunction
 `include "adc_tb_tests_bound.svh"
 `include "adc_tb_tests_ports.svh"
 `include "adc_tb_tests_retag.svh"
+`include "adc_tb_tests_second.svh"
 
 task automatic run_test();
   case (test_name)
@@ -414,6 +415,7 @@ task automatic run_test();
       if (!found) run_bound_test(found);
       if (!found) run_ports_test(found);
       if (!found) run_retag_test(found);
+      if (!found) run_second_test(found);
       if (!found) finish_test($sformatf("unknown test %s", test_name));
     end
   endcase
