@@ -186,10 +186,14 @@ class adc_sem_checker;
     model.log_event(1 << kind, thread, aux, optional, source, group);
   endfunction
 
-  // A rejected request queues nothing, so it does not count even while its error grant waits
+  // A rejected request queues nothing, so it does not count even while its error grant waits.
+  // An end in cycle e cancels the pending request in e + 3, after the check of a request
+  // taken in e + 1, so a request in e or e + 1 still finds it pending.
   function bit has_pending(adc_packet packet, cycle_t cycle);
     foreach (pending[i])
-      if (pending[i].packet == packet && !pending[i].granted && pending[i].cancel_cycle < 0 && pending[i].outcome == EXPECT_OK) return 1;
+      if (pending[i].packet == packet && !pending[i].granted && (pending[i].cancel_cycle < 0 || cycle <= pending[i].cancel_cycle + 1) &&
+          pending[i].outcome == EXPECT_OK)
+        return 1;
     return 0;
   endfunction
 
@@ -270,10 +274,15 @@ class adc_sem_checker;
           index = i;
           break;
         end
+    // A request cancelled by its thread's end draws no grant made after the end, so a later
+    // error grant for the same semaphore answers a rejected request of the thread
     if (index < 0)
       foreach (pending[i])
         if (!pending[i].granted && pending[i].req.thread == gnt.thread && pending[i].req.seq == gnt.seq &&
             pending[i].req.sem == gnt.sem) begin
+          if (pending[i].outcome == EXPECT_OK && pending[i].cancel_cycle >= 0 && pending[i].packet != null &&
+              last_grant_cycle(pending[i].packet) >= 0 && !made_by(last_grant_cycle(pending[i].packet), cycle))
+            continue;
           index = i;
           break;
         end
@@ -500,8 +509,9 @@ class adc_sem_checker;
     foreach (pending[i]) begin
       adc_sem_request entry;
       entry = pending[i];
-      if (entry.cancel_cycle >= 0) continue;
-      if (entry.packet != null && (entry.packet.state == PKT_TIMEOUT || entry.packet.flushed)) continue;
+      // The error grant of a rejected request is sent even if its thread ends first
+      if (entry.outcome == EXPECT_OK && entry.cancel_cycle >= 0) continue;
+      if (entry.outcome == EXPECT_OK && entry.packet != null && (entry.packet.state == PKT_TIMEOUT || entry.packet.flushed)) continue;
       error($sformatf("request of thread %0d for semaphore %0d at cycle %0d was never answered", entry.req.thread, entry.req.sem, entry.req_cycle));
     end
   endfunction
