@@ -66,8 +66,12 @@ module adc_trk_cmp
   logic                    on_port;
   logic                    take;
   logic                    link_equal;
+  logic                    link_here;
+  logic                    table_hit;
   logic [PORT_THREADS-1:0] port_decode;
   logic [PORT_THREADS-1:0] link_decode;
+  (* keep *)
+  logic [PORT_THREADS-1:0] table_equal;
   (* keep *)
   logic [PORT_THREADS-1:0] stamp_equal_d;
   logic [PORT_THREADS-1:0] hit_d;
@@ -80,11 +84,19 @@ module adc_trk_cmp
     for (int j = 0; j < PORT_THREADS; j++) begin
       port_decode[j] = data_i.thread[PORT_THREAD_W-1:0] == PORT_THREAD_W'(j);
       link_decode[j] = link_i.valid && (link_i.thread == THREAD_W'(BASE + j));
-      stamp_equal_d[j] = link_decode[j] ? link_equal :
-          (table_i[BASE+j].stamp == data_i.seq[STAMP_W-1:0]);
+      table_equal[j] = table_i[BASE+j].stamp == data_i.seq[STAMP_W-1:0];
+      stamp_equal_d[j] = link_decode[j] ? link_equal : table_equal[j];
       hit_d[j] = port_decode[j] && stamp_equal_d[j];
     end
   end
+
+  // Match without the link's compare in every lane
+  // The port's decode is one-hot, so the OR of the hit vector is the link's compare when the
+  // link writes the port's thread and the OR over the table's compares otherwise. The link's
+  // result then joins at the last gate instead of fanning out ahead of the OR.
+  assign link_here = link_i.valid && (int'(link_i.thread[THREAD_W-1]) == PORT) &&
+      (link_i.thread[PORT_THREAD_W-1:0] == data_i.thread[PORT_THREAD_W-1:0]);
+  assign table_hit = (port_decode & table_equal) != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,7 +108,7 @@ module adc_trk_cmp
       hit_raw_q <= '0;
     end else begin
       valid_q <= valid_i && ready_o;
-      match_q <= take && (hit_d != '0);
+      match_q <= take && (link_here ? link_equal : table_hit);
       take_q <= take;
       hit_raw_q <= hit_d;
       if (valid_i && ready_o) begin
