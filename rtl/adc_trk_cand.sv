@@ -19,20 +19,21 @@ module adc_trk_cand
     input entry_t table_i[NUM_THREADS],
 
     // Direct registers
-    input  cmp_event_t   cmp_i               [          2],
-    input  outcome_t     cmp_outcome_i       [          2],
-    input  domain_t      cmp_domain_i        [          2],
-    input  stamp_t       cmp_query_stamp_i   [          2],
-    input  retag_view_t  retag_next_i        [NUM_THREADS],
-    input  logic         cmp_pending_i       [          2],
-    input  logic         cmp_older_i         [          2],
-    input  logic         direct_leave_i      [          2],
-    input  logic         direct_join_i       [          2],
-    output direct_t      direct_o            [          2],
-    output thread_mask_t direct_onehot_o     [          2],
-    output thread_ref_t  direct_next_o       [          2],
-    output thread_mask_t direct_next_onehot_o[          2],
-    output successor_t   direct_successor_o  [          2],
+    input  cmp_event_t                      cmp_i               [          2],
+    input  logic         [PORT_THREADS-1:0] cmp_onehot_i        [          2],
+    input  outcome_t                        cmp_outcome_i       [          2],
+    input  domain_t                         cmp_domain_i        [          2],
+    input  stamp_t                          cmp_query_stamp_i   [          2],
+    input  retag_view_t                     retag_next_i        [NUM_THREADS],
+    input  logic                            cmp_pending_i       [          2],
+    input  logic                            cmp_older_i         [          2],
+    input  logic                            direct_leave_i      [          2],
+    input  logic                            direct_join_i       [          2],
+    output direct_t                         direct_o            [          2],
+    output thread_mask_t                    direct_onehot_o     [          2],
+    output thread_ref_t                     direct_next_o       [          2],
+    output thread_mask_t                    direct_next_onehot_o[          2],
+    output successor_t                      direct_successor_o  [          2],
 
     // Shared path, pick and commit registers
     input  cand_t                         pick_i,
@@ -128,12 +129,64 @@ module adc_trk_cand
     end
   end
 
+  // Entry of each completing thread, read through the port's one-hot copy of its thread. The
+  // copy is only good for a thread of its own port, which every accepted completion is.
+  thread_ref_t  load_next       [2];
+  stamp_t       load_stamp      [2];
+  class_e       load_cls        [2];
+  thread_mask_t load_next_onehot[2];
+  thread_mask_t load_onehot     [2];
+
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      load_next[port]  = '0;
+      load_stamp[port] = '0;
+      load_cls[port]   = class_e'('0);
+      for (int j = 0; j < PORT_THREADS; j++) begin
+        if (cmp_onehot_i[port][j]) begin
+          load_next[port]  = load_next[port] | entry_next(table_i[port*PORT_THREADS+j]);
+          load_stamp[port] = load_stamp[port] | table_i[port*PORT_THREADS+j].succ_stamp;
+          load_cls[port]   = class_e'(load_cls[port] | table_i[port*PORT_THREADS+j].cls);
+        end
+      end
+      load_next_onehot[port] = thread_onehot(load_next[port].thread);
+      load_onehot[port] = thread_mask_t'(cmp_onehot_i[port]) << (port * PORT_THREADS);
+    end
+  end
+
+  // Re-tag of the loaded successor
+  // We read the table's own re-tag through the successor's decode and apply the completions
+  // of this cycle last, as retag_next_i does per thread, so that the accepts and the compare
+  // with the completing threads run beside the read instead of ahead of it.
+  retag_view_t table_view[NUM_THREADS];
+  retag_view_t load_view[2];
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      table_view[t].retag  = entry_pending(table_i[t]);
+      table_view[t].target = table_i[t].retag_domain;
+    end
+    for (int port = 0; port < 2; port++) begin
+      load_view[port] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (load_next_onehot[port][t]) begin
+          load_view[port] = load_view[port] | table_view[t];
+        end
+      end
+      for (int other = 0; other < 2; other++) begin
+        if (cmp_i[other].accept && (cmp_i[other].thread == load_next[port].thread)) begin
+          load_view[port].retag  = cmp_i[other].retag;
+          load_view[port].target = cmp_i[other].retag_domain;
+        end
+      end
+    end
+  end
+
   // Direct loads. A re-tag behind an older pending re-tag into its target is sent to the
   // inserter like one behind an older packet there, so that its old domain does not wait.
   always_comb begin
     for (int port = 0; port < 2; port++) begin
-      thread_t    thread;
-      successor_t loaded;
+      thread_t thread;
       direct_d[port] = direct_q[port];
       direct_onehot_d[port] = direct_onehot_q[port];
       direct_next_d[port] = direct_follow[port];
@@ -145,13 +198,12 @@ module adc_trk_cand
         direct_d[port].cand.valid = 1'b0;
       end
       thread = cmp_i[port].thread;
-      loaded = {table_i[thread].succ_stamp, retag_next_i[table_i[thread].next]};
       if (!direct_d[port].cand.valid && cmp_i[port].accept && direct_join_i[port]) begin
         direct_d[port].cand.valid        = 1'b1;
         direct_d[port].cand.thread       = thread;
         direct_d[port].cand.domain       = cmp_domain_i[port];
         direct_d[port].cand.stamp        = cmp_query_stamp_i[port];
-        direct_d[port].cand.cls          = table_i[thread].cls;
+        direct_d[port].cand.cls          = load_cls[port];
         direct_d[port].cand.retag        = cmp_i[port].retag;
         direct_d[port].cand.retag_domain = cmp_i[port].retag_domain;
         direct_d[port].cand.synth        = 1'b0;
@@ -160,10 +212,10 @@ module adc_trk_cand
         direct_d[port].blocked           = cmp_pending_i[port] && !cmp_i[port].retag;
         direct_d[port].older             = cmp_older_i[port] || cmp_pending_i[port];
         direct_d[port].outcome           = cmp_outcome_i[port];
-        direct_next_d[port]              = entry_next(table_i[thread]);
-        direct_next_onehot_d[port]       = thread_onehot(table_i[thread].next);
-        direct_successor_d[port]         = loaded;
-        direct_onehot_d[port]            = thread_onehot(thread);
+        direct_next_d[port]              = load_next[port];
+        direct_next_onehot_d[port]       = load_next_onehot[port];
+        direct_successor_d[port]         = {load_stamp[port], load_view[port]};
+        direct_onehot_d[port]            = load_onehot[port];
       end
     end
   end
@@ -402,6 +454,22 @@ module adc_trk_cand
   `ADC_ASSERT(OneHotPair, (slow_q.cand.valid && slow_q.pair) |-> (pair_onehot_q == thread_onehot(
                           slow_q.pair_thread)))
   `ADC_ASSERT(RetryOneHot, retry_valid_q |-> $onehot(retry_onehot_q))
+
+`ifndef SYNTHESIS
+  // The loads read through the ports' one-hot copies as through the binary thread
+  for (genvar port = 0; port < 2; port++) begin : g_load_check
+    thread_t thread;
+
+    assign thread = cmp_i[port].thread;
+
+    `ADC_ASSERT(LoadOneHot, cmp_i[port].accept |-> (load_onehot[port] == thread_onehot(thread)))
+    `ADC_ASSERT(LoadNext, cmp_i[port].accept |-> (load_next[port] == entry_next(table_i[thread])))
+    `ADC_ASSERT(LoadClass, cmp_i[port].accept |-> (load_cls[port] == table_i[thread].cls))
+    `ADC_ASSERT(LoadSuccessor,
+                cmp_i[port].accept |-> ({load_stamp[port], load_view[port]} == {
+                table_i[thread].succ_stamp, retag_next_i[table_i[thread].next]}))
+  end
+`endif
 
   // The successor copies are reset to the decode of thread 0, so that they match their binary
   // threads in every cycle and the chain's read of a register that holds no successor stays

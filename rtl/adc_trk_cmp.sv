@@ -24,14 +24,15 @@ module adc_trk_cmp
     input link_event_t link_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output cmp_event_t   event_o,
-    output thread_mask_t accept_mask_o,
-    output thread_mask_t late_mask_o,
-    output thread_ref_t  match_o,
-    output outcome_t     outcome_o,
-    output domain_t      domain_o,
-    output domain_t      query_domain_o,
-    output stamp_t       query_stamp_o,
+    output cmp_event_t                      event_o,
+    output thread_mask_t                    accept_mask_o,
+    output thread_mask_t                    late_mask_o,
+    output thread_ref_t                     match_o,
+    output logic         [PORT_THREADS-1:0] onehot_o,
+    output outcome_t                        outcome_o,
+    output domain_t                         domain_o,
+    output domain_t                         query_domain_o,
+    output stamp_t                          query_stamp_o,
 
     output logic                     record_we_o,
     output logic [PORT_THREAD_W-1:0] record_waddr_o,
@@ -51,6 +52,7 @@ module adc_trk_cmp
   logic                           match_q;
   logic        [PORT_THREADS-1:0] hit_q;
   logic        [PORT_THREADS-1:0] hit_raw_q;
+  logic        [PORT_THREADS-1:0] onehot_q;
   logic                           take_q;
 
   assign ready_o = accept_i;
@@ -106,6 +108,7 @@ module adc_trk_cmp
       match_q <= 1'b0;
       take_q <= 1'b0;
       hit_raw_q <= '0;
+      onehot_q <= PORT_THREADS'(1);
     end else begin
       valid_q <= valid_i && ready_o;
       match_q <= take && (link_here ? link_equal : table_hit);
@@ -114,6 +117,7 @@ module adc_trk_cmp
       if (valid_i && ready_o) begin
         data_q   <= data_i;
         domain_q <= table_i[data_i.thread].domain;
+        onehot_q <= port_decode;
       end
     end
   end
@@ -188,6 +192,7 @@ module adc_trk_cmp
 
   assign match_o.valid  = match_q;
   assign match_o.thread = data_q.thread;
+  assign onehot_o       = onehot_q;
 
   assign domain_o       = domain_q;
   assign query_domain_o = (data_q.retag && !malformed) ? data_q.retag_domain : domain_q;
@@ -233,6 +238,7 @@ module adc_trk_cmp
   `ADC_HANDSHAKE(CompletionHold, valid_i, ready_o, data_i)
   `ADC_ASSERT(HitOneHot, $onehot0(hit_q))
   `ADC_ASSERT(MatchHit, match_q == (hit_q != '0))
+  `ADC_ASSERT(OneHotCopy, onehot_q == (PORT_THREADS'(1) << data_q.thread[PORT_THREAD_W-1:0]))
 
 `ifndef SYNTHESIS
   // The classification as a read of the live table through the binary thread
