@@ -89,6 +89,7 @@ module adc_trk
   thread_mask_t                      cmp_accept       [          2];
   thread_mask_t                      cmp_late         [          2];
   thread_ref_t                       cmp_match        [          2];
+  logic          [ PORT_THREADS-1:0] cmp_onehot       [          2];
   outcome_t                          cmp_outcome      [          2];
   domain_t                           cmp_domain       [          2];
   domain_t                           cmp_query_domain [          2];
@@ -207,6 +208,7 @@ module adc_trk
         .accept_mask_o (cmp_accept[port]),
         .late_mask_o   (cmp_late[port]),
         .match_o       (cmp_match[port]),
+        .onehot_o      (cmp_onehot[port]),
         .outcome_o     (cmp_outcome[port]),
         .domain_o      (cmp_domain[port]),
         .query_domain_o(cmp_query_domain[port]),
@@ -335,6 +337,7 @@ module adc_trk
       .rst_ni            (rst_ni),
       .table_i           (table_q),
       .cmp_i             (cmp_event),
+      .cmp_onehot_i      (cmp_onehot),
       .cmp_outcome_i     (cmp_outcome),
       .cmp_domain_i      (cmp_domain),
       .cmp_query_domain_i(cmp_query_domain),

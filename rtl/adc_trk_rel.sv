@@ -18,11 +18,12 @@ module adc_trk_rel
     input entry_t table_i[NUM_THREADS],
 
     // Direct candidates from the completion ports
-    input cmp_event_t cmp_i             [2],
-    input outcome_t   cmp_outcome_i     [2],
-    input domain_t    cmp_domain_i      [2],
-    input domain_t    cmp_query_domain_i[2],
-    input stamp_t     cmp_query_stamp_i [2],
+    input cmp_event_t                    cmp_i             [2],
+    input logic       [PORT_THREADS-1:0] cmp_onehot_i      [2],
+    input outcome_t                      cmp_outcome_i     [2],
+    input domain_t                       cmp_domain_i      [2],
+    input domain_t                       cmp_query_domain_i[2],
+    input stamp_t                        cmp_query_stamp_i [2],
 
     // Expiry applied in this cycle
     input thread_ref_t expire_i,
@@ -594,6 +595,7 @@ module adc_trk_rel
       .rst_ni              (rst_ni),
       .table_i             (table_i),
       .cmp_i               (cmp_i),
+      .cmp_onehot_i        (cmp_onehot_i),
       .cmp_outcome_i       (cmp_outcome_i),
       .cmp_domain_i        (cmp_domain_i),
       .cmp_query_stamp_i   (cmp_query_stamp_i),
