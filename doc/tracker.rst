@@ -413,7 +413,9 @@ stops.
      - Handshake. The completion is registered, together with the domain
        of its thread, read from the table through the thread field. The
        stamp is compared here, and the thread is registered a second
-       time as a one-hot hit vector.
+       time as a one-hot hit vector. A third copy holds the plain decode
+       of the thread within its port, and the direct registers read the
+       completing thread's entry through it.
    * - C1
      - Classification against the live thread table, outcome check,
        record RAM write, table update, direct selection and its query.
