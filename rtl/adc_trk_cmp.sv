@@ -24,14 +24,15 @@ module adc_trk_cmp
     input link_event_t link_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output cmp_event_t   event_o,
-    output thread_mask_t accept_mask_o,
-    output thread_mask_t late_mask_o,
-    output thread_ref_t  match_o,
-    output outcome_t     outcome_o,
-    output domain_t      domain_o,
-    output domain_t      query_domain_o,
-    output stamp_t       query_stamp_o,
+    output cmp_event_t                      event_o,
+    output thread_mask_t                    accept_mask_o,
+    output thread_mask_t                    late_mask_o,
+    output thread_ref_t                     match_o,
+    output logic         [PORT_THREADS-1:0] onehot_o,
+    output outcome_t                        outcome_o,
+    output domain_t                         domain_o,
+    output domain_t                         query_domain_o,
+    output stamp_t                          query_stamp_o,
 
     output logic                     record_we_o,
     output logic [PORT_THREAD_W-1:0] record_waddr_o,
@@ -51,6 +52,7 @@ module adc_trk_cmp
   logic                           match_q;
   logic        [PORT_THREADS-1:0] hit_q;
   logic        [PORT_THREADS-1:0] hit_raw_q;
+  logic        [PORT_THREADS-1:0] onehot_q;
   logic                           take_q;
 
   assign ready_o = accept_i;
@@ -66,8 +68,12 @@ module adc_trk_cmp
   logic                    on_port;
   logic                    take;
   logic                    link_equal;
+  logic                    link_here;
+  logic                    table_hit;
   logic [PORT_THREADS-1:0] port_decode;
   logic [PORT_THREADS-1:0] link_decode;
+  (* keep *)
+  logic [PORT_THREADS-1:0] table_equal;
   (* keep *)
   logic [PORT_THREADS-1:0] stamp_equal_d;
   logic [PORT_THREADS-1:0] hit_d;
@@ -80,11 +86,19 @@ module adc_trk_cmp
     for (int j = 0; j < PORT_THREADS; j++) begin
       port_decode[j] = data_i.thread[PORT_THREAD_W-1:0] == PORT_THREAD_W'(j);
       link_decode[j] = link_i.valid && (link_i.thread == THREAD_W'(BASE + j));
-      stamp_equal_d[j] = link_decode[j] ? link_equal :
-          (table_i[BASE+j].stamp == data_i.seq[STAMP_W-1:0]);
+      table_equal[j] = table_i[BASE+j].stamp == data_i.seq[STAMP_W-1:0];
+      stamp_equal_d[j] = link_decode[j] ? link_equal : table_equal[j];
       hit_d[j] = port_decode[j] && stamp_equal_d[j];
     end
   end
+
+  // Match without the link's compare in every lane
+  // The port's decode is one-hot, so the OR of the hit vector is the link's compare when the
+  // link writes the port's thread and the OR over the table's compares otherwise. The link's
+  // result then joins at the last gate instead of fanning out ahead of the OR.
+  assign link_here = link_i.valid && (int'(link_i.thread[THREAD_W-1]) == PORT) &&
+      (link_i.thread[PORT_THREAD_W-1:0] == data_i.thread[PORT_THREAD_W-1:0]);
+  assign table_hit = (port_decode & table_equal) != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,14 +108,16 @@ module adc_trk_cmp
       match_q <= 1'b0;
       take_q <= 1'b0;
       hit_raw_q <= '0;
+      onehot_q <= PORT_THREADS'(1);
     end else begin
       valid_q <= valid_i && ready_o;
-      match_q <= take && (hit_d != '0);
+      match_q <= take && (link_here ? link_equal : table_hit);
       take_q <= take;
       hit_raw_q <= hit_d;
       if (valid_i && ready_o) begin
         data_q   <= data_i;
         domain_q <= table_i[data_i.thread].domain;
+        onehot_q <= port_decode;
       end
     end
   end
@@ -176,6 +192,7 @@ module adc_trk_cmp
 
   assign match_o.valid  = match_q;
   assign match_o.thread = data_q.thread;
+  assign onehot_o       = onehot_q;
 
   assign domain_o       = domain_q;
   assign query_domain_o = (data_q.retag && !malformed) ? data_q.retag_domain : domain_q;
@@ -221,6 +238,7 @@ module adc_trk_cmp
   `ADC_HANDSHAKE(CompletionHold, valid_i, ready_o, data_i)
   `ADC_ASSERT(HitOneHot, $onehot0(hit_q))
   `ADC_ASSERT(MatchHit, match_q == (hit_q != '0))
+  `ADC_ASSERT(OneHotCopy, onehot_q == (PORT_THREADS'(1) << data_q.thread[PORT_THREAD_W-1:0]))
 
 `ifndef SYNTHESIS
   // The classification as a read of the live table through the binary thread
