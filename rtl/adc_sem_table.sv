@@ -111,15 +111,13 @@ module adc_sem_table
   end
 
   // Pop. The head of a popped entry is the one read at the select, because its moved flag is
-  // clear, so the last node is found from the entry alone. The successor is read through the
-  // one-hot select of the head.
+  // clear, so the last node is found from the entry's own single-node flag. The successor is
+  // read through the one-hot select of the head.
   thread_t pop_head;
-  logic    pop_last;
   thread_t pop_next;
   logic    pop_next_parity;
 
   assign pop_head = pop_head_i;
-  assign pop_last = (single & pop_sem_hot_i) != '0;
 
   always_comb begin
     pop_next        = '0;
@@ -215,87 +213,128 @@ module adc_sem_table
     end
   end
 
-  // Entries. The parity of each field is carried beside the field through the same choices,
-  // because a parity tree after the last choice does not fit in the cycle.
+  // Queue half of each entry, formed twice side by side: after a pop of the entry and without
+  // one. The pop decision comes behind the parity check of the popped entry, and the owner half
+  // and the reset come late too, so all three only choose among values formed here. The parity
+  // of each field is carried beside the field, because a parity tree after the last choice does
+  // not fit in the cycle. Both candidates are kept, because synthesis otherwise merged the pop
+  // back into the field selects.
+  typedef struct packed {
+    logic    waiting;
+    thread_t head;
+    thread_t tail;
+  } queue_t;
+
+  (* keep *)queue_t [NUM_SEMS-1:0] queue_pop;
+  (* keep *)queue_t [NUM_SEMS-1:0] queue_stay;
+  (* keep *)logic   [NUM_SEMS-1:0] queue_pop_parity;
+  (* keep *)logic   [NUM_SEMS-1:0] queue_stay_parity;
+  logic   [NUM_SEMS-1:0] stay_touched;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      queue_t popped;
+      queue_t stay;
+      logic   popped_head_parity;
+      logic   popped_tail_parity;
+      logic   stay_head_parity;
+      logic   stay_tail_parity;
+      logic   unlink_here;
+
+      // After a pop
+      popped.waiting     = entry_q[s].waiting;
+      popped.tail        = entry_q[s].tail;
+      popped_tail_parity = ^entry_q[s].tail;
+      if (single[s]) begin
+        popped.waiting     = 1'b0;
+        popped.head        = '0;
+        popped.tail        = '0;
+        popped_head_parity = 1'b0;
+        popped_tail_parity = 1'b0;
+      end else begin
+        popped.head        = pop_next;
+        popped_head_parity = pop_next_parity;
+      end
+
+      // Without a pop, where the unlink may apply. It is the entry's own form of unlink_go.
+      stay.waiting     = entry_q[s].waiting;
+      stay.head        = entry_q[s].head;
+      stay.tail        = entry_q[s].tail;
+      stay_head_parity = ^entry_q[s].head;
+      stay_tail_parity = ^entry_q[s].tail;
+      unlink_here      = unlink_sem_hot_i[s] && unlink_valid_i && !parity_fail[s];
+      if (unlink_here) begin
+        if (unlink_at_head[s] && unlink_at_tail[s]) begin
+          stay.waiting     = 1'b0;
+          stay.head        = '0;
+          stay.tail        = '0;
+          stay_head_parity = 1'b0;
+          stay_tail_parity = 1'b0;
+        end else if (unlink_at_head[s]) begin
+          stay.head        = unlink_next;
+          stay_head_parity = unlink_next_parity;
+        end else if (unlink_at_tail[s]) begin
+          stay.tail        = unlink_prev;
+          stay_tail_parity = unlink_prev_parity;
+        end
+      end
+
+      // Append on either
+      if (append_here[s]) begin
+        if (!append_waiting_here[s]) begin
+          popped.waiting     = 1'b1;
+          popped.head        = append_thread_i;
+          popped_head_parity = ^append_thread_i;
+          stay.waiting       = 1'b1;
+          stay.head          = append_thread_i;
+          stay_head_parity   = ^append_thread_i;
+        end
+        popped.tail        = append_thread_i;
+        popped_tail_parity = ^append_thread_i;
+        stay.tail          = append_thread_i;
+        stay_tail_parity   = ^append_thread_i;
+      end
+
+      queue_pop[s]         = popped;
+      queue_stay[s]        = stay;
+      queue_pop_parity[s]  = popped.waiting ^ popped_head_parity ^ popped_tail_parity;
+      queue_stay_parity[s] = stay.waiting ^ stay_head_parity ^ stay_tail_parity;
+      stay_touched[s]      = unlink_here || append_here[s];
+    end
+  end
+
+  // Entries. A free comes after a pop that takes the semaphore.
   always_comb begin
     for (int s = 0; s < NUM_SEMS; s++) begin
       entry_t entry;
-      logic   touched;
+      logic   pop_here;
       logic   owner_parity;
-      logic   head_parity;
-      logic   tail_parity;
-      logic   unlink_here;
-      entry        = entry_q[s];
-      touched      = 1'b0;
+      logic   queue_parity;
+
+      pop_here     = pop_valid_i && pop_sem_hot_i[s];
+      entry.owned  = entry_q[s].owned;
+      entry.owner  = entry_q[s].owner;
       owner_parity = ^entry_q[s].owner;
-      head_parity  = ^entry_q[s].head;
-      tail_parity  = ^entry_q[s].tail;
-
-      if (pop_valid_i && pop_sem_hot_i[s]) begin
-        touched = 1'b1;
-        if (pop_last) begin
-          entry.waiting = 1'b0;
-          entry.head    = '0;
-          entry.tail    = '0;
-          head_parity   = 1'b0;
-          tail_parity   = 1'b0;
-        end else begin
-          entry.head  = pop_next;
-          head_parity = pop_next_parity;
-        end
-        if (pop_own_i) begin
-          entry.owned  = 1'b1;
-          entry.owner  = pop_head;
-          owner_parity = ^pop_head;
-        end
-      end
-
-      // Same condition as unlink_go, with the semaphore terms taken from this entry so that no
-      // semaphore select lies ahead of the entry writes.
-      unlink_here = unlink_sem_hot_i[s] && unlink_valid_i && !parity_fail[s]
-          && !(pop_valid_i && pop_sem_hot_i[s]);
-      if (unlink_here) begin
-        touched = 1'b1;
-        if (unlink_at_head[s] && unlink_at_tail[s]) begin
-          entry.waiting = 1'b0;
-          entry.head    = '0;
-          entry.tail    = '0;
-          head_parity   = 1'b0;
-          tail_parity   = 1'b0;
-        end else if (unlink_at_head[s]) begin
-          entry.head  = unlink_next;
-          head_parity = unlink_next_parity;
-        end else if (unlink_at_tail[s]) begin
-          entry.tail  = unlink_prev;
-          tail_parity = unlink_prev_parity;
-        end
-      end
-
-      if (append_here[s]) begin
-        touched = 1'b1;
-        if (!append_waiting_here[s]) begin
-          entry.waiting = 1'b1;
-          entry.head    = append_thread_i;
-          head_parity   = ^append_thread_i;
-        end
-        entry.tail  = append_thread_i;
-        tail_parity = ^append_thread_i;
-      end
-
       if (free_i[s]) begin
-        touched      = 1'b1;
         entry.owned  = 1'b0;
         entry.owner  = '0;
         owner_parity = 1'b0;
+      end else if (pop_here && pop_own_i) begin
+        entry.owned  = 1'b1;
+        entry.owner  = pop_head;
+        owner_parity = ^pop_head;
       end
+
+      {entry.waiting, entry.head, entry.tail} = pop_here ? queue_pop[s] : queue_stay[s];
+      queue_parity = pop_here ? queue_pop_parity[s] : queue_stay_parity[s];
+      entry.parity = entry.owned ^ owner_parity ^ queue_parity;
 
       // An entry that is not written keeps its parity bit, so a failure stays visible until
       // its clear.
       if (clear_hot_i[s]) begin
         entry_d[s] = '0;
-      end else if (touched) begin
-        entry.parity = entry.owned ^ owner_parity ^ entry.waiting ^ head_parity ^ tail_parity;
-        entry_d[s]   = entry;
+      end else if (pop_here || stay_touched[s] || free_i[s]) begin
+        entry_d[s] = entry;
       end else begin
         entry_d[s] = entry_q[s];
       end
@@ -333,9 +372,26 @@ module adc_sem_table
     linked_d &= ~cleared_o;
   end
 
+  // Nodes of the entry that is reset. The one-hot entry is folded into a row and a column of its
+  // number, and each node reads both through its own semaphore. A compare with the binary index
+  // in all 256 nodes put the index's broadcast and a compare behind the parity trees.
+  localparam int unsigned COL_W = (SEM_W + 1) / 2;
+  localparam int unsigned ROW_W = SEM_W - COL_W;
+  localparam int unsigned ROW_INDEX_W = (ROW_W > 0) ? ROW_W : 1;
+
+  logic [(1<<ROW_W)-1:0] clear_row;
+  logic [(1<<COL_W)-1:0] clear_col;
+
   always_comb begin
+    clear_row = '0;
+    clear_col = '0;
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      clear_row[s>>COL_W] |= clear_hot_i[s];
+      clear_col[s%(1<<COL_W)] |= clear_hot_i[s];
+    end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      cleared_o[t] = clear_valid_i && linked_q[t] && (link_sem_q[t] == clear_sem_i);
+      cleared_o[t] = linked_q[t] && clear_row[ROW_INDEX_W'(link_sem_q[t]>>COL_W)]
+          && clear_col[link_sem_q[t][COL_W-1:0]];
     end
   end
 
@@ -409,6 +465,17 @@ module adc_sem_table
                                      clear_valid_i}))
 
 `ifndef SYNTHESIS
+  // The nodes of the reset entry against a compare with its index
+  thread_mask_t cleared_ref;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      cleared_ref[t] = clear_valid_i && linked_q[t] && (link_sem_q[t] == clear_sem_i);
+    end
+  end
+
+  `ADC_ASSERT(ClearedNodes, cleared_o == cleared_ref)
+
   // Queue shape: every waiting queue runs from its head to its tail through linked nodes of that
   // semaphore, and holds exactly the nodes linked to it.
   logic queues_ok;
