@@ -245,18 +245,27 @@ module adc_sem_log
   endfunction
 
   // Lowest failing entry is reset. It is found by the tree and also given one-hot, which the
-  // table takes for the entry itself, because a compare of the index on every entry does not fit
-  // behind the parity trees.
-  logic [SEM_W:0] clear_first;
+  // table takes for the entry itself and for its nodes, because a compare of the index on every
+  // entry does not fit behind the parity trees. Every stage of the one-hot form's prefix OR is
+  // kept, because synthesis otherwise turned it into a chain of gates.
+  logic [SEM_W:0]               clear_first;
+  (* keep *)logic [SEM_W:0][NUM_SEMS-1:0] fail_prefix;
+
+  assign fail_prefix[0] = parity_fail_i;
+  for (genvar stage = 0; stage < int'(SEM_W); stage++) begin : g_fail_prefix
+    assign fail_prefix[stage+1] = fail_prefix[stage] | (fail_prefix[stage] << (2 ** stage));
+  end
 
   assign clear_first   = lowest_sem(parity_fail_i);
   assign clear_valid_o = clear_first[SEM_W];
   assign clear_sem_o   = clear_first[SEM_W-1:0];
-  assign clear_hot_o   = parity_fail_i & ~above_set(parity_fail_i);
+  assign clear_hot_o   = parity_fail_i & ~(fail_prefix[SEM_W] << 1);
 
   logic       [     SEM_W:0] parity_first;
   logic       [     SEM_W:0] revoke_first;
+  (* keep *)
   logic       [NUM_SEMS-1:0] parity_hot;
+  (* keep *)
   logic       [NUM_SEMS-1:0] revoke_hot;
   logic                      parity_rest;
   err_event_t                parity_event;
@@ -281,19 +290,36 @@ module adc_sem_log
     report_lost_o = report_valid && rel_event_i.valid;
   end
 
+  // The report takes the lowest flag of its kind. Its slot is decided late by the release check,
+  // so the take reaches the flags through one gate per group of eight, which only takes if its
+  // group holds the flag. The lowest-flag masks are kept, because synthesis otherwise merged the
+  // take into their search as a chain of gates, and one gate for all 64 flags went unbuffered.
+  localparam int unsigned GROUP_W = (NUM_SEMS < 8) ? NUM_SEMS : 8;
+  localparam int unsigned GROUPS = NUM_SEMS / GROUP_W;
+
+  logic              parity_taken;
+  logic              revoke_taken;
+  (* keep *)logic [GROUPS-1:0] parity_group_taken;
+  (* keep *)logic [GROUPS-1:0] revoke_group_taken;
+
+  assign parity_taken = report_slot1 && parity_take_q;
+  assign revoke_taken = report_slot1 && !parity_take_q;
+
+  always_comb begin
+    for (int g = 0; g < int'(GROUPS); g++) begin
+      parity_group_taken[g] = parity_taken && (parity_hot[g*GROUP_W+:GROUP_W] != '0);
+      revoke_group_taken[g] = revoke_taken && (revoke_hot[g*GROUP_W+:GROUP_W] != '0);
+    end
+  end
+
   always_comb begin
     err_d[0] = req_event_i;
     err_d[1] = report_slot1 ? report_event : rel_event_i;
 
-    revoke_pend_d   = revoke_pend_q;
     revoke_thread_d = revoke_thread_q;
-    parity_log_d    = parity_log_q;
-    if (report_slot1) begin
-      if (parity_take_q) begin
-        parity_log_d = parity_log_q & ~parity_hot;
-      end else begin
-        revoke_pend_d = revoke_pend_q & ~revoke_hot;
-      end
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      revoke_pend_d[s] = revoke_pend_q[s] && !(revoke_group_taken[s/GROUP_W] && revoke_hot[s]);
+      parity_log_d[s]  = parity_log_q[s] && !(parity_group_taken[s/GROUP_W] && parity_hot[s]);
     end
     // The held end is applied per entry through its one-hot copy, with the entry's own parity
     // check. A select of the parity flag by the binary index fanned out to every revoke flop.
@@ -314,10 +340,9 @@ module adc_sem_log
 
     // Same as parity_log_d != 0. A report takes the lowest entry away, and the table's reset
     // and a failed sequence number each add one.
-    parity_wait_d = ((report_slot1 && parity_take_q) ? parity_rest : parity_wait_q)
-        || clear_valid_o || seq_fail_q;
+    parity_wait_d = (parity_taken ? parity_rest : parity_wait_q) || clear_valid_o || seq_fail_q;
 
-    auto_pend_d = auto_owed - AUTO_W'(auto_owed != '0);
+    auto_pend_d   = auto_owed - AUTO_W'(auto_owed != '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -357,6 +382,7 @@ module adc_sem_log
   `ADC_ASSERT(ParityWaitCopy, parity_wait_q == parity_first[SEM_W])
   `ADC_ASSERT(ParityTakeCopy, parity_take_q == parity_first[SEM_W])
   `ADC_NEVER(LateOwnerDiffers, late_owner_other)
+  `ADC_ASSERT(ClearHotLowest, clear_hot_o == (parity_fail_i & ~above_set(parity_fail_i)))
   `ADC_ASSERT(HeldHot, held_hot_q == (held_q ? (NUM_SEMS'(1) << held_sem_q) : '0))
   `ADC_NEVER(AutoCountOverflow,
              32'(auto_pend_q) + 32'(auto_add_q) + 32'(auto_add) >= (32'(1) << AUTO_W))
