@@ -130,6 +130,34 @@ module adc_sem_table
     end
   end
 
+  // The pop is decided late, behind the parity check of the popped entry, and reaches the
+  // entries and nodes through one gate per group that takes only if the group holds the popped
+  // entry or head. From a single gate it had a fan-out above 300.
+  localparam int unsigned SEM_GROUP_W = (NUM_SEMS < 8) ? NUM_SEMS : 8;
+  localparam int unsigned SEM_GROUPS = NUM_SEMS / SEM_GROUP_W;
+  localparam int unsigned NODE_GROUP_W = (NUM_THREADS < 16) ? NUM_THREADS : 16;
+  localparam int unsigned NODE_GROUPS = NUM_THREADS / NODE_GROUP_W;
+
+  (* keep *) logic [SEM_GROUPS-1:0] pop_group;
+  (* keep *) logic [SEM_GROUPS-1:0] own_group;
+  (* keep *) logic [NODE_GROUPS-1:0] pop_node_group;
+  logic [NUM_SEMS-1:0] pop_here;
+  logic [NUM_SEMS-1:0] own_here;
+
+  always_comb begin
+    for (int g = 0; g < int'(SEM_GROUPS); g++) begin
+      pop_group[g] = pop_valid_i && (pop_sem_hot_i[g*SEM_GROUP_W+:SEM_GROUP_W] != '0);
+      own_group[g] = pop_valid_i && pop_own_i && (pop_sem_hot_i[g*SEM_GROUP_W+:SEM_GROUP_W] != '0);
+    end
+    for (int g = 0; g < int'(NODE_GROUPS); g++) begin
+      pop_node_group[g] = pop_valid_i && (pop_head_sel_i[g*NODE_GROUP_W+:NODE_GROUP_W] != '0);
+    end
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      pop_here[s] = pop_group[s/SEM_GROUP_W] && pop_sem_hot_i[s];
+      own_here[s] = own_group[s/SEM_GROUP_W] && pop_sem_hot_i[s];
+    end
+  end
+
   // Unlink
   logic    unlink_go;
   logic    unlink_is_head;
@@ -307,11 +335,9 @@ module adc_sem_table
   always_comb begin
     for (int s = 0; s < NUM_SEMS; s++) begin
       entry_t entry;
-      logic   pop_here;
       logic   owner_parity;
       logic   queue_parity;
 
-      pop_here     = pop_valid_i && pop_sem_hot_i[s];
       entry.owned  = entry_q[s].owned;
       entry.owner  = entry_q[s].owner;
       owner_parity = ^entry_q[s].owner;
@@ -319,25 +345,47 @@ module adc_sem_table
         entry.owned  = 1'b0;
         entry.owner  = '0;
         owner_parity = 1'b0;
-      end else if (pop_here && pop_own_i) begin
+      end else if (own_here[s]) begin
         entry.owned  = 1'b1;
         entry.owner  = pop_head;
         owner_parity = ^pop_head;
       end
 
-      {entry.waiting, entry.head, entry.tail} = pop_here ? queue_pop[s] : queue_stay[s];
-      queue_parity = pop_here ? queue_pop_parity[s] : queue_stay_parity[s];
+      {entry.waiting, entry.head, entry.tail} = pop_here[s] ? queue_pop[s] : queue_stay[s];
+      queue_parity = pop_here[s] ? queue_pop_parity[s] : queue_stay_parity[s];
       entry.parity = entry.owned ^ owner_parity ^ queue_parity;
 
       // An entry that is not written keeps its parity bit, so a failure stays visible until
       // its clear.
       if (clear_hot_i[s]) begin
         entry_d[s] = '0;
-      end else if (pop_here || stay_touched[s] || free_i[s]) begin
+      end else if (pop_here[s] || stay_touched[s] || free_i[s]) begin
         entry_d[s] = entry;
       end else begin
         entry_d[s] = entry_q[s];
       end
+    end
+  end
+
+  // The unlink, decided behind the parity check of its entry and the pop, reaches the nodes
+  // through one gate per group in the same way as the pop. Its neighbours are decoded from
+  // their pointers alone.
+  thread_mask_t                   unlink_prev_hot;
+  thread_mask_t                   unlink_next_hot;
+  logic                           unlink_link;
+  (* keep *)logic         [NODE_GROUPS-1:0] unlink_node_group;
+  (* keep *)logic         [NODE_GROUPS-1:0] unlink_next_group;
+  (* keep *)logic         [NODE_GROUPS-1:0] unlink_prev_group;
+
+  assign unlink_prev_hot = NUM_THREADS'(1) << unlink_prev;
+  assign unlink_next_hot = NUM_THREADS'(1) << unlink_next;
+  assign unlink_link     = unlink_go && !unlink_is_head && !unlink_is_tail;
+
+  always_comb begin
+    for (int g = 0; g < int'(NODE_GROUPS); g++) begin
+      unlink_node_group[g] = unlink_go && (unlink_thread_hot_i[g*NODE_GROUP_W+:NODE_GROUP_W] != '0);
+      unlink_next_group[g] = unlink_link && (unlink_prev_hot[g*NODE_GROUP_W+:NODE_GROUP_W] != '0);
+      unlink_prev_group[g] = unlink_link && (unlink_next_hot[g*NODE_GROUP_W+:NODE_GROUP_W] != '0);
     end
   end
 
@@ -348,15 +396,21 @@ module adc_sem_table
     next_d     = next_q;
     prev_d     = prev_q;
 
-    if (pop_valid_i) begin
-      linked_d &= ~pop_head_sel_i;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pop_node_group[t/NODE_GROUP_W] && pop_head_sel_i[t]) begin
+        linked_d[t] = 1'b0;
+      end
     end
 
-    if (unlink_go) begin
-      linked_d[unlink_thread_i] = 1'b0;
-      if (!unlink_is_head && !unlink_is_tail) begin
-        next_d[unlink_prev] = unlink_next;
-        prev_d[unlink_next] = unlink_prev;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (unlink_node_group[t/NODE_GROUP_W] && unlink_thread_hot_i[t]) begin
+        linked_d[t] = 1'b0;
+      end
+      if (unlink_next_group[t/NODE_GROUP_W] && unlink_prev_hot[t]) begin
+        next_d[t] = unlink_next;
+      end
+      if (unlink_prev_group[t/NODE_GROUP_W] && unlink_next_hot[t]) begin
+        prev_d[t] = unlink_prev;
       end
     end
 
@@ -379,8 +433,8 @@ module adc_sem_table
   localparam int unsigned ROW_W = SEM_W - COL_W;
   localparam int unsigned ROW_INDEX_W = (ROW_W > 0) ? ROW_W : 1;
 
-  logic [(1<<ROW_W)-1:0] clear_row;
-  logic [(1<<COL_W)-1:0] clear_col;
+  (* keep *)logic [(1<<ROW_W)-1:0] clear_row;
+  (* keep *)logic [(1<<COL_W)-1:0] clear_col;
 
   always_comb begin
     clear_row = '0;
@@ -399,7 +453,7 @@ module adc_sem_table
   // read at the select
   always_comb begin
     for (int s = 0; s < NUM_SEMS; s++) begin
-      head_moved_d[s] = clear_hot_i[s] || (pop_valid_i && pop_sem_hot_i[s])
+      head_moved_d[s] = clear_hot_i[s] || pop_here[s]
           || (unlink_sem_hot_i[s] && unlink_valid_i && !parity_fail[s] && unlink_at_head[s])
           || (append_here[s] && !entry_q[s].waiting);
     end
