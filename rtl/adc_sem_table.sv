@@ -111,15 +111,13 @@ module adc_sem_table
   end
 
   // Pop. The head of a popped entry is the one read at the select, because its moved flag is
-  // clear, so the last node is found from the entry alone. The successor is read through the
-  // one-hot select of the head.
+  // clear, so the last node is found from the entry's own single-node flag. The successor is
+  // read through the one-hot select of the head.
   thread_t pop_head;
-  logic    pop_last;
   thread_t pop_next;
   logic    pop_next_parity;
 
   assign pop_head = pop_head_i;
-  assign pop_last = (single & pop_sem_hot_i) != '0;
 
   always_comb begin
     pop_next        = '0;
@@ -129,6 +127,34 @@ module adc_sem_table
         pop_next |= next_q[t];
         pop_next_parity |= next_parity[t];
       end
+    end
+  end
+
+  // The pop is decided late, behind the parity check of the popped entry, and reaches the
+  // entries and nodes through one gate per group that takes only if the group holds the popped
+  // entry or head. From a single gate it had a fan-out above 300.
+  localparam int unsigned SEM_GROUP_W = (NUM_SEMS < 8) ? NUM_SEMS : 8;
+  localparam int unsigned SEM_GROUPS = NUM_SEMS / SEM_GROUP_W;
+  localparam int unsigned NODE_GROUP_W = (NUM_THREADS < 16) ? NUM_THREADS : 16;
+  localparam int unsigned NODE_GROUPS = NUM_THREADS / NODE_GROUP_W;
+
+  (* keep *) logic [SEM_GROUPS-1:0] pop_group;
+  (* keep *) logic [SEM_GROUPS-1:0] own_group;
+  (* keep *) logic [NODE_GROUPS-1:0] pop_node_group;
+  logic [NUM_SEMS-1:0] pop_here;
+  logic [NUM_SEMS-1:0] own_here;
+
+  always_comb begin
+    for (int g = 0; g < int'(SEM_GROUPS); g++) begin
+      pop_group[g] = pop_valid_i && (pop_sem_hot_i[g*SEM_GROUP_W+:SEM_GROUP_W] != '0);
+      own_group[g] = pop_valid_i && pop_own_i && (pop_sem_hot_i[g*SEM_GROUP_W+:SEM_GROUP_W] != '0);
+    end
+    for (int g = 0; g < int'(NODE_GROUPS); g++) begin
+      pop_node_group[g] = pop_valid_i && (pop_head_sel_i[g*NODE_GROUP_W+:NODE_GROUP_W] != '0);
+    end
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      pop_here[s] = pop_group[s/SEM_GROUP_W] && pop_sem_hot_i[s];
+      own_here[s] = own_group[s/SEM_GROUP_W] && pop_sem_hot_i[s];
     end
   end
 
@@ -215,90 +241,151 @@ module adc_sem_table
     end
   end
 
-  // Entries. The parity of each field is carried beside the field through the same choices,
-  // because a parity tree after the last choice does not fit in the cycle.
+  // Queue half of each entry, formed twice side by side: after a pop of the entry and without
+  // one. The pop decision comes behind the parity check of the popped entry, and the owner half
+  // and the reset come late too, so all three only choose among values formed here. The parity
+  // of each field is carried beside the field, because a parity tree after the last choice does
+  // not fit in the cycle. Both candidates are kept, because synthesis otherwise merged the pop
+  // back into the field selects.
+  typedef struct packed {
+    logic    waiting;
+    thread_t head;
+    thread_t tail;
+  } queue_t;
+
+  (* keep *)queue_t [NUM_SEMS-1:0] queue_pop;
+  (* keep *)queue_t [NUM_SEMS-1:0] queue_stay;
+  (* keep *)logic   [NUM_SEMS-1:0] queue_pop_parity;
+  (* keep *)logic   [NUM_SEMS-1:0] queue_stay_parity;
+  logic   [NUM_SEMS-1:0] stay_touched;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      queue_t popped;
+      queue_t stay;
+      logic   popped_head_parity;
+      logic   popped_tail_parity;
+      logic   stay_head_parity;
+      logic   stay_tail_parity;
+      logic   unlink_here;
+
+      // After a pop
+      popped.waiting     = entry_q[s].waiting;
+      popped.tail        = entry_q[s].tail;
+      popped_tail_parity = ^entry_q[s].tail;
+      if (single[s]) begin
+        popped.waiting     = 1'b0;
+        popped.head        = '0;
+        popped.tail        = '0;
+        popped_head_parity = 1'b0;
+        popped_tail_parity = 1'b0;
+      end else begin
+        popped.head        = pop_next;
+        popped_head_parity = pop_next_parity;
+      end
+
+      // Without a pop, where the unlink may apply. It is the entry's own form of unlink_go.
+      stay.waiting     = entry_q[s].waiting;
+      stay.head        = entry_q[s].head;
+      stay.tail        = entry_q[s].tail;
+      stay_head_parity = ^entry_q[s].head;
+      stay_tail_parity = ^entry_q[s].tail;
+      unlink_here      = unlink_sem_hot_i[s] && unlink_valid_i && !parity_fail[s];
+      if (unlink_here) begin
+        if (unlink_at_head[s] && unlink_at_tail[s]) begin
+          stay.waiting     = 1'b0;
+          stay.head        = '0;
+          stay.tail        = '0;
+          stay_head_parity = 1'b0;
+          stay_tail_parity = 1'b0;
+        end else if (unlink_at_head[s]) begin
+          stay.head        = unlink_next;
+          stay_head_parity = unlink_next_parity;
+        end else if (unlink_at_tail[s]) begin
+          stay.tail        = unlink_prev;
+          stay_tail_parity = unlink_prev_parity;
+        end
+      end
+
+      // Append on either
+      if (append_here[s]) begin
+        if (!append_waiting_here[s]) begin
+          popped.waiting     = 1'b1;
+          popped.head        = append_thread_i;
+          popped_head_parity = ^append_thread_i;
+          stay.waiting       = 1'b1;
+          stay.head          = append_thread_i;
+          stay_head_parity   = ^append_thread_i;
+        end
+        popped.tail        = append_thread_i;
+        popped_tail_parity = ^append_thread_i;
+        stay.tail          = append_thread_i;
+        stay_tail_parity   = ^append_thread_i;
+      end
+
+      queue_pop[s]         = popped;
+      queue_stay[s]        = stay;
+      queue_pop_parity[s]  = popped.waiting ^ popped_head_parity ^ popped_tail_parity;
+      queue_stay_parity[s] = stay.waiting ^ stay_head_parity ^ stay_tail_parity;
+      stay_touched[s]      = unlink_here || append_here[s];
+    end
+  end
+
+  // Entries. A free comes after a pop that takes the semaphore.
   always_comb begin
     for (int s = 0; s < NUM_SEMS; s++) begin
       entry_t entry;
-      logic   touched;
       logic   owner_parity;
-      logic   head_parity;
-      logic   tail_parity;
-      logic   unlink_here;
-      entry        = entry_q[s];
-      touched      = 1'b0;
+      logic   queue_parity;
+
+      entry.owned  = entry_q[s].owned;
+      entry.owner  = entry_q[s].owner;
       owner_parity = ^entry_q[s].owner;
-      head_parity  = ^entry_q[s].head;
-      tail_parity  = ^entry_q[s].tail;
-
-      if (pop_valid_i && pop_sem_hot_i[s]) begin
-        touched = 1'b1;
-        if (pop_last) begin
-          entry.waiting = 1'b0;
-          entry.head    = '0;
-          entry.tail    = '0;
-          head_parity   = 1'b0;
-          tail_parity   = 1'b0;
-        end else begin
-          entry.head  = pop_next;
-          head_parity = pop_next_parity;
-        end
-        if (pop_own_i) begin
-          entry.owned  = 1'b1;
-          entry.owner  = pop_head;
-          owner_parity = ^pop_head;
-        end
-      end
-
-      // Same condition as unlink_go, with the semaphore terms taken from this entry so that no
-      // semaphore select lies ahead of the entry writes.
-      unlink_here = unlink_sem_hot_i[s] && unlink_valid_i && !parity_fail[s]
-          && !(pop_valid_i && pop_sem_hot_i[s]);
-      if (unlink_here) begin
-        touched = 1'b1;
-        if (unlink_at_head[s] && unlink_at_tail[s]) begin
-          entry.waiting = 1'b0;
-          entry.head    = '0;
-          entry.tail    = '0;
-          head_parity   = 1'b0;
-          tail_parity   = 1'b0;
-        end else if (unlink_at_head[s]) begin
-          entry.head  = unlink_next;
-          head_parity = unlink_next_parity;
-        end else if (unlink_at_tail[s]) begin
-          entry.tail  = unlink_prev;
-          tail_parity = unlink_prev_parity;
-        end
-      end
-
-      if (append_here[s]) begin
-        touched = 1'b1;
-        if (!append_waiting_here[s]) begin
-          entry.waiting = 1'b1;
-          entry.head    = append_thread_i;
-          head_parity   = ^append_thread_i;
-        end
-        entry.tail  = append_thread_i;
-        tail_parity = ^append_thread_i;
-      end
-
       if (free_i[s]) begin
-        touched      = 1'b1;
         entry.owned  = 1'b0;
         entry.owner  = '0;
         owner_parity = 1'b0;
+      end else if (own_here[s]) begin
+        entry.owned  = 1'b1;
+        entry.owner  = pop_head;
+        owner_parity = ^pop_head;
       end
+
+      {entry.waiting, entry.head, entry.tail} = pop_here[s] ? queue_pop[s] : queue_stay[s];
+      queue_parity = pop_here[s] ? queue_pop_parity[s] : queue_stay_parity[s];
+      entry.parity = entry.owned ^ owner_parity ^ queue_parity;
 
       // An entry that is not written keeps its parity bit, so a failure stays visible until
       // its clear.
       if (clear_hot_i[s]) begin
         entry_d[s] = '0;
-      end else if (touched) begin
-        entry.parity = entry.owned ^ owner_parity ^ entry.waiting ^ head_parity ^ tail_parity;
-        entry_d[s]   = entry;
+      end else if (pop_here[s] || stay_touched[s] || free_i[s]) begin
+        entry_d[s] = entry;
       end else begin
         entry_d[s] = entry_q[s];
       end
+    end
+  end
+
+  // The unlink, decided behind the parity check of its entry and the pop, reaches the nodes
+  // through one gate per group in the same way as the pop. Its neighbours are decoded from
+  // their pointers alone.
+  thread_mask_t                   unlink_prev_hot;
+  thread_mask_t                   unlink_next_hot;
+  logic                           unlink_link;
+  (* keep *)logic         [NODE_GROUPS-1:0] unlink_node_group;
+  (* keep *)logic         [NODE_GROUPS-1:0] unlink_next_group;
+  (* keep *)logic         [NODE_GROUPS-1:0] unlink_prev_group;
+
+  assign unlink_prev_hot = NUM_THREADS'(1) << unlink_prev;
+  assign unlink_next_hot = NUM_THREADS'(1) << unlink_next;
+  assign unlink_link     = unlink_go && !unlink_is_head && !unlink_is_tail;
+
+  always_comb begin
+    for (int g = 0; g < int'(NODE_GROUPS); g++) begin
+      unlink_node_group[g] = unlink_go && (unlink_thread_hot_i[g*NODE_GROUP_W+:NODE_GROUP_W] != '0);
+      unlink_next_group[g] = unlink_link && (unlink_prev_hot[g*NODE_GROUP_W+:NODE_GROUP_W] != '0);
+      unlink_prev_group[g] = unlink_link && (unlink_next_hot[g*NODE_GROUP_W+:NODE_GROUP_W] != '0);
     end
   end
 
@@ -309,15 +396,21 @@ module adc_sem_table
     next_d     = next_q;
     prev_d     = prev_q;
 
-    if (pop_valid_i) begin
-      linked_d &= ~pop_head_sel_i;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pop_node_group[t/NODE_GROUP_W] && pop_head_sel_i[t]) begin
+        linked_d[t] = 1'b0;
+      end
     end
 
-    if (unlink_go) begin
-      linked_d[unlink_thread_i] = 1'b0;
-      if (!unlink_is_head && !unlink_is_tail) begin
-        next_d[unlink_prev] = unlink_next;
-        prev_d[unlink_next] = unlink_prev;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (unlink_node_group[t/NODE_GROUP_W] && unlink_thread_hot_i[t]) begin
+        linked_d[t] = 1'b0;
+      end
+      if (unlink_next_group[t/NODE_GROUP_W] && unlink_prev_hot[t]) begin
+        next_d[t] = unlink_next;
+      end
+      if (unlink_prev_group[t/NODE_GROUP_W] && unlink_next_hot[t]) begin
+        prev_d[t] = unlink_prev;
       end
     end
 
@@ -333,9 +426,26 @@ module adc_sem_table
     linked_d &= ~cleared_o;
   end
 
+  // Nodes of the entry that is reset. The one-hot entry is folded into a row and a column of its
+  // number, and each node reads both through its own semaphore. A compare with the binary index
+  // in all 256 nodes put the index's broadcast and a compare behind the parity trees.
+  localparam int unsigned COL_W = (SEM_W + 1) / 2;
+  localparam int unsigned ROW_W = SEM_W - COL_W;
+  localparam int unsigned ROW_INDEX_W = (ROW_W > 0) ? ROW_W : 1;
+
+  (* keep *)logic [(1<<ROW_W)-1:0] clear_row;
+  (* keep *)logic [(1<<COL_W)-1:0] clear_col;
+
   always_comb begin
+    clear_row = '0;
+    clear_col = '0;
+    for (int s = 0; s < NUM_SEMS; s++) begin
+      clear_row[s>>COL_W] |= clear_hot_i[s];
+      clear_col[s%(1<<COL_W)] |= clear_hot_i[s];
+    end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      cleared_o[t] = clear_valid_i && linked_q[t] && (link_sem_q[t] == clear_sem_i);
+      cleared_o[t] = linked_q[t] && clear_row[ROW_INDEX_W'(link_sem_q[t]>>COL_W)]
+          && clear_col[link_sem_q[t][COL_W-1:0]];
     end
   end
 
@@ -343,7 +453,7 @@ module adc_sem_table
   // read at the select
   always_comb begin
     for (int s = 0; s < NUM_SEMS; s++) begin
-      head_moved_d[s] = clear_hot_i[s] || (pop_valid_i && pop_sem_hot_i[s])
+      head_moved_d[s] = clear_hot_i[s] || pop_here[s]
           || (unlink_sem_hot_i[s] && unlink_valid_i && !parity_fail[s] && unlink_at_head[s])
           || (append_here[s] && !entry_q[s].waiting);
     end
@@ -409,6 +519,17 @@ module adc_sem_table
                                      clear_valid_i}))
 
 `ifndef SYNTHESIS
+  // The nodes of the reset entry against a compare with its index
+  thread_mask_t cleared_ref;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      cleared_ref[t] = clear_valid_i && linked_q[t] && (link_sem_q[t] == clear_sem_i);
+    end
+  end
+
+  `ADC_ASSERT(ClearedNodes, cleared_o == cleared_ref)
+
   // Queue shape: every waiting queue runs from its head to its tail through linked nodes of that
   // semaphore, and holds exactly the nodes linked to it.
   logic queues_ok;
