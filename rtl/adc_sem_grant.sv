@@ -218,7 +218,8 @@ module adc_sem_grant
   );
 
   adc_sem_pick #(
-      .N(NUM_THREADS)
+      .N          (NUM_THREADS),
+      .SPLIT_TAKEN(1'b1)
   ) u_owed_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
