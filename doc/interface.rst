@@ -1144,6 +1144,12 @@ flushes and revokes) and have no fixed cycle against the ports.
      - No port transfer
      - Free
 
+A request from a thread that has held error grants and no pending
+request waits in the check register until those grants have been made
+(:doc:`semaphores`, Backpressure and progress). Its ``ERR_SEM_THREAD`` or
+``ERR_SEM_REQUEST`` event therefore comes later than C + 2, in the cycle
+after it is checked, and has no fixed cycle against the ports.
+
 The events of one cycle take the free places of the log in source
 order, two at most (see Meeting points for the order). An event that
 finds no place is counted in ``CNT_ERR`` and sets its ``IRQ_STATUS``
