@@ -15,6 +15,10 @@ class adc_sem_request;
   bit            granted;
   cycle_t        cancel_cycle = -1;
 
+  // Second request for the semaphore of its thread's pending request, whose error grant
+  // is held until that request is answered
+  bit            held;
+
   // Taken into an idle unit, so the grant is made exactly four cycles after the handshake
   bit            exact;
 endclass
@@ -189,39 +193,68 @@ class adc_sem_checker;
   // A rejected request queues nothing, so it does not count even while its error grant waits.
   // An end in cycle e cancels the pending request in e + 3, after the check of a request
   // taken in e + 1, so a request in e or e + 1 still finds it pending.
-  function bit has_pending(adc_packet packet, cycle_t cycle);
+  function adc_sem_request pending_of(adc_packet packet, cycle_t cycle);
     foreach (pending[i])
       if (pending[i].packet == packet && !pending[i].granted && (pending[i].cancel_cycle < 0 || cycle <= pending[i].cancel_cycle + 1) &&
           pending[i].outcome == EXPECT_OK)
-        return 1;
-    return 0;
+        return pending[i];
+    return null;
+  endfunction
+
+  function bit has_pending(adc_packet packet, cycle_t cycle);
+    return pending_of(packet, cycle) != null;
+  endfunction
+
+  // A request of a thread with no pending request waits in the check register until the
+  // thread's held error grants have been made. We count a held grant until it is shown, and
+  // one shown in the request's own cycle is noted after the request, because we cannot tell
+  // whether it was made before the check.
+  function bit waits_for_held(thread_t thread, cycle_t cycle);
+    bit held;
+    held = 0;
+    foreach (pending[i]) if (pending[i].held && !pending[i].granted && pending[i].req.thread == thread) held = 1;
+    if (!held) return 0;
+    return model.by_thread[thread] == null || !has_pending(model.by_thread[thread], cycle);
   endfunction
 
   function void on_request(sem_req_t req, cycle_t cycle);
     adc_sem_request entry;
+    adc_sem_request first;
     adc_packet packet;
+    bit waits;
+    int source;
     entry = new();
     entry.req = req;
     entry.req_cycle = cycle;
     packet = match(req.thread, req.seq);
     entry.packet = packet;
+
+    // The event of a request that waits for its thread's held error grants has no fixed cycle
+    waits = waits_for_held(req.thread, cycle);
+    source = waits ? LOG_SRC_NONE : LOG_SRC_SEM_REQUEST;
+    if (waits)
+      model.window_break($sformatf("request of thread %0d for semaphore %0d waits for held error grants", req.thread, req.sem));
+
     if (packet == null || ended_at(packet, cycle)) begin
       entry.outcome = EXPECT_ERR_THREAD;
       entry.packet = null;
-      log_sem(ERR_SEM_THREAD, req.thread, req.sem, 0, LOG_SRC_SEM_REQUEST);
+      log_sem(ERR_SEM_THREAD, req.thread, req.sem, 0, source);
     end else begin
       // A skip counts before a request checked in the same cycle, and a release after it
-      if (has_pending(packet, cycle)) entry.outcome = EXPECT_ERR_REQUEST;
-      else if (req.mode == SEM_ORDERED && packet.skip_cycle >= 0 && packet.skip_cycle <= cycle) entry.outcome = EXPECT_ERR_REQUEST;
+      first = pending_of(packet, cycle);
+      if (first != null) begin
+        entry.outcome = EXPECT_ERR_REQUEST;
+        entry.held = first.req.sem == req.sem;
+      end else if (req.mode == SEM_ORDERED && packet.skip_cycle >= 0 && packet.skip_cycle <= cycle) entry.outcome = EXPECT_ERR_REQUEST;
       else if (owner[req.sem] != null && owner[req.sem].packet == packet &&
                (owner[req.sem].release_cycle < 0 || owner[req.sem].release_cycle >= cycle))
         entry.outcome = EXPECT_ERR_REQUEST;
       else entry.outcome = EXPECT_OK;
-      if (entry.outcome == EXPECT_ERR_REQUEST) log_sem(ERR_SEM_REQUEST, req.thread, req.sem, 0, LOG_SRC_SEM_REQUEST);
+      if (entry.outcome == EXPECT_ERR_REQUEST) log_sem(ERR_SEM_REQUEST, req.thread, req.sem, 0, source);
 
       // Checked while the thread still runs, then cancelled by its end
       if (end_cycle(packet) >= 0) entry.cancel_cycle = end_cycle(packet);
-      entry.exact = entry.outcome == EXPECT_OK && req.mode == SEM_UNORDERED && unit_idle(req, cycle) &&
+      entry.exact = entry.outcome == EXPECT_OK && req.mode == SEM_UNORDERED && unit_idle(req, cycle) && !waits &&
                     !model.flush_domain.exists(packet.domain());
 
       // A flush may have revoked the thread already, and then the request is refused
