@@ -39,21 +39,29 @@ Sub-modules
        record write. Instantiated twice.
    * - ``adc_trk_qry``
      - The one-cycle query. Instantiated for each direct source and the
-       shared path.
+       shared path in ``adc_trk_rel``, and for the successor of each
+       source in ``adc_trk_chain``.
    * - ``adc_trk_cand``
-     - Candidate registers of the release engine with the one-hot and
-       successor copies of their threads, the per-group copies of their
-       valid bits, and the loading of the direct registers.
+     - Candidate registers of the release engine with the one-hot copies
+       of their threads, their successor copies (thread in binary and
+       one-hot, stamp and re-tag), the per-group copies of their valid
+       bits, the copies of the retry flag and of the pick's expiry flag,
+       and the loading of the direct registers.
    * - ``adc_trk_rel``
-     - Release engine: queries of the candidates, shared-path commit
-       register, chaining, expiry pairing, RAM reads.
+     - Release engine: queries of the candidates, the commit expected
+       from flops, shared-path commit register, RAM reads.
+   * - ``adc_trk_chain``
+     - Chain lookup: each source's successor read through its one-hot
+       copy, the short queries of the successors, the expiry pair, and
+       the next state of the chain register.
    * - ``adc_trk_pick``
      - Loading of the shared path: expiry, flush step, the grouped
        round-robin pick of the releasable mask with its pointer, and its
        retry.
    * - ``adc_trk_commit``
-     - Commit of the release engine: choice of the slot, release
-       contents, list update, parking, output skid buffer.
+     - Commit of the release engine: choice of the slot for each outcome
+       of the record parity, release contents, list update, parking,
+       output skid buffer.
    * - ``adc_trk_rtg``
      - Compare port and re-tag inserter.
    * - ``adc_trk_turn``
@@ -607,40 +615,45 @@ that cycle (see The query) neither holds it back nor sends it to the
 inserter, S becomes the chain candidate for the next cycle. A chained
 re-tag is released at once and counted like any other, and it is
 refused at commit while its target domain is held, like a direct
-candidate. The lookup starts from the commit predicted from flops, in the
+candidate. The lookup starts from the commit expected from flops, in the
 order above, and the chain is formed only when the actual commit is the
-predicted one, pair included. The check of the successor is made for
-every source in parallel, and the predicted commit only selects among
-the results. No chain is formed after a flush release, nor while the
-shared path holds an expiry in its query stage, because that expiry
-reads the context RAM and its successor's record in this cycle. Nor is
-one formed when its read would collide with the read of the shared path
-in this cycle. A successor that is not chained waits in the mask.
+expected one, pair included. The expected commit is kept as one bit per
+source and one for none. Every source reads its own successor's entry,
+checks it and builds a next state of the chain register from it
+(``adc_trk_chain``), and the expected commit selects one of them last.
+With no commit expected, the chain register takes the entry of thread 0
+with its valid bit clear. No chain is formed after a flush release, nor
+while the shared path holds an expiry in its query stage, because that
+expiry reads the context RAM and its successor's record in this cycle.
+Nor is one formed when its read would collide with the read of the
+shared path in this cycle. A successor that is not chained waits in the
+mask.
 
-To keep the lookup to one read of the thread table, every candidate
-register has a companion register with the candidate's successor
-(thread and valid bit), the successor's stamp and its re-tag flag and
-target. It is written when the candidate is loaded and refreshed from
-the table in every cycle while the candidate waits. A completion of the
-successor accepted in that cycle reaches the table one cycle later, so
-its re-tag is taken from the completion instead. For a shared-path
-candidate the register holds the successor of the pair when a pair
-formed, but without its re-tag, which would take a third read of the
-table in that cycle. The chain compares the copied re-tag flag with the
-table and is not formed when they differ, so a re-tag successor behind a
-pair goes through the mask. The stamp is taken from the pair's entry
-before the pair's query has answered, to keep that query off the path.
-When the query refuses the pair, the copy holds a stamp that is not the
-successor's, so the commit register marks the refused pair
+To keep the lookup to one read of the thread table for each source,
+every candidate register has a companion register with the candidate's
+successor (thread and valid bit), the successor's stamp and its re-tag
+flag and target. It is written when the candidate is loaded and
+refreshed from the table in every cycle while the candidate waits. A
+completion of the successor accepted in that cycle reaches the table one
+cycle later, so its re-tag is taken from the completion instead. For a
+shared-path candidate the register holds the successor of the pair when
+a pair formed, but without its re-tag, which would take a third read of
+the table in that cycle. The chain compares the copied re-tag flag with
+the table and is not formed when they differ, so a re-tag successor
+behind a pair goes through the mask. The stamp is taken from the pair's
+entry before the pair's query has answered, to keep that query off the
+path. When the query refuses the pair, the copy holds a stamp that is
+not the successor's, so the commit register marks the refused pair
 (``pair_refused``) and no chain is looked up from it. The successor is
-then behind an older pending re-tag and could not chain anyway. The copy is one cycle old, and the only successor it can miss
-is one linked behind a tail candidate in the previous cycle. Such a
-successor is still running and could not chain anyway. An insertion is
-the other event that changes a successor, and it drops every candidate
-of its domain. Assertions in ``adc_trk_cand`` check in simulation that a
-copy marked valid matches the table, stamp included, and that a missed
-successor is running, so the chain decisions are the same as with a
-direct read of the table.
+then behind an older pending re-tag and could not chain anyway. The copy
+is one cycle old, and the only successor it can miss is one linked
+behind a tail candidate in the previous cycle. Such a successor is still
+running and could not chain anyway. An insertion is the other event that
+changes a successor, and it drops every candidate of its domain.
+Assertions in ``adc_trk_cand`` check in simulation that a copy marked
+valid matches the table, stamp included, and that a missed successor is
+running, so the chain decisions are the same as with a direct read of
+the table.
 
 Each candidate register also keeps its thread as a one-hot vector next
 to the binary thread. This holds for the two direct registers, the chain
@@ -650,11 +663,25 @@ candidates out of the releasable mask, and they select each candidate's
 entry from the thread table as an AND-OR over all entries. We do this
 because a decoder of the binary thread would otherwise sit in front of
 both and carry the load of every table lookup of that thread. The binary
-thread is still used for compares and RAM addresses. An assertion checks
-for every valid candidate that its vector equals the decode of its
-thread. The candidate registers and both kinds of copies sit in their
-own module (``adc_trk_cand``), which also loads the direct registers.
-The retry register keeps its thread one-hot as well.
+thread is still used for compares and RAM addresses. The successor
+thread of the direct, chain and shared-path commit registers is kept
+the same way, so that the chain reads each source's successor without
+a decoder. These vectors are reset to the decode of thread 0, like the
+binary threads, and a register that holds no successor still decodes
+its binary thread. An assertion checks for every valid candidate that
+its vector equals the decode of its thread, and for every successor
+vector in every cycle. The candidate registers and both kinds of copies
+sit in their own module (``adc_trk_cand``), which also loads the direct
+registers. The retry register keeps its thread one-hot as well.
+
+The shared-path commit register's successor vector chooses between the
+pair's successor and the expired head's on the pair query, which comes
+late. The choice enters the upper half of a decode split in two halves,
+whose lower half is decoded early, so that the query result drives a
+few dozen gates rather than one per thread. The pair's bit of the busy
+vector is built the same way from its enable. The expected commit reads
+the retry flag from a copy of its own, kept apart from the retry
+register so that synthesis does not merge them.
 
 The round-robin pick of the mask (``adc_trk_pick``) is built for
 depth. The thread table is split into groups of 16 threads
@@ -708,6 +735,17 @@ together with a select vector. Each thread is compared with these
 successors and with the thread of every candidate register before the
 source is known, and the source then only picks one compare result. Assertions check that both forms agree with
 ``head_o`` and ``unlink_o``.
+
+The record parity of the shared-path and chain candidates settles last.
+The commit therefore picks the source in the order above for each of the
+four outcomes of the two parity checks, from the other terms alone, and
+the parity result only selects one of the four one-hot picks. A parity
+error counts only for a candidate that is otherwise clear. The release
+of every source, flush and synthesized drops included, and whether it
+goes to the inserter, are built before the choice, so the release on
+``rel_o[0]`` is an AND-OR of the source selects with them. In a cycle
+without a commit, ``rel_o[0]`` is all zeros. An assertion checks the
+pick against the plain priority of the sources.
 
 The commit's own table updates reach the thread table as one bit per
 thread rather than as thread numbers. These are the threads that leave
@@ -936,21 +974,24 @@ The chain runs the query on the successor of every candidate register
 in the lookup cycle, one more copy per register (four in all), on the
 successor's own stamp and effective domain. Both come from the
 register's successor copy (see Release engine), so every input of these
-copies is a flop, and the predicted commit only selects one result. The
+copies is a flop, and the expected commit only selects one result. The
 pair uses the copy of the shared-path commit register, which the chain
 does not need in that cycle because no chain is looked up while an
 expiry is in the query stage. Its inputs are the expired head's domain
 and successor stamp (``pair_stamp_q``), registered in the pick cycle
 from the kept thread when the pick retakes a kept expiry, and from the
-applied expiry's thread otherwise. When
-``pending`` is set, the successor is not chained or paired and goes to
-the mask, where the full query decides again. A re-tag successor is chained only if it would be
-released at once, so ``older`` stops it as well. The exception is a
-re-tag into its own domain, because its only older linked packet is then
-the predecessor that commits in this cycle. A re-tag successor that
-needs the inserter takes the mask path. For example, with S in domain 7
-behind the committing head, a packet X younger than S that is done with
-a re-tag to 7 no longer stops S, while an older one still does.
+applied expiry's thread otherwise. Each bit of this copy's domain and
+stamp switches between the pair and the chain on a copy of its own of
+the pick register's expiry flag, because every bit drives a compare in
+every entry. When ``pending`` is set, the successor is not chained or
+paired and goes to the mask, where the full query decides again. A
+re-tag successor is chained only if it would be released at once, so
+``older`` stops it as well. The exception is a re-tag into its own
+domain, because its only older linked packet is then the predecessor
+that commits in this cycle. A re-tag successor that needs the inserter
+takes the mask path. For example, with S in domain 7 behind the
+committing head, a packet X younger than S that is done with a re-tag
+to 7 no longer stops S, while an older one still does.
 
 A predecessor that is released at once with a re-tag is still pending
 in the table in its commit cycle, which is the lookup cycle. Each source
@@ -1261,6 +1302,7 @@ known values of every valid output, and these invariants:
   expiry check through its one-hot thread, agree with a read of the
   live table through the binary thread.
 * The successor copy that the chain or the pair reads (thread, stamp,
-  re-tag flag and target, and ``pair_stamp_q``) equals the table's, and
-  a re-tag left out of a chain's query is released in the cycle the
-  chain forms.
+  re-tag flag and target, and ``pair_stamp_q``) equals the table's,
+  every one-hot or flag copy equals its original in every cycle, and a
+  re-tag left out of a chain's query is released in the cycle the chain
+  forms.
