@@ -49,10 +49,13 @@ module adc_trk_flush
   logic       cause_pending_q;
   logic       end_pending_q;
   flush_req_t request;
+  logic       free;
   logic       start;
+  state_e     state_d;
 
   assign request        = record_req_i.valid ? record_req_i : link_req_i;
-  assign start          = (state_q == IDLE) && !cause_pending_q && !end_pending_q && request.valid;
+  assign free           = (state_q == IDLE) && !cause_pending_q && !end_pending_q;
+  assign start          = free && request.valid;
 
   assign hold_o.valid   = state_q != IDLE;
   assign hold_o.domain  = domain_q;
@@ -67,6 +70,31 @@ module adc_trk_flush
     side_o.domain      = domain_q;
     side_o.entry.valid = 1'b0;
   end
+
+  // Next state. The link request's valid comes from the domain RAM's tail check late in
+  // the cycle, so the state is worked out with and without it and the request picks last.
+  state_e state_kept;
+  state_e state_if_link[2];
+
+  always_comb begin
+    state_kept = state_q;
+    unique case (state_q)
+      IDLE: state_kept = IDLE;
+      FIND: if (find_ready_i) state_kept = WAIT;
+      WAIT: if (found_valid_i) state_kept = found_i ? RUN : CLEAR;
+      RUN: begin
+        if (done_i.valid && (done_i.thread == current_q)) begin
+          state_kept = next_i.valid ? RUN : CLEAR;
+        end
+      end
+      CLEAR: if (side_ready_i) state_kept = IDLE;
+      default: state_kept = IDLE;
+    endcase
+  end
+
+  assign state_if_link[0] = (free && record_req_i.valid) ? FIND : state_kept;
+  assign state_if_link[1] = free ? FIND : state_kept;
+  assign state_d = link_req_i.valid ? state_if_link[1] : state_if_link[0];
 
   always_comb begin
     event_o        = '0;
@@ -89,41 +117,28 @@ module adc_trk_flush
         if (cause_pending_q) cause_pending_q <= 1'b0;
         else end_pending_q <= 1'b0;
       end
+      state_q <= state_d;
+      if (start) begin
+        domain_q        <= request.domain;
+        cause_q         <= request;
+        cause_pending_q <= 1'b1;
+      end
       unique case (state_q)
-        IDLE: begin
-          if (start) begin
-            state_q         <= FIND;
-            domain_q        <= request.domain;
-            cause_q         <= request;
-            cause_pending_q <= 1'b1;
-          end
-        end
-        FIND: begin
-          if (find_ready_i) state_q <= WAIT;
-        end
         WAIT: begin
-          if (found_valid_i) begin
-            state_q   <= found_i ? RUN : CLEAR;
-            current_q <= found_thread_i;
-          end
+          if (found_valid_i) current_q <= found_thread_i;
         end
         RUN: begin
-          if (done_i.valid && (done_i.thread == current_q)) begin
-            state_q   <= next_i.valid ? RUN : CLEAR;
-            current_q <= next_i.thread;
-          end
+          if (done_i.valid && (done_i.thread == current_q)) current_q <= next_i.thread;
         end
         CLEAR: begin
-          if (side_ready_i) begin
-            state_q       <= IDLE;
-            end_pending_q <= 1'b1;
-          end
+          if (side_ready_i) end_pending_q <= 1'b1;
         end
-        default: state_q <= IDLE;
+        default: ;
       endcase
     end
   end
 
+  `ADC_ASSERT(StartFromIdle, start == ((state_q == IDLE) && (state_d == FIND)))
   `ADC_NEVER(AckWithoutEvent, event_ack_i && !event_o.valid)
   `ADC_COVER(CoverFlushEmpty, (state_q == WAIT) && found_valid_i && !found_i)
 
