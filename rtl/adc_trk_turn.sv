@@ -30,15 +30,64 @@ module adc_trk_turn
     end
   end
 
-  adc_rr_arb #(
-      .N(NUM_THREADS)
-  ) u_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (pending),
-      .accept_i(1'b1),
-      .grant_o (grant)
-  );
+  // Round-robin pick, with the pointer moved on every grant. Whether any request lies above
+  // the pointer selects between two lowest-one searches for all threads and the pointer. We
+  // give each group of threads its own copy of that select, because a single net would fan
+  // out to every grant and pointer bit behind the prefix trees.
+  localparam int unsigned PICK_GROUPS = 8;
+
+  function automatic thread_mask_t prefix_or(thread_mask_t vec);
+    thread_mask_t acc;
+    acc = vec;
+    for (int shift = 1; shift < int'(NUM_THREADS); shift = shift * 2) begin
+      acc = acc | (acc << shift);
+    end
+    return acc;
+  endfunction
+
+  thread_mask_t above_q;
+  thread_mask_t above_d;
+  thread_mask_t masked_req;
+  thread_mask_t masked_below;
+  thread_mask_t plain_below;
+  logic         any_pending;
+  logic         any_masked;
+
+  assign masked_req   = pending & above_q;
+  assign masked_below = prefix_or(masked_req) << 1;
+  assign plain_below  = prefix_or(pending) << 1;
+  assign any_pending  = |pending;
+  assign any_masked   = |masked_req;
+
+  for (genvar g = 0; g < PICK_GROUPS; g++) begin : g_pick
+    localparam int unsigned FIRST = g * NUM_THREADS / PICK_GROUPS;
+    localparam int unsigned LAST = (g + 1) * NUM_THREADS / PICK_GROUPS;
+
+    (* dont_touch = "true" *) logic masked_copy;
+
+    assign masked_copy = |masked_req;
+
+    for (genvar t = FIRST; t < LAST; t++) begin : g_thread
+      logic masked_grant;
+      logic plain_grant;
+
+      assign masked_grant = masked_req[t] && !masked_below[t];
+      assign plain_grant = pending[t] && !plain_below[t];
+      assign grant[t] = masked_copy ? masked_grant : plain_grant;
+      assign above_d[t] = any_pending ? (masked_copy ? masked_below[t] : plain_below[t]) :
+          above_q[t];
+    end
+
+    `ADC_ASSERT(MaskedCopyKept, masked_copy == any_masked)
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_q <= '1;
+    end else begin
+      above_q <= above_d;
+    end
+  end
 
   // The table clears the pending flag from the grant itself, without a decoder
   assign taken_o = grant;
@@ -81,5 +130,25 @@ module adc_trk_turn
 
   `ADC_NEVER(TakenNotPending, (grant & ~pending) != '0)
   `ADC_ASSERT(StepOneHot, step_valid_q == $onehot(step_hot_q))
+  `ADC_ASSERT(GrantOneHot, $onehot0(grant))
+  `ADC_ASSERT(GrantWhenPending, any_pending == (grant != '0))
+
+`ifndef SYNTHESIS
+  // The shared arbiter, as the reference for the pick and its pointer
+  thread_mask_t ref_grant;
+
+  adc_rr_arb #(
+      .N(NUM_THREADS)
+  ) u_ref_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (pending),
+      .accept_i(1'b1),
+      .grant_o (ref_grant)
+  );
+
+  `ADC_ASSERT(GrantAsArbiter, grant == ref_grant)
+  `ADC_ASSERT(PointerAsArbiter, above_q == u_ref_pick.above_q)
+`endif
 
 endmodule
