@@ -146,54 +146,17 @@ module adc_trk_dom
   logic        buf_cancel;
 
   // Copies of the tail check of a valid L1 for the select registers, each bank's read port,
-  // the L1 load and the flush request. They are under dont_touch so that synthesis gives each
+  // the link ready and the flush request. They are under dont_touch so that synthesis gives each
   // its own gate behind the kept parity and corrupt nets, because one shared net fanned out to
   // over a hundred loads through a slow buffer tree right behind the table lookup.
   (* dont_touch = "true" *)logic        tail_bad_select;
   (* dont_touch = "true" *)logic        tail_bad_read   [2];
   (* dont_touch = "true" *)logic        tail_bad_load;
   (* dont_touch = "true" *)logic        tail_bad_flush;
-  (* keep *)logic        l1_load;
+  logic        l1_load;
 
   assign l1_bank  = l1_q.domain[0];
   assign l1_index = l1_q.domain[DOMAIN_W-1:1];
-
-  // Copies of the linking domain, one for each quarter of the table compares, because the
-  // register alone would drive 256 compares through a deep buffer tree.
-  localparam int unsigned DOMAIN_COPIES = 4;
-  localparam int unsigned COPY_THREADS = NUM_THREADS / DOMAIN_COPIES;
-
-  domain_t l1_domain_copy[DOMAIN_COPIES];
-
-  for (genvar c = 0; c < DOMAIN_COPIES; c++) begin : g_domain_copy
-    (* dont_touch = "true" *) domain_t domain_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        domain_q <= '0;
-      end else if (l1_load) begin
-        domain_q <= link_i.domain;
-      end
-    end
-
-    assign l1_domain_copy[c] = domain_q;
-  end
-
-  // Table checks of every thread against the linking domain, from flops
-  thread_mask_t in_domain_mask;
-  thread_mask_t tail_mask;
-  thread_mask_t turn_mask;
-  thread_mask_t corrupt_mask;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      in_domain_mask[t] = table_i[t].linked &&
-          (table_i[t].domain == l1_domain_copy[t/COPY_THREADS]);
-      tail_mask[t] = table_i[t].tail;
-      turn_mask[t] = table_i[t].turn && table_i[t].passed;
-      corrupt_mask[t] = in_domain_mask[t] && !tail_mask[t];
-    end
-  end
 
   // Newest tail of the linking domain. A write leaves the registered port one cycle after
   // its decision, so the two writes that the read of the previous cycle missed are forwarded.
@@ -235,21 +198,38 @@ module adc_trk_dom
   assign source_tail[5] = tail_entry_t'(bank_rdata[0]);
   assign source_tail[6] = tail_entry_t'(bank_rdata[1]);
 
-  // Only the buffer ranks above the link in L2, so every other source is chosen only while
-  // the domains of L1 and L2 differ and needs no flight compare. The select registers do not
-  // show this to synthesis, and the compare would sit on the RAM data.
-  always_comb begin
-    for (int k = 0; k < SOURCES; k++) begin
-      source_flight[k] = (k == 0) && source_tail[k].valid && flight_domain &&
-          (source_tail[k].tail == l2_q.thread);
-      source_in_domain[k] = (source_tail[k].valid && in_domain_mask[source_tail[k].tail]) ||
-          source_flight[k];
-      source_tail_flag[k] = tail_mask[source_tail[k].tail] || source_flight[k];
-      source_turn[k] = turn_mask[source_tail[k].tail] && !source_flight[k];
-      source_corrupt[k] = source_tail[k].valid && corrupt_mask[source_tail[k].tail] &&
-          !source_flight[k];
-    end
-  end
+  // Load enables of L1, one for each slice of its register and each domain copy of the
+  // table lookup. The load comes from the tail check late in the cycle, and one net would
+  // drive over a hundred enables, so every copy has its own tail check gate.
+  localparam int unsigned DOMAIN_COPIES = 8;
+  localparam int unsigned L1_SLICES = 4;
+  localparam int unsigned LOADS = DOMAIN_COPIES + L1_SLICES;
+  localparam int unsigned LINK_W = $bits(link_req_t);
+  localparam int unsigned SLICE_W = (LINK_W + L1_SLICES - 1) / L1_SLICES;
+
+  logic    load_copy     [        LOADS];
+  logic    domain_load   [DOMAIN_COPIES];
+  domain_t l1_domain_copy[DOMAIN_COPIES];
+
+  adc_trk_dom_look #(
+      .SOURCES(SOURCES),
+      .DOMAIN_COPIES(DOMAIN_COPIES)
+  ) u_look (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .load_i            (domain_load),
+      .domain_i          (link_i.domain),
+      .domain_copy_o     (l1_domain_copy),
+      .table_i           (table_i),
+      .source_tail_i     (source_tail),
+      .flight_domain_i   (flight_domain),
+      .flight_thread_i   (l2_q.thread),
+      .source_in_domain_o(source_in_domain),
+      .source_tail_flag_o(source_tail_flag),
+      .source_turn_o     (source_turn),
+      .source_flight_o   (source_flight),
+      .source_corrupt_o  (source_corrupt)
+  );
 
   // The source is chosen from registers only
   always_comb begin
@@ -324,6 +304,23 @@ module adc_trk_dom
   assign tail_bad_flush  = l1_valid_q && (parity_bad || corrupt);
   assign link_ready_o    = tail_bad_load ? ready_if[1] : ready_if[0];
   assign l1_load         = tail_bad_load ? link_fire_if[1] : link_fire_if[0];
+
+  for (genvar c = 0; c < LOADS; c++) begin : g_load
+    (* dont_touch = "true" *)logic tail_bad_copy;
+    (* keep *)logic load;
+
+    assign tail_bad_copy = l1_valid_q && (parity_bad || corrupt);
+    assign load = tail_bad_copy ? link_fire_if[1] : link_fire_if[0];
+    assign load_copy[c] = load;
+
+`ifndef SYNTHESIS
+    `ADC_ASSERT(LoadCopyKept, load_copy[c] == l1_load)
+`endif
+  end
+
+  for (genvar c = 0; c < DOMAIN_COPIES; c++) begin : g_domain_load
+    assign domain_load[c] = load_copy[L1_SLICES+c];
+  end
 
   // Flush of a corrupt entry, asked for until the flush holds the domain
   always_comb begin
@@ -560,8 +557,10 @@ module adc_trk_dom
       end
     end else begin
       l1_valid_q <= l1_valid_d;
-      if (l1_load) begin
-        l1_q <= link_i;
+      for (int b = 0; b < int'(LINK_W); b++) begin
+        if (load_copy[b/SLICE_W]) begin
+          l1_q[b] <= link_i[b];
+        end
       end
       // The data of L2 loads whenever L1 holds a link and only l2_valid_q waits for the
       // stall. Every reader of these registers qualifies them with l2_valid_q.
