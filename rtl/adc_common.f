@@ -11,6 +11,7 @@ adc_trk_qry.sv
 adc_trk_cand.sv
 adc_trk_tab.sv
 adc_trk_dom_look.sv
+adc_trk_dom_write.sv
 adc_trk_dom.sv
 adc_trk_cmp.sv
 adc_trk_commit.sv

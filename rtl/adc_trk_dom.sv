@@ -39,29 +39,12 @@ module adc_trk_dom
 
   typedef logic [BANK_AW-1:0] bank_addr_t;
 
-  // Initialization. The last clearing write leaves the registered write port one cycle
-  // after its count and a read in that cycle still sees the old entry, so ready waits two
-  // cycles more.
-  logic [BANK_AW:0] init_count_q;
-  logic             init_writing;
-  logic [      1:0] init_wait_q;
-  logic             init_done;
+  // Bank initialization
+  bank_addr_t init_count;
+  logic       init_writing;
+  logic       init_done;
 
-  assign init_writing = !init_count_q[BANK_AW];
-  assign init_done    = init_wait_q[1];
-  assign init_done_o  = init_done;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_count_q <= '0;
-      init_wait_q  <= '0;
-    end else begin
-      if (init_writing) begin
-        init_count_q <= init_count_q + 1'b1;
-      end
-      init_wait_q <= {init_wait_q[0], !init_writing};
-    end
-  end
+  assign init_done_o = init_done;
 
   // Banks, with the write port registered. The link's write is carried by the L2 registers
   // and the other writers' by their own, so that the stall only selects the L2 load.
@@ -71,7 +54,6 @@ module adc_trk_dom
   logic                     l2_write    [2];
   logic                     other_we    [2];
   bank_addr_t               other_addr  [2];
-  tail_entry_t              other_data  [2];
   logic                     other_we_q  [2];
   bank_addr_t               other_addr_q[2];
   tail_entry_t              other_data_q[2];
@@ -398,37 +380,29 @@ module adc_trk_dom
     assign bank_raddr[b] = tail_bad_read[b] ? raddr_if[b][1] : raddr_if[b][0];
   end
 
-  // Bank write ports. The link's write wins over the others and needs no register of its
-  // own, because L2 holds the same link in the next cycle. A buffer write of the linking
-  // domain is cancelled only when the link writes, so the other writers' decision does not
-  // wait for the stall. Without a write the address follows L1, as the RAM ignores it then.
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      other_we[b]   = 1'b0;
-      other_addr[b] = l1_index;
-      other_data[b] = '0;
-      if (init_writing) begin
-        other_we[b]   = 1'b1;
-        other_addr[b] = init_count_q[BANK_AW-1:0];
-      end else if (buf_valid_q && (int'(buf_domain_q[0]) == b)) begin
-        other_we[b]   = 1'b1;
-        other_addr[b] = buf_domain_q[DOMAIN_W-1:1];
-        other_data[b] = buf_entry_q;
-      end
-
-      l2_write[b] = l2_valid_q && (int'(l2_q.domain[0]) == b);
-      write_en[b] = l2_write[b] || other_we_q[b];
-      if (l2_write[b]) begin
-        write_addr[b]       = l2_q.domain[DOMAIN_W-1:1];
-        write_data[b]       = '0;
-        write_data[b].valid = 1'b1;
-        write_data[b].tail  = l2_q.thread;
-      end else begin
-        write_addr[b] = other_addr_q[b];
-        write_data[b] = other_data_q[b];
-      end
-    end
-  end
+  adc_trk_dom_write u_write (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_writing_o(init_writing),
+      .init_count_o  (init_count),
+      .init_done_o   (init_done),
+      .buf_valid_i   (buf_valid_q),
+      .buf_domain_i  (buf_domain_q),
+      .buf_entry_i   (buf_entry_q),
+      .l1_index_i    (l1_index),
+      .l2_valid_i    (l2_valid_q),
+      .l2_domain_i   (l2_q.domain),
+      .l2_thread_i   (l2_q.thread),
+      .other_we_o    (other_we),
+      .other_addr_o  (other_addr),
+      .other_we_q_o  (other_we_q),
+      .other_addr_q_o(other_addr_q),
+      .other_data_q_o(other_data_q),
+      .l2_write_o    (l2_write),
+      .write_en_o    (write_en),
+      .write_addr_o  (write_addr),
+      .write_data_o  (write_data)
+  );
 
   // Side-write buffer in the next cycle. A buffer write of the linking domain is cancelled
   // by the link's write, and one in the bank of a link that writes waits.
@@ -548,12 +522,9 @@ module adc_trk_dom
       buf_domain_q    <= '0;
       buf_entry_q     <= '0;
       for (int b = 0; b < 2; b++) begin
-        fwd_valid_q[b]  <= 1'b0;
-        other_we_q[b]   <= 1'b0;
-        other_addr_q[b] <= '0;
-        other_data_q[b] <= '0;
-        fwd_index_q[b]  <= '0;
-        fwd_entry_q[b]  <= '0;
+        fwd_valid_q[b] <= 1'b0;
+        fwd_index_q[b] <= '0;
+        fwd_entry_q[b] <= '0;
       end
     end else begin
       l1_valid_q <= l1_valid_d;
@@ -575,12 +546,9 @@ module adc_trk_dom
       linked_thread_q <= l2_q.thread;
 
       for (int b = 0; b < 2; b++) begin
-        other_we_q[b]   <= other_we[b];
-        other_addr_q[b] <= other_addr[b];
-        other_data_q[b] <= other_data[b];
-        fwd_valid_q[b]  <= write_en[b];
-        fwd_index_q[b]  <= write_addr[b];
-        fwd_entry_q[b]  <= write_data[b];
+        fwd_valid_q[b] <= write_en[b];
+        fwd_index_q[b] <= write_addr[b];
+        fwd_entry_q[b] <= write_data[b];
       end
 
       buf_valid_q  <= buf_valid_d;
@@ -628,7 +596,7 @@ module adc_trk_dom
       ref_data[b] = '0;
       if (init_writing) begin
         ref_we[b]   = 1'b1;
-        ref_addr[b] = init_count_q[BANK_AW-1:0];
+        ref_addr[b] = init_count;
       end else if (l1_fire && (int'(l1_bank) == b)) begin
         ref_we[b]         = 1'b1;
         ref_data[b].valid = 1'b1;
