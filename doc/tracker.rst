@@ -32,8 +32,13 @@ Sub-modules
      - Thread table flops and their next-state logic, derived masks
        (releasable, pending re-tag, epochs), counts.
    * - ``adc_trk_dom``
-     - Domain table banks, initialization, the dispatch link pipeline
-       with forwarding, the side-write buffer.
+     - Domain table banks, the dispatch link pipeline with forwarding,
+       the side-write buffer.
+   * - ``adc_trk_dom_look``
+     - Copies of the linking domain and the thread-table checks of every
+       tail source of the link.
+   * - ``adc_trk_dom_write``
+     - Bank initialization and the write ports of both banks.
    * - ``adc_trk_cmp``
      - Completion intake of one port: classification, outcome check,
        record write. Instantiated twice.
@@ -254,8 +259,8 @@ results from a flop, and the compares of 12-bit domains stay off the
 stall. Only the side-write buffer ranks above the link in L2, so the
 other places are chosen only while the domains of L1 and L2 differ, and
 only the buffer's tail is compared with the thread in L2. This keeps
-that compare off the RAM data. The linking domain is also held in four
-copies beside L1, each compared with a quarter of the thread table, so
+that compare off the RAM data. The linking domain is also held in eight
+copies beside L1, each compared with an eighth of the thread table, so
 that no single register drives all 256 compares. The data registers of
 L2 load whenever L1 holds a link and only the valid bit of L2 waits for
 the stall, which is safe because every reader of L2 qualifies it with
@@ -276,8 +281,10 @@ made per source from one mask that marks every thread linked in the
 linking domain without the tail flag, so that it needs a single lookup.
 It reaches its loads through separate copies, which synthesis keeps
 apart: one for the select and valid registers, one for each bank's read
-port, one for ``link_ready_o`` and the load of L1 with the four domain
-copies, and one for the flush request.
+port, one for ``link_ready_o``, one for the flush request, and one for
+each load enable of L1. L1 loads in four slices and the eight domain
+copies each load on their own, so that no enable drives more than 22
+flops.
 
 The bank read port also takes the tail check as its last select. A
 stalled L1 reads its own entry again and a free L1 passes the next
@@ -1116,6 +1123,15 @@ pick, and is never encoded. The grant clears the thread's flag in the
 table, selects its stamp, and is registered for the step, which reads
 the thread's entry through it as an AND-OR over all entries. This keeps
 a decoder out of the path from the pending flags back into the table.
+
+The pick is built in place rather than with ``adc_rr_arb``. It searches
+for the lowest pending thread above the pointer and for the lowest
+pending thread overall, and whether any thread is pending above the
+pointer chooses between the two for every grant and pointer bit. That
+choice is made in eight copies, one for each group of 32 threads, so
+that no single net drives all 256 bits. In simulation ``adc_rr_arb``
+runs beside it, and assertions check the grant and the pointer against
+it.
 
 ``thr_turn_o`` is the turn flag of running threads and ``thr_passed_o``
 the passed flag.
