@@ -12,6 +12,7 @@ adc_trk_cand.sv
 adc_trk_tab.sv
 adc_trk_dom.sv
 adc_trk_cmp.sv
+adc_trk_slot.sv
 adc_trk_commit.sv
 adc_trk_pick.sv
 adc_trk_chain.sv

@@ -1,14 +1,15 @@
-// Commit of the release engine. Each cycle it picks the first candidate that may commit from
-// the expiry pair, a retried shared-path candidate, the chain, the direct registers and the
-// shared path, builds the release
-// from the completion register or the RAM data, and hands the list update to the thread
-// table. A slot committed while the enqueue arbiter is not ready waits in a two-release skid.
+// Commit of the release engine. Each cycle the slot goes to one candidate of the expiry pair,
+// a retried shared-path candidate, the chain, the direct registers or the shared path, as
+// chosen in adc_trk_slot. We build the release from the completion register or the RAM data,
+// hand the list update to the thread table, and keep a slot that the enqueue arbiter is not
+// ready for in a two-release skid.
 module adc_trk_commit
   import adc_pkg::*;
   import adc_trk_pkg::*;
 #(
-    parameter  build_e      BUILD = BUILD_INGRESS,
-    localparam int unsigned REC_W = record_width(BUILD)
+    parameter  build_e      BUILD  = BUILD_INGRESS,
+    localparam int unsigned REC_W  = record_width(BUILD),
+    localparam int unsigned OFFERS = int'(SRC_DIRECT1) + 1
 ) (
     input logic   clk_i,
     input logic   rst_ni,
@@ -82,6 +83,11 @@ module adc_trk_commit
     input  logic           rel_ready_i,
     output release_t       rel_o      [2],
 
+    // Every first release the slot can offer, by source with none first, and the pick
+    output logic     [       1:0] offer_valid_o[OFFERS],
+    output release_t              offer_o      [OFFERS],
+    output logic     [OFFERS-1:0] offer_pick_o,
+
     output logic        retag_count_o,
     output thread_end_t revoke_end_o,
     output err_event_t  err_o
@@ -117,152 +123,89 @@ module adc_trk_commit
   endfunction
 
   // Registers
-  logic              slow_first_q;
   logic              unpark_q;
   logic        [1:0] skid_valid_q;
-  release_t          skid_rel_q     [2];
-  thread_t           skid_thread_q  [2];
+  release_t          skid_rel_q   [2];
+  thread_t           skid_thread_q[2];
   thread_end_t       revoke_end_q;
 
-  // Commit eligibility
-  logic              direct_ok      [2];
-  logic              direct_to_ins  [2];
-  logic              chain_clear;
-  logic              chain_ok;
-  logic              chain_bad;
-  logic              slow_clear;
-  logic              slow_ok;
-  logic              slow_bad;
-  logic              slow_to_ins;
-  logic              pair_ok;
-  logic              skid_busy;
-  logic              others_waiting;
-  logic              slow_ahead;
-  logic              chain_go;
-  source_e           source;
-
-  assign skid_busy = skid_valid_q != 2'b00;
-
-  // Hand-overs into the domain of an expiry on its way to commit wait until it has left, so
-  // that a run of insertions cannot hold the domain at every retake of the expiry. An expiry
-  // at commit needs no compare, because no hand-over can fire beside it (see
-  // InsertBesideExpiry).
-  function automatic logic expiry_guarded(hold_t guard[3], domain_t domain);
-    logic hit;
-    hit = 1'b0;
-    for (int k = 0; k < 3; k++) hit = hit || (guard[k].valid && (guard[k].domain == domain));
-    return hit;
-  endfunction
-
-  always_comb begin
-    for (int port = 0; port < 2; port++) begin
-      // Only some fields of this entry are read here.
-      /* verilator lint_off UNUSEDSIGNAL */
-      cand_t cand;
-      /* verilator lint_on UNUSEDSIGNAL */
-      cand = direct_i[port].cand;
-      direct_to_ins[port] = cand.retag && direct_i[port].older;
-      direct_ok[port] = cand.valid && !direct_i[port].blocked &&
-          !domain_held(hold_insert_i, hold_flush_i, cand.domain) &&
-          !(cand.retag && domain_held(hold_insert_i, hold_flush_i, cand.retag_domain)) &&
-          (!direct_to_ins[port] ||
-           (insert_ready_i && !expiry_guarded(hold_expiry_i, cand.retag_domain)));
-    end
-  end
-
-  assign chain_bad = !chain_i.cand.synth && record_perr_i[chain_i.cand.thread[THREAD_W-1]];
-  assign chain_clear = chain_i.cand.valid && !domain_held(
-      hold_insert_i, hold_flush_i, chain_i.cand.domain
-  ) && !(chain_i.cand.retag && domain_held(
-      hold_insert_i, hold_flush_i, chain_i.cand.retag_domain
-  ));
-  assign chain_ok = chain_clear && !chain_bad;
-
-  assign slow_to_ins = slow_i.cand.retag && slow_i.older && !slow_i.cand.flush;
-  assign slow_bad = !slow_i.cand.synth && !slow_i.cand.flush && record_perr_i[slow_i.cand.thread[THREAD_W-1]];
-  assign slow_clear = slow_i.cand.valid && !slow_i.blocked && (slow_i.cand.flush || !domain_held(
-      hold_insert_i, hold_flush_i, slow_i.cand.domain
-  )) && !(slow_i.cand.retag && !slow_i.cand.flush && domain_held(
-      hold_insert_i, hold_flush_i, slow_i.cand.retag_domain
-  )) && (!slow_to_ins || (insert_ready_i && !expiry_guarded(
-      hold_expiry_i, slow_i.cand.retag_domain
-  )));
-  assign slow_ok = slow_clear && !slow_bad;
-  assign pair_ok = slow_i.pair && !record_perr_i[slow_i.pair_thread[THREAD_W-1]];
-
-  // Chain limit, only when another candidate could take the slot
-  assign others_waiting = direct_ok[0] || direct_ok[1] || (slow_ok && !slow_i.cand.expiry);
-  assign chain_go = chain_ok && ((32'(chain_i.index) <= CHAIN_LIMIT) || !others_waiting);
-
-  // A retried candidate cannot lose again, and neither can the ones behind it while the retry
-  // waits for its pick, so that one retry register is enough.
-  assign slow_ahead = slow_ok && (slow_i.retry || retry_wait_i);
-
-  // Source of the slot, one bit per source
+  // Copies of the source for each group of its consumers. A wide mux takes one copy per run
+  // of COPY_BITS bits, and the thread masks one per group of MASK_THREADS threads.
   localparam int unsigned SOURCES = 4;
   localparam int unsigned SEL_SLOW = 0;
   localparam int unsigned SEL_CHAIN = 1;
   localparam int unsigned SEL_DIRECT0 = 2;
   localparam int unsigned SEL_DIRECT1 = 3;
+  localparam int unsigned COPY_BITS = 30;
+  localparam int unsigned MASK_THREADS = (NUM_THREADS < 16) ? NUM_THREADS : 16;
+  localparam int unsigned MASK_GROUPS = NUM_THREADS / MASK_THREADS;
+  localparam int unsigned WIN_COPIES = ($bits(cand_t) + COPY_BITS - 1) / COPY_BITS;
+  localparam int unsigned REL_COPIES = ($bits(release_t) + COPY_BITS - 1) / COPY_BITS;
+  localparam int unsigned COPY_CONTROL = 0;
+  localparam int unsigned COPY_SOURCE = 1;
+  localparam int unsigned COPY_NEXT = 2;
+  localparam int unsigned COPY_OFFER = 3;
+  localparam int unsigned COPY_WIN = 4;
+  localparam int unsigned COPY_REL = COPY_WIN + WIN_COPIES;
+  localparam int unsigned COPY_MASK = COPY_REL + REL_COPIES;
+  localparam int unsigned SELECT_COPIES = COPY_MASK + MASK_GROUPS;
+  localparam int unsigned SLOT_NEXT = 0;
+  localparam int unsigned SLOT_MASK = 1;
+  localparam int unsigned SLOT_COPIES = SLOT_MASK + MASK_GROUPS;
 
   typedef logic [SOURCES-1:0] source_mask_t;
 
-  // The record parity settles slow_bad and chain_bad late, behind the RAM read. We pick the
-  // source from the other terms for each of their four values, and the parity only chooses
-  // among the four picks. The kept nets stop synthesis from folding it back into one chain.
-  (* keep *)source_mask_t pick_by_parity[4];
-  (* keep *)source_mask_t source_sel;
+  // Choice of the slot
+  logic               direct_ok   [            2];
+  logic               slow_ok;
+  logic               slow_to_ins;
+  logic               slow_bad;
+  logic               chain_bad;
+  logic               pair_ok;
+  logic               slow_first;
+  logic               skid_busy;
+  source_mask_t       select      [SELECT_COPIES];
+  logic         [4:0] slot_copy   [  SLOT_COPIES];
+  source_mask_t       control;
+  source_e            source;
 
-  always_comb begin
-    logic [1:0] bad;
-    logic       slow_case;
-    logic       chain_case;
-    logic       others_case;
-    logic       chain_case_go;
-    for (int c = 0; c < 4; c++) begin
-      bad = 2'(c);
-      slow_case = slow_clear && !bad[0];
-      chain_case = chain_clear && !bad[1];
-      others_case = direct_ok[0] || direct_ok[1] || (slow_case && !slow_i.cand.expiry);
-      chain_case_go = chain_case && ((32'(chain_i.index) <= CHAIN_LIMIT) || !others_case);
-      pick_by_parity[c] = '0;
-      if (skid_busy) begin
-        pick_by_parity[c] = '0;
-      end else if (slow_case && (slow_i.cand.expiry || slow_i.retry || retry_wait_i)) begin
-        pick_by_parity[c][SEL_SLOW] = 1'b1;
-      end else if (chain_case_go) begin
-        pick_by_parity[c][SEL_CHAIN] = 1'b1;
-      end else if (slow_case && slow_first_q) begin
-        pick_by_parity[c][SEL_SLOW] = 1'b1;
-      end else if (direct_ok[0]) begin
-        pick_by_parity[c][SEL_DIRECT0] = 1'b1;
-      end else if (direct_ok[1]) begin
-        pick_by_parity[c][SEL_DIRECT1] = 1'b1;
-      end else if (slow_case) begin
-        pick_by_parity[c][SEL_SLOW] = 1'b1;
-      end
-    end
-  end
+  assign skid_busy = skid_valid_q != 2'b00;
 
-  // A parity error counts only for a candidate that is otherwise clear. The RAM data of an
-  // idle candidate can be unknown in simulation, and the AND-OR keeps it from the pick.
-  logic [1:0] bad_case;
+  adc_trk_slot #(
+      .SELECT_COPIES(SELECT_COPIES),
+      .SLOT_COPIES  (SLOT_COPIES)
+  ) u_slot (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .direct_i      (direct_i),
+      .slow_i        (slow_i),
+      .chain_i       (chain_i),
+      .retry_wait_i  (retry_wait_i),
+      .skid_busy_i   (skid_busy),
+      .hold_insert_i (hold_insert_i),
+      .hold_flush_i  (hold_flush_i),
+      .hold_expiry_i (hold_expiry_i),
+      .insert_ready_i(insert_ready_i),
+      .record_perr_i (record_perr_i),
+      .direct_ok_o   (direct_ok),
+      .slow_ok_o     (slow_ok),
+      .slow_to_ins_o (slow_to_ins),
+      .slow_bad_o    (slow_bad),
+      .chain_bad_o   (chain_bad),
+      .pair_ok_o     (pair_ok),
+      .slow_first_o  (slow_first),
+      .select_o      (select),
+      .slot_o        (slot_copy)
+  );
 
-  assign bad_case = {chain_clear && chain_bad, slow_clear && slow_bad};
-
-  always_comb begin
-    source_sel = '0;
-    for (int c = 0; c < 4; c++) begin
-      source_sel = source_sel | ({SOURCES{bad_case == 2'(c)}} & pick_by_parity[c]);
-    end
-  end
+  assign control = select[COPY_CONTROL];
 
   always_comb begin
     source = SRC_NONE;
-    if (source_sel[SEL_SLOW]) source = SRC_SLOW;
-    if (source_sel[SEL_CHAIN]) source = SRC_CHAIN;
-    if (source_sel[SEL_DIRECT0]) source = SRC_DIRECT0;
-    if (source_sel[SEL_DIRECT1]) source = SRC_DIRECT1;
+    if (select[COPY_SOURCE][SEL_SLOW]) source = SRC_SLOW;
+    if (select[COPY_SOURCE][SEL_CHAIN]) source = SRC_CHAIN;
+    if (select[COPY_SOURCE][SEL_DIRECT0]) source = SRC_DIRECT0;
+    if (select[COPY_SOURCE][SEL_DIRECT1]) source = SRC_DIRECT1;
   end
 
   // Winner of the slot
@@ -276,10 +219,15 @@ module adc_trk_commit
   release_t rel_data[2];
 
   always_comb begin
-    win = ({$bits(cand_t) {source_sel[SEL_SLOW]}} & slow_i.cand) |
-        ({$bits(cand_t) {source_sel[SEL_CHAIN]}} & chain_i.cand) |
-        ({$bits(cand_t) {source_sel[SEL_DIRECT0]}} & direct_i[0].cand) |
-        ({$bits(cand_t) {source_sel[SEL_DIRECT1]}} & direct_i[1].cand);
+    logic [$bits(cand_t)-1:0] cand_bits[SOURCES];
+    logic [$bits(cand_t)-1:0] win_bits;
+    cand_bits = '{slow_i.cand, chain_i.cand, direct_i[0].cand, direct_i[1].cand};
+    for (int b = 0; b < $bits(cand_t); b++) begin
+      source_mask_t by_source;
+      for (int k = 0; k < SOURCES; k++) by_source[k] = cand_bits[k][b];
+      win_bits[b] = |(select[COPY_WIN+b/COPY_BITS] & by_source);
+    end
+    win = cand_t'(win_bits);
   end
 
   // Release of each source, built before the choice
@@ -338,20 +286,36 @@ module adc_trk_commit
     end
   end
 
-  assign fire        = source_sel != '0;
-  assign to_ins      = |(source_sel & source_insert);
-  assign rel_fire[0] = |(source_sel & ~source_insert);
-  assign rel_fire[1] = source_sel[SEL_SLOW] && slow_i.cand.expiry && pair_ok;
+  assign fire        = control != '0;
+  assign to_ins      = |(control & source_insert);
+  assign rel_fire[0] = |(control & ~source_insert);
+  assign rel_fire[1] = control[SEL_SLOW] && slow_i.cand.expiry && pair_ok;
 
   // Release contents. Without a source the first release is all zeros.
   always_comb begin
-    outcome_t record_pair;
+    logic     [$bits(release_t)-1:0] rel_bits;
+    outcome_t                        record_pair;
     record_pair = outcome_unpack(BUILD, OUTCOME_W'(record_rdata_i[slow_i.pair_thread[THREAD_W-1]]));
-    rel_data[0] = '0;
-    for (int k = 0; k < SOURCES; k++) begin
-      rel_data[0] = rel_data[0] | ({$bits(release_t) {source_sel[k]}} & source_rel[k]);
+    for (int b = 0; b < $bits(release_t); b++) begin
+      source_mask_t by_source;
+      for (int k = 0; k < SOURCES; k++) by_source[k] = source_rel[k][b];
+      rel_bits[b] = |(select[COPY_REL+b/COPY_BITS] & by_source);
     end
+    rel_data[0] = release_t'(rel_bits);
     rel_data[1] = outcome_release(record_pair, slow_i.pair_cls);
+  end
+
+  // Offers to the enqueue arbiter: the first release of every source, behind what the port
+  // shows without a slot. The enqueue works out its next state for each of them and takes
+  // the pick, on a copy of its own, last.
+  always_comb begin
+    offer_valid_o[0] = skid_busy ? skid_valid_q : 2'b00;
+    offer_o[0] = skid_busy ? skid_rel_q[0] : '0;
+    for (int k = 0; k < SOURCES; k++) begin
+      offer_valid_o[k+1] = {(k == SEL_SLOW) && slow_i.cand.expiry && pair_ok, !source_insert[k]};
+      offer_o[k+1] = source_rel[k];
+    end
+    offer_pick_o = {select[COPY_OFFER], select[COPY_OFFER] == '0};
   end
 
   // Successor of each possible last thread, looked up from flops in parallel
@@ -393,17 +357,13 @@ module adc_trk_commit
     slot_next_o[2] = next_of_chain;
     slot_next_o[3] = next_of_direct[0];
     slot_next_o[4] = next_of_direct[1];
-    next_after = ({$bits(thread_ref_t) {source_sel[SEL_SLOW]}} & next_of_slow) |
-        ({$bits(thread_ref_t) {source_sel[SEL_CHAIN]}} & next_of_chain) |
-        ({$bits(thread_ref_t) {source_sel[SEL_DIRECT0]}} & next_of_direct[0]) |
-        ({$bits(thread_ref_t) {source_sel[SEL_DIRECT1]}} & next_of_direct[1]);
+    next_after = ({$bits(thread_ref_t) {select[COPY_NEXT][SEL_SLOW]}} & next_of_slow) |
+        ({$bits(thread_ref_t) {select[COPY_NEXT][SEL_CHAIN]}} & next_of_chain) |
+        ({$bits(thread_ref_t) {select[COPY_NEXT][SEL_DIRECT0]}} & next_of_direct[0]) |
+        ({$bits(thread_ref_t) {select[COPY_NEXT][SEL_DIRECT1]}} & next_of_direct[1]);
   end
 
-  assign slot_next_sel_o[0] = source_sel[SEL_SLOW] && !pair_ok;
-  assign slot_next_sel_o[1] = source_sel[SEL_SLOW] && pair_ok;
-  assign slot_next_sel_o[2] = source_sel[SEL_CHAIN];
-  assign slot_next_sel_o[3] = source_sel[SEL_DIRECT0];
-  assign slot_next_sel_o[4] = source_sel[SEL_DIRECT1];
+  assign slot_next_sel_o = slot_copy[SLOT_NEXT];
 
   // Flush candidates come only through the shared path, so the flush outcomes of the commit
   // are looked up from the shared-path register rather than from the winner, whose thread is
@@ -411,7 +371,7 @@ module adc_trk_commit
   logic slow_fire;
   logic flush_fire;
 
-  assign slow_fire  = source_sel[SEL_SLOW];
+  assign slow_fire  = control[SEL_SLOW];
   assign flush_fire = slow_fire && slow_i.cand.flush;
 
   // Table updates of the commit
@@ -443,13 +403,11 @@ module adc_trk_commit
   // from flops and the table before the source is known, so that behind the source choice,
   // which waits for the record parity, each thread needs only an AND-OR of its own bits. The
   // order of the sources is that of slot_next_o.
-  thread_mask_t       source_onehot[5];
-  thread_mask_t       next_onehot  [5];
-  logic               source_to_ins[5];
-  logic               source_unpark[5];
-  thread_mask_t       skid_onehot  [2];
-  logic         [4:0] slot_sel;
-  logic               pair_sel;
+  thread_mask_t source_onehot[5];
+  thread_mask_t next_onehot  [5];
+  logic         source_to_ins[5];
+  logic         source_unpark[5];
+  thread_mask_t skid_onehot  [2];
 
   always_comb begin
     logic direct_to_insert[2];
@@ -486,32 +444,38 @@ module adc_trk_commit
     end
   end
 
-  assign slot_sel = slot_next_sel_o;
-  assign pair_sel = slot_sel[1] && slow_i.cand.expiry;
-
-  // Late AND-OR per thread. The threads taken by each source are formed once and shared by
-  // the unlink, the re-tag flag and the retirement, so that a source select drives only one
-  // gate per thread for these and one for the head.
+  // Late AND-OR per thread, on the copy of the thread's group. The threads taken by each
+  // source are formed once and shared by the unlink, the re-tag flag and the retirement.
   always_comb begin
-    thread_mask_t taken       [4];
     thread_mask_t pair_taken;
     thread_mask_t released;
     thread_mask_t skid_retire;
     logic         slot_unpark;
-    pair_taken = pair_sel ? pair_onehot_i : '0;
-    unlink_mask_o = pair_taken;
-    released = (pair_sel && !source_to_ins[1]) ? pair_onehot_i : '0;
-    slot_unpark = 1'b0;
-    for (int k = 0; k < 4; k++) begin
-      taken[k] = {NUM_THREADS{source_sel[k]}} & source_onehot[k+1];
-      unlink_mask_o = unlink_mask_o | taken[k];
-      if (!source_to_ins[k+1]) released = released | taken[k];
-      slot_unpark = slot_unpark || (source_sel[k] && source_unpark[k+1]);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      source_mask_t       group_select;
+      logic         [4:0] group_slot;
+      logic               pair_sel;
+      group_select = select[COPY_MASK+t/MASK_THREADS];
+      group_slot = slot_copy[SLOT_MASK+t/MASK_THREADS];
+      pair_sel = group_slot[1] && slow_i.cand.expiry;
+      pair_taken[t] = pair_sel && pair_onehot_i[t];
+      unlink_mask_o[t] = pair_taken[t];
+      released[t] = pair_sel && !source_to_ins[1] && pair_onehot_i[t];
+      for (int k = 0; k < SOURCES; k++) begin
+        logic taken;
+        taken = group_select[k] && source_onehot[k+1][t];
+        unlink_mask_o[t] = unlink_mask_o[t] || taken;
+        if (!source_to_ins[k+1]) released[t] = released[t] || taken;
+      end
+      head_mask_o[t] = 1'b0;
+      for (int k = 0; k < 5; k++) begin
+        head_mask_o[t] = head_mask_o[t] || (group_slot[k] && next_onehot[k][t]);
+      end
     end
     retag_clear_o = released | pair_taken;
-    head_mask_o   = '0;
-    for (int k = 0; k < 5; k++) begin
-      head_mask_o = head_mask_o | ({NUM_THREADS{slot_sel[k]}} & next_onehot[k]);
+    slot_unpark   = 1'b0;
+    for (int k = 0; k < SOURCES; k++) begin
+      slot_unpark = slot_unpark || (control[k] && source_unpark[k+1]);
     end
     skid_retire = '0;
     if (skid_valid_q[0]) begin
@@ -593,7 +557,6 @@ module adc_trk_commit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slow_first_q     <= 1'b0;
       unpark_q         <= 1'b0;
       skid_valid_q     <= '0;
       skid_rel_q[0]    <= '0;
@@ -603,11 +566,6 @@ module adc_trk_commit
       revoke_end_q     <= '0;
     end else begin
       unpark_q <= unpark_o;
-      if (source_sel[SEL_SLOW]) begin
-        slow_first_q <= 1'b0;
-      end else if (slow_ok) begin
-        slow_first_q <= 1'b1;
-      end
       if (skid_busy) begin
         if (rel_ready_i) skid_valid_q <= '0;
       end else if (rel_fire[0] && !rel_ready_i) begin
@@ -629,7 +587,7 @@ module adc_trk_commit
   assign revoke_end_o = revoke_end_q;
   assign source_o = source;
   assign direct_ok_o = direct_ok;
-  assign slow_lost_o = slow_ok && !slow_i.cand.expiry && !slow_i.cand.flush && !source_sel[SEL_SLOW];
+  assign slow_lost_o = slow_ok && !slow_i.cand.expiry && !slow_i.cand.flush && !control[SEL_SLOW];
   assign pair_ok_o = pair_ok;
 
   // An expiry goes first, so it misses the slot only behind a full skid or a held domain. It is
@@ -637,7 +595,7 @@ module adc_trk_commit
   assign expiry_lost_o = slow_i.cand.valid && slow_i.cand.expiry && !slow_i.blocked &&
       !(hold_flush_i.valid && (hold_flush_i.domain == slow_i.cand.domain)) &&
       (skid_busy || (hold_insert_i.valid && (hold_insert_i.domain == slow_i.cand.domain)));
-  assign slow_first_o = slow_first_q;
+  assign slow_first_o = slow_first;
   assign skid_busy_o = skid_busy;
 
   logic [2*$bits(release_t)+1:0] rel_bundle;
@@ -675,49 +633,43 @@ module adc_trk_commit
   `ADC_ASSERT(ExpiryIsSynth, (fire && win.expiry) |-> (table_i[win.thread].state == THR_QUAR))
   `ADC_KNOWN(ReleaseKnown, rel_valid_o[0], rel_o[0])
   `ADC_COVER(CoverPair, rel_fire[1])
-  `ADC_COVER(CoverChainLimit, chain_ok && !chain_go)
   `ADC_ASSERT(
       ExpiryLostExact,
       expiry_lost_o == (slow_i.cand.valid && slow_i.cand.expiry && !slow_i.blocked && (source != SRC_SLOW) && !(hold_flush_i.valid && (hold_flush_i.domain == slow_i.cand.domain))))
-  // The pick by parity gives the plain priority of the sources
+  // The enqueue's pick of the offers shows the releases as they are handed over
 `ifndef SYNTHESIS
-  source_e source_plain;
+  logic     [1:0] offer_valid_picked;
+  release_t       offer_picked;
+  logic           insert_into_expiry;
 
   always_comb begin
-    source_plain = SRC_NONE;
-    if (skid_busy) begin
-      source_plain = SRC_NONE;
-    end else if (slow_ok && slow_i.cand.expiry) begin
-      source_plain = SRC_SLOW;
-    end else if (slow_ahead) begin
-      source_plain = SRC_SLOW;
-    end else if (chain_go) begin
-      source_plain = SRC_CHAIN;
-    end else if (slow_ok && slow_first_q) begin
-      source_plain = SRC_SLOW;
-    end else if (direct_ok[0]) begin
-      source_plain = SRC_DIRECT0;
-    end else if (direct_ok[1]) begin
-      source_plain = SRC_DIRECT1;
-    end else if (slow_ok) begin
-      source_plain = SRC_SLOW;
+    offer_valid_picked = '0;
+    offer_picked = '0;
+    for (int a = 0; a < OFFERS; a++) begin
+      if (offer_pick_o[a]) begin
+        offer_valid_picked = offer_valid_o[a];
+        offer_picked = offer_o[a];
+      end
+    end
+    insert_into_expiry = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      insert_into_expiry = insert_into_expiry ||
+          (hold_expiry_i[k].valid && (hold_expiry_i[k].domain == win.retag_domain));
     end
   end
 `endif
 
-  `ADC_NEVER(SourcePick, !$onehot0(source_sel) || (source != source_plain))
+  `ADC_NEVER(OfferPickOnehot, !$onehot(offer_pick_o))
+  `ADC_NEVER(OfferValid, offer_valid_picked != rel_valid_o)
+  `ADC_NEVER(OfferRelease, rel_valid_o[0] && (offer_picked != rel_o[0]))
   `ADC_NEVER(AheadLost, slow_lost_o && (slow_i.retry || retry_wait_i) && !skid_busy)
   `ADC_COVER(CoverRetryCommit, (source == SRC_SLOW) && slow_i.retry)
-  `ADC_COVER(CoverAheadOfChain, slow_ahead && chain_ok && !slow_i.retry)
   `ADC_COVER(CoverSkid, rel_fire[0] && !rel_ready_i)
   `ADC_COVER(CoverInsert, to_ins)
-  `ADC_NEVER(InsertIntoExpiry, to_ins && expiry_guarded(hold_expiry_i, win.retag_domain))
+  `ADC_NEVER(InsertIntoExpiry, to_ins && insert_into_expiry)
   `ADC_NEVER(
       InsertBesideExpiry,
       to_ins && slow_i.cand.valid && slow_i.cand.expiry && !slow_i.blocked && (win.retag_domain == slow_i.cand.domain))
-  `ADC_COVER(CoverInsertWaitsForExpiry,
-             direct_i[0].cand.valid && direct_to_ins[0] && insert_ready_i && expiry_guarded(
-             hold_expiry_i, direct_i[0].cand.retag_domain))
 
   // Every mask equals the decode of the thread it stands for
   function automatic thread_mask_t ref_onehot(logic valid, thread_t thread);
