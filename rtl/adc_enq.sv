@@ -6,8 +6,9 @@
 module adc_enq
   import adc_pkg::*;
 #(
-    parameter build_e      BUILD = BUILD_INGRESS,
-    parameter int unsigned DEPTH = 8
+    parameter build_e      BUILD  = BUILD_INGRESS,
+    parameter int unsigned DEPTH  = 8,
+    parameter int unsigned OFFERS = 5
 ) (
     input logic clk_i,
     // The assertion macros read rst_ni in their disable condition, which is not a flop.
@@ -19,6 +20,11 @@ module adc_enq
     input  logic     [1:0] rel_valid_i,
     output logic           rel_ready_o,
     input  release_t       rel_i      [2],
+
+    // Every first release the tracker could offer in this cycle, and its late one-hot pick
+    input logic     [       1:0] offer_valid_i[OFFERS],
+    input release_t              offer_i      [OFFERS],
+    input logic     [OFFERS-1:0] offer_pick_i,
 
     // Records to the queue manager
     output logic                   m_enq_tvalid_o,
@@ -77,8 +83,8 @@ module adc_enq
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Release store
-  release_t             store_q           [DEPTH];
-  release_t             store_wdata       [DEPTH];
+  release_t             store_q           [ DEPTH];
+  release_t             store_wdata       [ DEPTH];
   logic     [DEPTH-1:0] store_we;
   ptr_t                 read_ptr_q;
   ptr_t                 read_ptr_d;
@@ -109,7 +115,6 @@ module adc_enq
 
   (* keep *)logic     [      1:0] accept;
   logic     [      1:0] push_count;
-  logic     [      1:0] pop_count;
   logic                 store_empty;
   logic                 store_two;
   logic                 out_free;
@@ -130,11 +135,11 @@ module adc_enq
   record_t              store_hi;
 
   // Release side, straight from the tracker
-  ncopies_t             rel_total         [    2];
+  ncopies_t             rel_total         [     2];
   logic     [      1:0] rel_single;
   logic                 rel_multi;
   logic                 rel_two;
-  record_t              rel_record        [    2];
+  record_t              rel_record        [     2];
 
   // Second copy of a release from an empty store, kept beside the lower record
   logic                 hi_copy_q;
@@ -144,7 +149,7 @@ module adc_enq
 
   // Store head as the control sees it, read through its own pointer copy
   (* dont_touch = "true" *)ptr_t                 read_ptr_ctrl_q;
-  ncopies_t             entry_total       [DEPTH];
+  ncopies_t             entry_total       [ DEPTH];
   ncopies_t             ctrl_left;
   logic                 ctrl_multi;
   logic                 ctrl_head_two;
@@ -153,22 +158,21 @@ module adc_enq
   // Early parts of the next state, from registers and the port's ready
   logic                 store_flow;
   logic     [      1:0] pop_early;
-  (* keep *)count_t               count_around      [    5];
-  (* keep *)logic                 ready_around      [    5];
-  (* keep *)ptr_t                 read_ptr_around   [    5];
-  (* keep *)count_t               count_plus        [    3];
-  (* keep *)logic                 ready_plus        [    3];
-  (* keep *)ptr_t                 read_ptr_plus     [    3];
+  (* keep *)count_t               count_around      [     5];
+  (* keep *)logic                 ready_around      [     5];
+  (* keep *)ptr_t                 read_ptr_around   [     5];
+  (* keep *)count_t               count_plus        [     3];
+  (* keep *)logic                 ready_plus        [     3];
+  (* keep *)ptr_t                 read_ptr_plus     [     3];
 
-  // Late data terms and the picks they make with the valid
-  logic                 head_short;
-  logic                 first_single;
-  logic                 pair_singles;
-  logic     [      1:0] leave_late;
-  (* keep *)logic     [      2:0] count_sel;
-  (* keep *)logic     [      2:0] read_sel;
-  (* keep *)logic     [      2:0] write_sel;
-  logic     [      1:0] leave;
+  // Next state for every offer of the tracker
+  logic     [      2:0] count_sel         [OFFERS];
+  logic     [      2:0] read_sel          [OFFERS];
+  logic     [      2:0] write_sel         [OFFERS];
+  (* keep *)count_t               count_offer       [OFFERS];
+  (* keep *)logic                 ready_offer       [OFFERS];
+  (* keep *)ptr_t                 read_ptr_offer    [OFFERS];
+  (* keep *)ptr_t                 write_ptr_offer   [OFFERS];
 
   // Intake
   assign accept     = rel_valid_i & {2{rel_ready_q}};
@@ -240,37 +244,71 @@ module adc_enq
     end
   end
 
-  // Late selects. An accepted release stays in the store unless it leaves in this cycle's
-  // beat, and leave_late holds the data half of that test. A release that stays moves the
-  // count up by one, and one that leaves moves the read pointer. Each pick drives only
-  // the few gates that choose among the values above.
-  always_comb begin
-    head_short   = (rel_total[0] <= ncopies_t'(2));
-    first_single = (rel_total[0] == ncopies_t'(1));
-    pair_singles = (rel_total[0] <= ncopies_t'(1)) && (rel_total[1] == ncopies_t'(1));
-    if (store_empty) begin
-      leave_late[0] = out_free && head_short;
-      leave_late[1] = out_free && pair_singles;
+  // An accepted release stays in the store unless it leaves in this cycle's beat, and
+  // leave_of gives the data half of that test. A release that stays moves the count up by
+  // one, and one that leaves moves the read pointer.
+  function automatic logic [1:0] leave_of(ncopies_t first_total, logic empty, logic free,
+                                          logic head_multi, logic two, logic second_single);
+    logic [1:0] leave_late;
+    if (empty) begin
+      leave_late[0] = free && (first_total <= ncopies_t'(2));
+      leave_late[1] = free && (first_total <= ncopies_t'(1)) && second_single;
     end else begin
-      leave_late[0] = out_free && !ctrl_multi && !store_two && first_single;
+      leave_late[0] = free && !head_multi && !two && (first_total == ncopies_t'(1));
       leave_late[1] = 1'b0;
     end
+    return leave_late;
+  endfunction
 
-    // One-hot picks of the number of releases that stay (count) and that leave (read
-    // pointer). An empty store lets the second release leave only behind the first, so
-    // leave_late is never 2'b10. A second release without a first stays.
-    count_sel[2] = accept[1] && accept[0] && !leave_late[0];
-    count_sel[1] = (accept[0] && !accept[1] && !leave_late[0])
-        || (accept[1] && accept[0] && leave_late[0] && !leave_late[1])
-        || (accept[1] && !accept[0]);
-    count_sel[0] = !(accept[0] || accept[1]) || (accept[0] && !accept[1] && leave_late[0])
-        || (accept[1] && accept[0] && leave_late[1]);
-    read_sel[2] = accept[1] && accept[0] && leave_late[1];
-    read_sel[1] = accept[0] && leave_late[0] && !(accept[1] && leave_late[1]);
-    read_sel[0] = !accept[0] || !leave_late[0];
-    write_sel[2] = accept[1] && accept[0];
-    write_sel[1] = accept[1] != accept[0];
-    write_sel[0] = !(accept[0] || accept[1]);
+  // The tracker's pick of its slot waits for the record parity, so we work out the next
+  // count, pointers and ready for each release it could offer, and the pick only chooses
+  // among them at the end. The picks below are one-hot choices of the number of releases
+  // that stay (count), leave (read pointer) and are written (write pointer). An empty store
+  // lets the second release leave only behind the first, so leave_late is never 2'b10. A
+  // second release without a first stays.
+  always_comb begin
+    for (int a = 0; a < OFFERS; a++) begin
+      logic [1:0] take;
+      logic [1:0] leave_late;
+      take = offer_valid_i[a] & {2{rel_ready_q}};
+      leave_late = leave_of(
+        record_total(
+          offer_i[a].status, offer_i[a].copies
+        ),
+        store_empty,
+        out_free,
+        ctrl_multi,
+        store_two,
+        rel_single[1]
+      );
+      count_sel[a][2] = take[1] && take[0] && !leave_late[0];
+      count_sel[a][1] = (take[0] && !take[1] && !leave_late[0])
+          || (take[1] && take[0] && leave_late[0] && !leave_late[1])
+          || (take[1] && !take[0]);
+      count_sel[a][0] = !(take[0] || take[1]) || (take[0] && !take[1] && leave_late[0])
+          || (take[1] && take[0] && leave_late[1]);
+      read_sel[a][2] = take[1] && take[0] && leave_late[1];
+      read_sel[a][1] = take[0] && leave_late[0] && !(take[1] && leave_late[1]);
+      read_sel[a][0] = !take[0] || !leave_late[0];
+      write_sel[a][2] = take[1] && take[0];
+      write_sel[a][1] = take[1] != take[0];
+      write_sel[a][0] = !(take[0] || take[1]);
+
+      // Ready follows the releases taken and not those that stay. A release can leave only
+      // while at most one entry is stored, and then the count stays far below the limit
+      // either way.
+      count_offer[a] = '0;
+      ready_offer[a] = 1'b0;
+      read_ptr_offer[a] = '0;
+      write_ptr_offer[a] = '0;
+      for (int k = 0; k < 3; k++) begin
+        count_offer[a] = count_offer[a] | (count_sel[a][k] ? count_plus[k] : '0);
+        ready_offer[a] = ready_offer[a] | (write_sel[a][k] && ready_plus[k]);
+        read_ptr_offer[a] = read_ptr_offer[a] | (read_sel[a][k] ? read_ptr_plus[k] : '0);
+        write_ptr_offer[a] = write_ptr_offer[a] |
+            (write_sel[a][k] ? ptr_t'(write_ptr_q + ptr_t'(k)) : '0);
+      end
+    end
   end
 
   // Beat packing
@@ -313,22 +351,16 @@ module adc_enq
   // Store and output control
   always_comb begin
     out_valid_d = out_valid_q ? (!m_enq_tready_i || head_avail) : head_avail;
-    leave[0]    = accept[0] && leave_late[0];
-    leave[1]    = accept[1] && rel_valid_i[0] && leave_late[1];
-    pop_count   = pop_early + 2'(leave[0]) + 2'(leave[1]);
 
     count_d     = '0;
     rel_ready_d = 1'b0;
     read_ptr_d  = '0;
     write_ptr_d = '0;
-    // Ready follows the releases taken and not those that stay. A release can leave only
-    // while at most one entry is stored, and then the count stays far below the limit
-    // either way, so the late copy count never reaches the ready flop.
-    for (int k = 0; k < 3; k++) begin
-      count_d     = count_d | (count_sel[k] ? count_plus[k] : '0);
-      rel_ready_d = rel_ready_d | (write_sel[k] && ready_plus[k]);
-      read_ptr_d  = read_ptr_d | (read_sel[k] ? read_ptr_plus[k] : '0);
-      write_ptr_d = write_ptr_d | (write_sel[k] ? ptr_t'(write_ptr_q + ptr_t'(k)) : '0);
+    for (int a = 0; a < OFFERS; a++) begin
+      count_d     = count_d | (offer_pick_i[a] ? count_offer[a] : '0);
+      rel_ready_d = rel_ready_d | (offer_pick_i[a] && ready_offer[a]);
+      read_ptr_d  = read_ptr_d | (offer_pick_i[a] ? read_ptr_offer[a] : '0);
+      write_ptr_d = write_ptr_d | (offer_pick_i[a] ? write_ptr_offer[a] : '0);
     end
 
     // Every accepted release is written, even one that leaves in this cycle's beat,
@@ -425,6 +457,15 @@ module adc_enq
   release_t rel_first;
   assign rel_first = rel_i[0];
 
+  // Records that leave the queue, counted the plain way from the port
+  logic [1:0] leave_plain;
+  logic [1:0] pop_count;
+  always_comb begin
+    leave_plain = accept &
+        leave_of(rel_total[0], store_empty, out_free, ctrl_multi, store_two, rel_single[1]);
+    pop_count = pop_early + 2'(leave_plain[0]) + 2'(leave_plain[1] && rel_valid_i[0]);
+  end
+
   `ADC_HANDSHAKE(a_enq_hold, m_enq_tvalid_o, m_enq_tready_i, {m_enq_tdata_o, m_enq_tkeep_o})
   `ADC_KNOWN(a_enq_known, m_enq_tvalid_o, {m_enq_tdata_o, m_enq_tkeep_o})
   `ADC_HANDSHAKE(a_rel_hold, rel_valid_i[0], rel_ready_o, rel_first)
@@ -462,7 +503,26 @@ module adc_enq
   `ADC_NEVER(a_read_ptr_update, read_ptr_d != ptr_t'(read_ptr_q + ptr_t'(beat_pop)))
   `ADC_NEVER(a_write_ptr_update, write_ptr_d != ptr_t'(write_ptr_q + ptr_t'(push_count)))
   `ADC_NEVER(a_ready_update, rel_ready_d != (count_d <= READY_LIMIT))
-  `ADC_NEVER(a_selects_onehot, !$onehot(count_sel) || !$onehot(read_sel) || !$onehot(write_sel))
+  `ADC_NEVER(a_offer_pick_onehot, !$onehot(offer_pick_i))
+  for (genvar a = 0; a < int'(OFFERS); a++) begin : g_offer_check
+    `ADC_NEVER(a_selects_onehot, !$onehot(count_sel[a]) || !$onehot(read_sel[a]) || !$onehot(
+               write_sel[a]))
+  end
+  // The picked offer is the release on the port
+  logic [1:0] offer_valid_picked;
+  release_t offer_picked;
+  always_comb begin
+    offer_valid_picked = '0;
+    offer_picked = '0;
+    for (int a = 0; a < OFFERS; a++) begin
+      if (offer_pick_i[a]) begin
+        offer_valid_picked = offer_valid_i[a];
+        offer_picked = offer_i[a];
+      end
+    end
+  end
+  `ADC_NEVER(a_offer_valid, offer_valid_picked != rel_valid_i)
+  `ADC_NEVER(a_offer_release, rel_valid_i[0] && (offer_picked != rel_i[0]))
   `ADC_NEVER(a_read_ptr_copy, read_ptr_ctrl_q != read_ptr_q)
   logic ctrl_mismatch;
   assign ctrl_mismatch = (ctrl_multi != store_multi) || (ctrl_head_two != store_head_two)

@@ -94,15 +94,66 @@ module tb_enq;
 
   always #(HALF_PERIOD) clk = ~clk;
 
+  // The releases on the port are shown as one of the tracker's offers, at a random place
+  // among releases that the pick must pass over. These draws use a stream of their own, so
+  // that the traffic of every test stays as it was.
+  localparam int unsigned OFFERS = 5;
+
+  logic        [       1:0] offer_valid                            [OFFERS];
+  release_t                 offer                                  [OFFERS];
+  logic        [OFFERS-1:0] offer_pick;
+  logic        [       1:0] decoy_valid                            [OFFERS];
+  release_t                 decoy                                  [OFFERS];
+  int unsigned              offer_place = 0;
+  logic        [      31:0] offer_rng_state = SEED ^ 32'h6b7a_5c3d;
+
+  function automatic logic [31:0] offer_rand32();
+    offer_rng_state = offer_rng_state ^ (offer_rng_state << 13);
+    offer_rng_state = offer_rng_state ^ (offer_rng_state >> 17);
+    offer_rng_state = offer_rng_state ^ (offer_rng_state << 5);
+    return offer_rng_state;
+  endfunction
+
+  initial begin
+    for (int a = 0; a < OFFERS; a++) begin
+      decoy_valid[a] = '0;
+      decoy[a] = '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    offer_place <= offer_rand32() % OFFERS;
+    for (int a = 0; a < OFFERS; a++) begin
+      logic [31:0] bits;
+      bits = offer_rand32();
+      decoy_valid[a]  <= bits[1:0];
+      decoy[a].status <= rec_status_e'(bits[4:2] % 5);
+      decoy[a].copies <= NCOPIES_W'(bits[11:8]);
+      decoy[a].handle <= offer_rand32();
+    end
+  end
+
+  always_comb begin
+    for (int a = 0; a < OFFERS; a++) begin
+      offer_valid[a] = (a == offer_place) ? rel_valid : decoy_valid[a];
+      offer[a] = (a == offer_place) ? rel[0] : decoy[a];
+      offer_pick[a] = (a == offer_place);
+    end
+  end
+
   adc_enq #(
-      .BUILD(BUILD),
-      .DEPTH(DEPTH)
+      .BUILD (BUILD),
+      .DEPTH (DEPTH),
+      .OFFERS(OFFERS)
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .rel_valid_i   (rel_valid),
       .rel_ready_o   (rel_ready),
       .rel_i         (rel),
+      .offer_valid_i (offer_valid),
+      .offer_i       (offer),
+      .offer_pick_i  (offer_pick),
       .m_enq_tvalid_o(m_enq_tvalid),
       .m_enq_tready_i(m_enq_tready),
       .m_enq_tdata_o (m_enq_tdata),
