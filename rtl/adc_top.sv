@@ -206,6 +206,13 @@ module adc_top
       .dispatch_count_class_o(dispatch_count_class)
   );
 
+  // Offers of the tracker's commit, one per source and one for none
+  localparam int unsigned REL_OFFERS = int'(adc_trk_pkg::SRC_DIRECT1) + 1;
+
+  logic     [           1:0] rel_offer_valid[REL_OFFERS];
+  release_t                  rel_offer      [REL_OFFERS];
+  logic     [REL_OFFERS-1:0] rel_offer_pick;
+
   adc_trk #(
       .BUILD(BUILD)
   ) u_trk (
@@ -230,6 +237,9 @@ module adc_top
       .rel_valid_o     (rel_valid),
       .rel_ready_i     (rel_ready),
       .rel_o           (rel),
+      .offer_valid_o   (rel_offer_valid),
+      .offer_o         (rel_offer),
+      .offer_pick_o    (rel_offer_pick),
       .free_set_o      (free_set),
       .thr_running_o   (thr_running),
       .thr_turn_o      (thr_turn),
@@ -295,13 +305,17 @@ module adc_top
   );
 
   adc_enq #(
-      .BUILD(BUILD)
+      .BUILD (BUILD),
+      .OFFERS(REL_OFFERS)
   ) u_enq (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .rel_valid_i   (rel_valid),
       .rel_ready_o   (rel_ready),
       .rel_i         (rel),
+      .offer_valid_i (rel_offer_valid),
+      .offer_i       (rel_offer),
+      .offer_pick_i  (rel_offer_pick),
       .m_enq_tvalid_o(m_enq_tvalid_o),
       .m_enq_tready_i(m_enq_tready_i),
       .m_enq_tdata_o (m_enq_tdata_o),

@@ -7,7 +7,8 @@ module adc_trk
   import adc_pkg::*;
   import adc_trk_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_INGRESS
+    parameter  build_e      BUILD  = BUILD_INGRESS,
+    localparam int unsigned OFFERS = int'(SRC_DIRECT1) + 1
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -39,6 +40,11 @@ module adc_trk
     input  logic               rel_ready_i,
     output release_t           rel_o      [2],
     output thread_mask_t       free_set_o,
+
+    // Offers of the commit to the enqueue arbiter
+    output logic     [       1:0] offer_valid_o[OFFERS],
+    output release_t              offer_o      [OFFERS],
+    output logic     [OFFERS-1:0] offer_pick_o,
 
     // Thread state for the semaphore unit
     output thread_mask_t thr_running_o,
@@ -374,6 +380,9 @@ module adc_trk
       .rel_valid_o       (rel_valid_o),
       .rel_ready_i       (rel_ready_i),
       .rel_o             (rel_o),
+      .offer_valid_o     (offer_valid_o),
+      .offer_o           (offer_o),
+      .offer_pick_o      (offer_pick_o),
       .retag_count_o     (retag_count_o),
       .revoke_end_o      (revoke_end),
       .err_o             (rel_err)

@@ -10,8 +10,9 @@ module adc_trk_rel
   import adc_pkg::*;
   import adc_trk_pkg::*;
 #(
-    parameter  build_e      BUILD = BUILD_INGRESS,
-    localparam int unsigned REC_W = record_width(BUILD)
+    parameter  build_e      BUILD  = BUILD_INGRESS,
+    localparam int unsigned REC_W  = record_width(BUILD),
+    localparam int unsigned OFFERS = int'(SRC_DIRECT1) + 1
 ) (
     input logic   clk_i,
     input logic   rst_ni,
@@ -68,6 +69,11 @@ module adc_trk_rel
     output logic     [1:0] rel_valid_o,
     input  logic           rel_ready_i,
     output release_t       rel_o      [2],
+
+    // Offers of the commit to the enqueue arbiter
+    output logic     [       1:0] offer_valid_o[OFFERS],
+    output release_t              offer_o      [OFFERS],
+    output logic     [OFFERS-1:0] offer_pick_o,
 
     output logic        retag_count_o,
     output thread_end_t revoke_end_o,
@@ -229,6 +235,9 @@ module adc_trk_rel
       .rel_valid_o    (rel_valid_o),
       .rel_ready_i    (rel_ready_i),
       .rel_o          (rel_o),
+      .offer_valid_o  (offer_valid_o),
+      .offer_o        (offer_o),
+      .offer_pick_o   (offer_pick_o),
       .retag_count_o  (retag_count_o),
       .revoke_end_o   (revoke_end_o),
       .err_o          (err_o)
