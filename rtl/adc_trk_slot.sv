@@ -58,7 +58,7 @@ module adc_trk_slot
 
   // Select and slot copies per copy of the parity terms
   localparam int unsigned COPIES = SELECT_COPIES + SLOT_COPIES;
-  localparam int unsigned COPIES_PER_BAD = 6;
+  localparam int unsigned COPIES_PER_BAD = 3;
   localparam int unsigned BAD_COPIES = (COPIES + COPIES_PER_BAD - 1) / COPIES_PER_BAD;
 
   typedef logic [SOURCES-1:0] source_mask_t;
@@ -144,8 +144,14 @@ module adc_trk_slot
   // waits for its pick, so that one retry register is enough.
   assign slow_ahead = slow_ok && (slow_i.retry || retry_wait_i);
 
-  // Pick for each value of the two parity terms
-  (* keep *) source_mask_t pick_by_parity[4];
+  // Pick for each value of the two parity terms, and the parity terms themselves, once for
+  // every few select copies. A parity error counts only for a candidate that is otherwise
+  // clear. The RAM data of an idle candidate can be unknown in simulation, and the AND keeps
+  // it from the pick. Bit 2 is the pair's parity for the slot copies. These copies and the
+  // select copies are under dont_touch, because synthesis merges equal logic behind kept
+  // nets and would give them one shared gate and buffer tree again.
+  (* dont_touch = "true" *) source_mask_t pick_by_parity[BAD_COPIES][4];
+  (* dont_touch = "true" *) logic [2:0] bad_copy[BAD_COPIES];
 
   always_comb begin
     logic [1:0] bad;
@@ -153,45 +159,37 @@ module adc_trk_slot
     logic       chain_case;
     logic       others_case;
     logic       chain_case_go;
-    for (int c = 0; c < 4; c++) begin
-      bad = 2'(c);
-      slow_case = slow_clear && !bad[0];
-      chain_case = chain_clear && !bad[1];
-      others_case = direct_ok[0] || direct_ok[1] || (slow_case && !slow_i.cand.expiry);
-      chain_case_go = chain_case && ((32'(chain_i.index) <= CHAIN_LIMIT) || !others_case);
-      pick_by_parity[c] = '0;
-      if (skid_busy_i) begin
-        pick_by_parity[c] = '0;
-      end else if (slow_case && (slow_i.cand.expiry || slow_i.retry || retry_wait_i)) begin
-        pick_by_parity[c][SEL_SLOW] = 1'b1;
-      end else if (chain_case_go) begin
-        pick_by_parity[c][SEL_CHAIN] = 1'b1;
-      end else if (slow_case && slow_first_q) begin
-        pick_by_parity[c][SEL_SLOW] = 1'b1;
-      end else if (direct_ok[0]) begin
-        pick_by_parity[c][SEL_DIRECT0] = 1'b1;
-      end else if (direct_ok[1]) begin
-        pick_by_parity[c][SEL_DIRECT1] = 1'b1;
-      end else if (slow_case) begin
-        pick_by_parity[c][SEL_SLOW] = 1'b1;
-      end
-    end
-  end
-
-  // Parity terms, one copy per few select copies. A parity error counts only for a candidate
-  // that is otherwise clear. The RAM data of an idle candidate can be unknown in simulation,
-  // and the AND keeps it from the pick. Bit 2 is the pair's parity for the slot copies.
-  (* keep *) logic [2:0] bad_copy[BAD_COPIES];
-
-  always_comb begin
     for (int b = 0; b < BAD_COPIES; b++) begin
+      for (int c = 0; c < 4; c++) begin
+        bad = 2'(c);
+        slow_case = slow_clear && !bad[0];
+        chain_case = chain_clear && !bad[1];
+        others_case = direct_ok[0] || direct_ok[1] || (slow_case && !slow_i.cand.expiry);
+        chain_case_go = chain_case && ((32'(chain_i.index) <= CHAIN_LIMIT) || !others_case);
+        pick_by_parity[b][c] = '0;
+        if (skid_busy_i) begin
+          pick_by_parity[b][c] = '0;
+        end else if (slow_case && (slow_i.cand.expiry || slow_i.retry || retry_wait_i)) begin
+          pick_by_parity[b][c][SEL_SLOW] = 1'b1;
+        end else if (chain_case_go) begin
+          pick_by_parity[b][c][SEL_CHAIN] = 1'b1;
+        end else if (slow_case && slow_first_q) begin
+          pick_by_parity[b][c][SEL_SLOW] = 1'b1;
+        end else if (direct_ok[0]) begin
+          pick_by_parity[b][c][SEL_DIRECT0] = 1'b1;
+        end else if (direct_ok[1]) begin
+          pick_by_parity[b][c][SEL_DIRECT1] = 1'b1;
+        end else if (slow_case) begin
+          pick_by_parity[b][c][SEL_SLOW] = 1'b1;
+        end
+      end
       bad_copy[b] = {pair_perr, chain_clear && chain_bad, slow_clear && slow_bad};
     end
   end
 
   // Select and slot copies
-  (* keep *) source_mask_t select_copy[SELECT_COPIES];
-  (* keep *) logic [4:0] slot_copy[SLOT_COPIES];
+  (* dont_touch = "true" *) source_mask_t select_copy[SELECT_COPIES];
+  (* dont_touch = "true" *) logic [4:0] slot_copy[SLOT_COPIES];
 
   function automatic source_mask_t pick_of(logic [1:0] bad, source_mask_t pick[4]);
     source_mask_t select;
@@ -202,13 +200,13 @@ module adc_trk_slot
 
   always_comb begin
     for (int s = 0; s < SELECT_COPIES; s++) begin
-      select_copy[s] = pick_of(bad_copy[s/COPIES_PER_BAD][1:0], pick_by_parity);
+      select_copy[s] = pick_of(bad_copy[s/COPIES_PER_BAD][1:0], pick_by_parity[s/COPIES_PER_BAD]);
     end
     for (int s = 0; s < SLOT_COPIES; s++) begin
       logic [2:0] bad;
       source_mask_t select;
       bad = bad_copy[(SELECT_COPIES+s)/COPIES_PER_BAD];
-      select = pick_of(bad[1:0], pick_by_parity);
+      select = pick_of(bad[1:0], pick_by_parity[(SELECT_COPIES+s)/COPIES_PER_BAD]);
       slot_copy[s] = {
         select[SEL_DIRECT1],
         select[SEL_DIRECT0],
