@@ -56,10 +56,10 @@ module adc_trk_slot
   localparam int unsigned SEL_DIRECT0 = 2;
   localparam int unsigned SEL_DIRECT1 = 3;
 
-  // Select and slot copies per copy of the parity terms
+  // Select and slot copies per copy of the late terms
   localparam int unsigned COPIES = SELECT_COPIES + SLOT_COPIES;
-  localparam int unsigned COPIES_PER_BAD = 3;
-  localparam int unsigned BAD_COPIES = (COPIES + COPIES_PER_BAD - 1) / COPIES_PER_BAD;
+  localparam int unsigned COPIES_PER_CASE = 3;
+  localparam int unsigned CASE_COPIES = (COPIES + COPIES_PER_CASE - 1) / COPIES_PER_CASE;
 
   typedef logic [SOURCES-1:0] source_mask_t;
 
@@ -144,46 +144,44 @@ module adc_trk_slot
   // waits for its pick, so that one retry register is enough.
   assign slow_ahead = slow_ok && (slow_i.retry || retry_wait_i);
 
-  // Pick for each value of the two parity terms, and the parity terms themselves, once for
-  // every few select copies. A parity error counts only for a candidate that is otherwise
-  // clear. The RAM data of an idle candidate can be unknown in simulation, and the AND keeps
-  // it from the pick. Bit 2 is the pair's parity for the slot copies. These copies and the
-  // select copies are under dont_touch, because synthesis merges equal logic behind kept
-  // nets and would give them one shared gate and buffer tree again.
-  (* dont_touch = "true" *) source_mask_t pick_by_parity[BAD_COPIES][4];
-  (* dont_touch = "true" *) logic [2:0] bad_copy[BAD_COPIES];
+  // The shared path and the chain may commit only once their record parity and their holds
+  // are known, and both come late. We pick the source for each of the four cases of these
+  // two terms from the other candidates, and build the two terms once for every few select
+  // copies. A parity error counts only for a candidate that is otherwise clear. The RAM
+  // data of an idle candidate can be unknown in simulation, and the AND keeps it from the
+  // pick. Bit 2 is the pair's parity for the slot copies. The case terms and the copies are
+  // under dont_touch, because synthesis merges equal logic behind kept nets and would give
+  // them one shared gate and buffer tree again.
+  (* dont_touch = "true" *) source_mask_t pick_by_case[4];
+  (* dont_touch = "true" *) logic [2:0] case_copy[CASE_COPIES];
 
   always_comb begin
-    logic [1:0] bad;
-    logic       slow_case;
-    logic       chain_case;
+    logic [1:0] ok;
     logic       others_case;
     logic       chain_case_go;
-    for (int b = 0; b < BAD_COPIES; b++) begin
-      for (int c = 0; c < 4; c++) begin
-        bad = 2'(c);
-        slow_case = slow_clear && !bad[0];
-        chain_case = chain_clear && !bad[1];
-        others_case = direct_ok[0] || direct_ok[1] || (slow_case && !slow_i.cand.expiry);
-        chain_case_go = chain_case && ((32'(chain_i.index) <= CHAIN_LIMIT) || !others_case);
-        pick_by_parity[b][c] = '0;
-        if (skid_busy_i) begin
-          pick_by_parity[b][c] = '0;
-        end else if (slow_case && (slow_i.cand.expiry || slow_i.retry || retry_wait_i)) begin
-          pick_by_parity[b][c][SEL_SLOW] = 1'b1;
-        end else if (chain_case_go) begin
-          pick_by_parity[b][c][SEL_CHAIN] = 1'b1;
-        end else if (slow_case && slow_first_q) begin
-          pick_by_parity[b][c][SEL_SLOW] = 1'b1;
-        end else if (direct_ok[0]) begin
-          pick_by_parity[b][c][SEL_DIRECT0] = 1'b1;
-        end else if (direct_ok[1]) begin
-          pick_by_parity[b][c][SEL_DIRECT1] = 1'b1;
-        end else if (slow_case) begin
-          pick_by_parity[b][c][SEL_SLOW] = 1'b1;
-        end
+    for (int c = 0; c < 4; c++) begin
+      ok = 2'(c);
+      others_case = direct_ok[0] || direct_ok[1] || (ok[0] && !slow_i.cand.expiry);
+      chain_case_go = ok[1] && ((32'(chain_i.index) <= CHAIN_LIMIT) || !others_case);
+      pick_by_case[c] = '0;
+      if (skid_busy_i) begin
+        pick_by_case[c] = '0;
+      end else if (ok[0] && (slow_i.cand.expiry || slow_i.retry || retry_wait_i)) begin
+        pick_by_case[c][SEL_SLOW] = 1'b1;
+      end else if (chain_case_go) begin
+        pick_by_case[c][SEL_CHAIN] = 1'b1;
+      end else if (ok[0] && slow_first_q) begin
+        pick_by_case[c][SEL_SLOW] = 1'b1;
+      end else if (direct_ok[0]) begin
+        pick_by_case[c][SEL_DIRECT0] = 1'b1;
+      end else if (direct_ok[1]) begin
+        pick_by_case[c][SEL_DIRECT1] = 1'b1;
+      end else if (ok[0]) begin
+        pick_by_case[c][SEL_SLOW] = 1'b1;
       end
-      bad_copy[b] = {pair_perr, chain_clear && chain_bad, slow_clear && slow_bad};
+    end
+    for (int b = 0; b < CASE_COPIES; b++) begin
+      case_copy[b] = {pair_perr, chain_clear && !chain_bad, slow_clear && !slow_bad};
     end
   end
 
@@ -191,28 +189,28 @@ module adc_trk_slot
   (* dont_touch = "true" *) source_mask_t select_copy[SELECT_COPIES];
   (* dont_touch = "true" *) logic [4:0] slot_copy[SLOT_COPIES];
 
-  function automatic source_mask_t pick_of(logic [1:0] bad, source_mask_t pick[4]);
+  function automatic source_mask_t pick_of(logic [1:0] ok, source_mask_t pick[4]);
     source_mask_t select;
     select = '0;
-    for (int c = 0; c < 4; c++) select = select | ({SOURCES{bad == 2'(c)}} & pick[c]);
+    for (int c = 0; c < 4; c++) select = select | ({SOURCES{ok == 2'(c)}} & pick[c]);
     return select;
   endfunction
 
   always_comb begin
     for (int s = 0; s < SELECT_COPIES; s++) begin
-      select_copy[s] = pick_of(bad_copy[s/COPIES_PER_BAD][1:0], pick_by_parity[s/COPIES_PER_BAD]);
+      select_copy[s] = pick_of(case_copy[s/COPIES_PER_CASE][1:0], pick_by_case);
     end
     for (int s = 0; s < SLOT_COPIES; s++) begin
-      logic [2:0] bad;
-      source_mask_t select;
-      bad = bad_copy[(SELECT_COPIES+s)/COPIES_PER_BAD];
-      select = pick_of(bad[1:0], pick_by_parity[(SELECT_COPIES+s)/COPIES_PER_BAD]);
+      logic         [2:0] late;
+      source_mask_t       select;
+      late = case_copy[(SELECT_COPIES+s)/COPIES_PER_CASE];
+      select = pick_of(late[1:0], pick_by_case);
       slot_copy[s] = {
         select[SEL_DIRECT1],
         select[SEL_DIRECT0],
         select[SEL_CHAIN],
-        select[SEL_SLOW] && slow_i.pair && !bad[2],
-        select[SEL_SLOW] && !(slow_i.pair && !bad[2])
+        select[SEL_SLOW] && slow_i.pair && !late[2],
+        select[SEL_SLOW] && !(slow_i.pair && !late[2])
       };
     end
   end
