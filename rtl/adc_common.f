@@ -14,6 +14,7 @@ adc_trk_dom_look.sv
 adc_trk_dom_write.sv
 adc_trk_dom.sv
 adc_trk_cmp.sv
+adc_trk_slot.sv
 adc_trk_commit.sv
 adc_trk_pick.sv
 adc_trk_chain.sv
