@@ -25,7 +25,7 @@ UNITS = {
                  "rtl/adc_trk_dom.sv", "rtl/adc_trk_dom_look.sv", "rtl/adc_trk_dom_write.sv",
                  "rtl/adc_trk_cmp.sv", "rtl/adc_trk_rel.sv",
                  "rtl/adc_trk_chain.sv",
-                 "rtl/adc_trk_commit.sv", "rtl/adc_trk_cand.sv", "rtl/adc_trk_pick.sv",
+                 "rtl/adc_trk_commit.sv", "rtl/adc_trk_slot.sv", "rtl/adc_trk_cand.sv", "rtl/adc_trk_pick.sv",
                  "rtl/adc_trk_rtg.sv", "rtl/adc_trk_turn.sv", "rtl/adc_trk_flush.sv"],
                 "tb_trk all egress 2 0", None),
     "adc_sem": (["rtl/adc_sem.sv", "rtl/adc_sem_table.sv", "rtl/adc_sem_pick.sv",
