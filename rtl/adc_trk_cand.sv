@@ -10,9 +10,9 @@ module adc_trk_cand
   import adc_trk_pkg::*;
 #(
     // One valid copy per group of the pick (PICK_GROUP threads)
-    localparam int unsigned BUSY_GROUPS = (NUM_THREADS < 16) ? 1 : NUM_THREADS / 16,
-    // One copy of the expiry flag per bit of the pair query's domain and stamp
-    localparam int unsigned PAIR_KEY_W  = DOMAIN_W + STAMP_W
+    localparam int unsigned BUSY_GROUPS  = (NUM_THREADS < 16) ? 1 : NUM_THREADS / 16,
+    // Two copies of the expiry flag per group of the pair query
+    localparam int unsigned QUERY_GROUPS = (NUM_THREADS < 16) ? 1 : NUM_THREADS / 16
 ) (
     input logic   clk_i,
     input logic   rst_ni,
@@ -35,26 +35,26 @@ module adc_trk_cand
     output successor_t   direct_successor_o  [          2],
 
     // Shared path, pick and commit registers
-    input  cand_t                         pick_i,
-    input  thread_mask_t                  pick_onehot_i,
-    input  logic                          pick_retry_i,
-    output cand_t                         pick_o,
-    output thread_mask_t                  pick_onehot_o,
-    output logic                          pick_retry_o,
-    output logic         [PAIR_KEY_W-1:0] pair_lookup_o,
-    input  slow_t                         slow_i,
-    input  thread_mask_t                  slow_onehot_i,
-    input  thread_mask_t                  pair_onehot_i,
-    input  thread_ref_t                   slow_next_i,
-    input  thread_mask_t                  slow_next_onehot_i,
-    input  successor_t                    slow_successor_i,
-    output slow_t                         slow_o,
-    output thread_mask_t                  slow_onehot_o,
-    output thread_mask_t                  pair_onehot_o,
-    output thread_ref_t                   slow_next_o,
-    output thread_mask_t                  slow_next_onehot_o,
-    output successor_t                    slow_successor_o,
-    output thread_mask_t                  slow_busy_o,
+    input  cand_t              pick_i,
+    input  thread_mask_t       pick_onehot_i,
+    input  logic               pick_retry_i,
+    output cand_t              pick_o,
+    output thread_mask_t       pick_onehot_o,
+    output logic               pick_retry_o,
+    output logic         [1:0] pair_lookup_o     [QUERY_GROUPS],
+    input  slow_t              slow_i,
+    input  thread_mask_t       slow_onehot_i,
+    input  thread_mask_t       pair_onehot_i,
+    input  thread_ref_t        slow_next_i,
+    input  thread_mask_t       slow_next_onehot_i,
+    input  successor_t         slow_successor_i,
+    output slow_t              slow_o,
+    output thread_mask_t       slow_onehot_o,
+    output thread_mask_t       pair_onehot_o,
+    output thread_ref_t        slow_next_o,
+    output thread_mask_t       slow_next_onehot_o,
+    output successor_t         slow_successor_o,
+    output thread_mask_t       slow_busy_o,
 
     // Retry of a lost mask candidate
     input  logic         retry_valid_i,
@@ -278,31 +278,43 @@ module adc_trk_cand
                 pick_q.valid, chain_q.cand.valid, direct_q[1].cand.valid, direct_q[0].cand.valid})
   end
 
-  // The expected commit reads the retry flag early, and the pair query's domain and stamp
-  // switch on the expiry flag of the pick register, where each bit drives a compare in every
-  // thread. Both get copies of their own, kept apart under dont_touch.
+  // The expected commit reads the retry flag early, and every group of the pair query selects
+  // its domain and its stamp on the expiry flag of the pick register. Both get copies of their
+  // own, kept apart under dont_touch.
   (* keep *) logic pair_lookup_d;
 
   assign pair_lookup_d = pick_i.valid && pick_i.expiry;
 
-  (* dont_touch = "true" *)logic                  retry_wait_q;
-  (* dont_touch = "true" *)logic [PAIR_KEY_W-1:0] pair_lookup_q;
+  (* dont_touch = "true" *) logic retry_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retry_wait_q  <= 1'b0;
-      pair_lookup_q <= '0;
+      retry_wait_q <= 1'b0;
     end else begin
-      retry_wait_q  <= retry_valid_i;
-      pair_lookup_q <= {PAIR_KEY_W{pair_lookup_d}};
+      retry_wait_q <= retry_valid_i;
     end
   end
 
-  assign retry_wait_o  = retry_wait_q;
-  assign pair_lookup_o = pair_lookup_q;
+  assign retry_wait_o = retry_wait_q;
 
   `ADC_ASSERT(RetryWaitCopy, retry_wait_q == retry_valid_q)
-  `ADC_ASSERT(PairLookupCopy, pair_lookup_q == {PAIR_KEY_W{pick_q.valid && pick_q.expiry}})
+
+  for (genvar g = 0; g < int'(QUERY_GROUPS); g++) begin : g_pair_lookup
+    (* dont_touch = "true" *)
+    logic [1:0] pair_lookup_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pair_lookup_q <= '0;
+      end else begin
+        pair_lookup_q <= {2{pair_lookup_d}};
+      end
+    end
+
+    assign pair_lookup_o[g] = pair_lookup_q;
+
+    `ADC_ASSERT(PairLookupCopy, pair_lookup_q == {2{pick_q.valid && pick_q.expiry}})
+  end
 
   assign direct_o             = direct_q;
   assign direct_onehot_o      = direct_onehot_q;

@@ -9,8 +9,9 @@ module adc_trk_chain
   import adc_trk_pkg::*;
 #(
     // Sources in the order shared path, chain, direct 0, direct 1, with one more bit for none
-    localparam int unsigned SOURCES    = 4,
-    localparam int unsigned PAIR_KEY_W = DOMAIN_W + STAMP_W
+    localparam int unsigned SOURCES      = 4,
+    // Groups of the shared path's query, each with its own copy of the key
+    localparam int unsigned QUERY_GROUPS = (NUM_THREADS < 16) ? 1 : NUM_THREADS / 16
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -30,26 +31,26 @@ module adc_trk_chain
 
     // Candidate registers and their successor copies. Only some fields of the pick, its entry
     // and the shared-path register are read here.
-    input logic         [PAIR_KEY_W-1:0] pair_lookup_i,
+    input logic         [1:0] pair_lookup_i       [QUERY_GROUPS],
     /* verilator lint_off UNUSEDSIGNAL */
-    input cand_t                         pick_i,
-    input entry_t                        pick_entry_i,
-    input slow_t                         slow_i,
+    input cand_t              pick_i,
+    input entry_t             pick_entry_i,
+    input slow_t              slow_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input thread_mask_t                  slow_onehot_i,
-    input thread_ref_t                   slow_next_i,
-    input thread_mask_t                  slow_next_onehot_i,
-    input successor_t                    slow_successor_i,
-    input chain_t                        chain_i,
-    input thread_mask_t                  chain_onehot_i,
-    input thread_ref_t                   chain_next_i,
-    input thread_mask_t                  chain_next_onehot_i,
-    input successor_t                    chain_successor_i,
-    input direct_t                       direct_i            [2],
-    input thread_mask_t                  direct_onehot_i     [2],
-    input thread_ref_t                   direct_next_i       [2],
-    input thread_mask_t                  direct_next_onehot_i[2],
-    input successor_t                    direct_successor_i  [2],
+    input thread_mask_t       slow_onehot_i,
+    input thread_ref_t        slow_next_i,
+    input thread_mask_t       slow_next_onehot_i,
+    input successor_t         slow_successor_i,
+    input chain_t             chain_i,
+    input thread_mask_t       chain_onehot_i,
+    input thread_ref_t        chain_next_i,
+    input thread_mask_t       chain_next_onehot_i,
+    input successor_t         chain_successor_i,
+    input direct_t            direct_i            [           2],
+    input thread_mask_t       direct_onehot_i     [           2],
+    input thread_ref_t        direct_next_i       [           2],
+    input thread_mask_t       direct_next_onehot_i[           2],
+    input successor_t         direct_successor_i  [           2],
 
     // Next state of the chain register
     output chain_t       chain_o,
@@ -200,19 +201,19 @@ module adc_trk_chain
   // The pair's stamp is registered in the cycle the pick takes the expiry, from the kept
   // thread at a retake and from the applied one otherwise, so that the query's inputs all
   // come from flops.
-  stamp_t                        pair_stamp_q;
-  stamp_t                        pair_stamp_d;
-  stamp_t                        keep_stamp;
-  logic                          pair_lookup;
-  logic         [PAIR_KEY_W-1:0] pair_key;
-  logic         [PAIR_KEY_W-1:0] slow_key;
-  logic         [PAIR_KEY_W-1:0] short_key;
-  domain_t                       short_domain [SOURCES];
-  stamp_t                        short_stamp  [SOURCES];
-  thread_mask_t                  short_skip   [SOURCES];
-  logic                          short_pending[SOURCES];
-  logic                          short_older  [SOURCES];
-  logic                          short_stop   [SOURCES];
+  localparam int unsigned GROUP_THREADS = NUM_THREADS / QUERY_GROUPS;
+
+  stamp_t       pair_stamp_q;
+  stamp_t       pair_stamp_d;
+  stamp_t       keep_stamp;
+  logic         pair_lookup;
+  domain_t      slow_domain;
+  stamp_t       slow_stamp;
+  logic         slow_skip;
+  thread_mask_t short_skip   [SOURCES];
+  logic         short_pending[SOURCES];
+  logic         short_older  [SOURCES];
+  logic         short_stop   [SOURCES];
 
   always_comb begin
     keep_stamp = '0;
@@ -232,11 +233,6 @@ module adc_trk_chain
 
   assign pair_lookup = pick_i.valid && pick_i.expiry;
 
-  // Each bit of the first query's domain and stamp switches on its own copy of the pair flag.
-  assign pair_key = {pick_i.domain, pair_stamp_q};
-  assign slow_key = {next_domain[0], next_stamp[0]};
-  assign short_key = (pair_lookup_i & pair_key) | (~pair_lookup_i & slow_key);
-
   // A source's own re-tag is still pending in its commit cycle. We leave it out of that
   // source's query when it is released at once, because it has left before the chained
   // successor commits. The chain forms only when the expected source commits, so this is
@@ -248,23 +244,65 @@ module adc_trk_chain
     if (pair_lookup) short_skip[0] = '0;
   end
 
-  for (genvar k = 0; k < SOURCES; k++) begin : g_short_query
-    if (k == 0) begin : g_pair
-      assign short_domain[k] = short_key[STAMP_W+:DOMAIN_W];
-      assign short_stamp[k]  = short_key[STAMP_W-1:0];
-    end else begin : g_chain
-      assign short_domain[k] = next_domain[k];
-      assign short_stamp[k]  = next_stamp[k];
+  // Shared path and pair. The key would otherwise go from one select to every thread, through
+  // a buffer tree of some 500 loads. Every group of GROUP_THREADS threads selects its own key
+  // instead, on its own two copies of the pair flag (one for the domain and the skip, one
+  // for the stamp), and has its own query.
+  assign slow_domain = next_domain[0];
+  assign slow_stamp  = next_stamp[0];
+  assign slow_skip   = skip_own[0];
+
+  logic [QUERY_GROUPS-1:0] group_pending;
+  logic [QUERY_GROUPS-1:0] group_older;
+
+  for (genvar g = 0; g < int'(QUERY_GROUPS); g++) begin : g_group
+    entry_t                      group_table  [GROUP_THREADS];
+    domain_t                     group_domain;
+    stamp_t                      group_stamp;
+    logic    [GROUP_THREADS-1:0] group_skip;
+
+    always_comb begin
+      for (int i = 0; i < int'(GROUP_THREADS); i++) begin
+        group_table[i] = table_i[g*GROUP_THREADS+i];
+      end
     end
 
-    adc_trk_qry u_qry (
-        .table_i  (table_i),
-        .domain_i (short_domain[k]),
-        .stamp_i  (short_stamp[k]),
-        .skip_i   (short_skip[k]),
-        .pending_o(short_pending[k]),
-        .older_o  (short_older[k])
+    assign group_domain = pair_lookup_i[g][1] ? pick_i.domain : slow_domain;
+    assign group_stamp = pair_lookup_i[g][0] ? pair_stamp_q : slow_stamp;
+    assign group_skip   = (slow_skip && !pair_lookup_i[g][1]) ?
+        own_onehot[0][g*GROUP_THREADS+:GROUP_THREADS] : '0;
+
+    adc_trk_qry #(
+        .ENTRIES(GROUP_THREADS)
+    ) u_qry (
+        .table_i  (group_table),
+        .domain_i (group_domain),
+        .stamp_i  (group_stamp),
+        .skip_i   (group_skip),
+        .pending_o(group_pending[g]),
+        .older_o  (group_older[g])
     );
+
+    `ADC_ASSERT(GroupKey,
+                {group_domain, group_stamp} == (pair_lookup ?
+                {pick_i.domain, pair_stamp_q} : {slow_domain, slow_stamp}))
+    `ADC_ASSERT(GroupSkip, group_skip == short_skip[0][g*GROUP_THREADS+:GROUP_THREADS])
+  end
+
+  assign short_pending[0] = |group_pending;
+  assign short_older[0]   = |group_older;
+
+  for (genvar k = 0; k < SOURCES; k++) begin : g_short_query
+    if (k > 0) begin : g_chain
+      adc_trk_qry u_qry (
+          .table_i  (table_i),
+          .domain_i (next_domain[k]),
+          .stamp_i  (next_stamp[k]),
+          .skip_i   (short_skip[k]),
+          .pending_o(short_pending[k]),
+          .older_o  (short_older[k])
+      );
+    end
 
     // A re-tag successor chains only when it would be released at once. For a re-tag into
     // its own domain the older linked packet is the predecessor committing now, so older is
@@ -431,6 +469,31 @@ module adc_trk_chain
   );
 
   `ADC_COVER(CoverChainPastYounger, chain_found && chain_younger)
+
+  // The groups of the shared path's query answer as one query over all threads would, with
+  // the wrapped compare of the package.
+  domain_t whole_domain;
+  stamp_t  whole_stamp;
+  logic    whole_pending;
+  logic    whole_older;
+
+  always_comb begin
+    whole_domain  = pair_lookup ? pick_i.domain : slow_domain;
+    whole_stamp   = pair_lookup ? pair_stamp_q : slow_stamp;
+    whole_pending = 1'b0;
+    whole_older   = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (stamp_older(table_i[t].stamp, whole_stamp)) begin
+        whole_pending = whole_pending || (entry_pending(table_i[t]) && !short_skip[0][t] &&
+                                          (table_i[t].retag_domain == whole_domain));
+        whole_older = whole_older || (table_i[t].linked && !entry_pending(table_i[t]) &&
+                                      (table_i[t].domain == whole_domain));
+      end
+    end
+  end
+
+  `ADC_ASSERT(GroupsPending, short_pending[0] == whole_pending)
+  `ADC_ASSERT(GroupsOlder, short_older[0] == whole_older)
   `ADC_COVER(CoverPairPastYounger, pair_found_o && pair_younger)
 
   // A re-tag left out of the chain's query leaves in the cycle the chain forms.

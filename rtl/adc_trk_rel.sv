@@ -414,26 +414,30 @@ module adc_trk_rel
         !(expected[3] && direct_q[1].cand.flush);
   end
 
+  // Copies of the expiry flag, two per group of the pair query
+  localparam int unsigned QUERY_GROUPS = (NUM_THREADS < 16) ? 1 : NUM_THREADS / 16;
+
+  logic         [1:0] pair_lookup_q       [QUERY_GROUPS];
+
   // Chain lookup and expiry pair
-  thread_t                             chain_next;
-  logic                                chain_try;
-  logic                                chain_record;
-  logic                                chain_context;
-  logic                                chain_next_done;
-  logic                                chain_next_quar;
-  logic                                chain_next_collide;
-  logic                                pair_ready;
-  logic                                pair_found;
+  thread_t            chain_next;
+  logic               chain_try;
+  logic               chain_record;
+  logic               chain_context;
+  logic               chain_next_done;
+  logic               chain_next_quar;
+  logic               chain_next_collide;
+  logic               pair_ready;
+  logic               pair_found;
   // Only some fields of this entry are read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_t                              pair_entry;
+  entry_t             pair_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [DOMAIN_W+STAMP_W-1:0] pair_lookup_q;
-  thread_mask_t                        direct_next_onehot_q[2];
-  thread_mask_t                        slow_next_onehot_q;
-  thread_mask_t                        slow_next_onehot_d;
-  thread_mask_t                        chain_next_onehot_q;
-  thread_mask_t                        chain_next_onehot_d;
+  thread_mask_t       direct_next_onehot_q[           2];
+  thread_mask_t       slow_next_onehot_q;
+  thread_mask_t       slow_next_onehot_d;
+  thread_mask_t       chain_next_onehot_q;
+  thread_mask_t       chain_next_onehot_d;
 
   adc_trk_chain u_chain (
       .clk_i               (clk_i),
