@@ -248,7 +248,9 @@ module adc_trk_chain
   // a buffer tree of some 500 loads. Every group of GROUP_THREADS threads selects its own key
   // instead, on its own two copies of the pair flag (one for the domain and the skip, one
   // for the stamp), and has its own query.
-  assign slow_domain = next_domain[0];
+  // The successor's domain is taken on its re-tag flop alone. Without a valid successor the
+  // chain does not try, and the pair has its own key, so the result is not read then.
+  assign slow_domain = slow_successor_i.view.retag ? slow_successor_i.view.target : own_domain[0];
   assign slow_stamp  = next_stamp[0];
   assign slow_skip   = skip_own[0];
 
