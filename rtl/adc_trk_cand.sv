@@ -42,6 +42,7 @@ module adc_trk_cand
     output thread_mask_t       pick_onehot_o,
     output logic               pick_retry_o,
     output logic         [1:0] pair_lookup_o     [QUERY_GROUPS],
+    output thread_mask_t       expiry_onehot_o   [           2],
     input  slow_t              slow_i,
     input  thread_mask_t       slow_onehot_i,
     input  thread_mask_t       pair_onehot_i,
@@ -314,6 +315,27 @@ module adc_trk_cand
     assign pair_lookup_o[g] = pair_lookup_q;
 
     `ADC_ASSERT(PairLookupCopy, pair_lookup_q == {2{pick_q.valid && pick_q.expiry}})
+  end
+
+  // The expiry pair reads the expired head's successor, and then the successor's entry, with
+  // the pick's one-hot thread. Where the pick register's own copy drives the whole read of the
+  // pick's entry, these two copies drive only the successor's read, one for the pair's ready
+  // check and one for the entry it hands on.
+  for (genvar copy = 0; copy < 2; copy++) begin : g_expiry_onehot
+    (* dont_touch = "true" *)
+    thread_mask_t expiry_onehot_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        expiry_onehot_q <= '0;
+      end else begin
+        expiry_onehot_q <= pick_onehot_i;
+      end
+    end
+
+    assign expiry_onehot_o[copy] = expiry_onehot_q;
+
+    `ADC_ASSERT(ExpiryOneHotCopy, expiry_onehot_q == pick_onehot_q)
   end
 
   assign direct_o             = direct_q;

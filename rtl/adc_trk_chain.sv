@@ -32,6 +32,7 @@ module adc_trk_chain
     // Candidate registers and their successor copies. Only some fields of the pick, its entry
     // and the shared-path register are read here.
     input logic         [1:0] pair_lookup_i       [QUERY_GROUPS],
+    input thread_mask_t       expiry_onehot_i     [           2],
     /* verilator lint_off UNUSEDSIGNAL */
     input cand_t              pick_i,
     input entry_t             pick_entry_i,
@@ -244,16 +245,17 @@ module adc_trk_chain
     if (pair_lookup) short_skip[0] = '0;
   end
 
-  // Shared path and pair. The key would otherwise go from one select to every thread, through
-  // a buffer tree of some 500 loads. Every group of GROUP_THREADS threads selects its own key
-  // instead, on its own two copies of the pair flag (one for the domain and the skip, one
-  // for the stamp), and has its own query.
-  // The successor's domain is taken on its re-tag flop alone. Without a valid successor the
-  // chain does not try, and the pair has its own key, so the result is not read then.
+  // Key of the shared path. The successor's domain is taken on its re-tag flop alone. Without
+  // a valid successor the chain does not try, and the pair has its own key, so the answer is
+  // not read then.
   assign slow_domain = slow_successor_i.view.retag ? slow_successor_i.view.target : own_domain[0];
   assign slow_stamp  = next_stamp[0];
   assign slow_skip   = skip_own[0];
 
+  // Query of the shared path and the pair. The key would otherwise go from one select to every
+  // thread, through a buffer tree of some 500 loads. Every group of GROUP_THREADS threads
+  // selects its own key instead, on its own two copies of the pair flag (one for the domain
+  // and the skip, one for the stamp), and has its own query.
   logic [QUERY_GROUPS-1:0] group_pending;
   logic [QUERY_GROUPS-1:0] group_older;
 
@@ -354,9 +356,29 @@ module adc_trk_chain
   entry_t pair_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pair_entry = table_i[pick_entry_i.next];
-  assign pair_ready_o = pair_lookup && pick_entry_i.next_valid && pair_entry.linked &&
-                        (pair_entry.state == THR_DONE) && !pair_entry.retag;
+  // The successor is read twice from the table, each time on its own copy of the pick's
+  // one-hot thread, so that the ready check does not share the decode of the entry's read.
+  // The ready check then takes one bit per thread.
+  thread_ref_t pair_next[2];
+  thread_mask_t ready_mask;
+
+  always_comb begin
+    for (int copy = 0; copy < 2; copy++) begin
+      pair_next[copy] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (expiry_onehot_i[copy][t]) pair_next[copy] = pair_next[copy] | entry_next(table_i[t]);
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ready_mask[t] = table_i[t].linked && (table_i[t].state == THR_DONE) && !table_i[t].retag;
+    end
+  end
+
+  assign pair_entry   = table_i[pair_next[1].thread];
+  assign pair_ready_o = pair_lookup && pair_next[0].valid && ready_mask[pair_next[0].thread];
+
+  `ADC_ASSERT(PairReadyNext, pair_next[0] == entry_next(pick_entry_i))
+  `ADC_ASSERT(PairEntryNext, pair_next[1] == entry_next(pick_entry_i))
   assign pair_found_o = pair_ready_o && !short_pending[0];
   assign pair_entry_o = pair_entry;
 

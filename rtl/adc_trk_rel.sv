@@ -414,10 +414,12 @@ module adc_trk_rel
         !(expected[3] && direct_q[1].cand.flush);
   end
 
-  // Copies of the expiry flag, two per group of the pair query
+  // Copies of the expiry flag, two per group of the pair query, and of the pick's one-hot
+  // thread for the pair's reads
   localparam int unsigned QUERY_GROUPS = (NUM_THREADS < 16) ? 1 : NUM_THREADS / 16;
 
   logic         [1:0] pair_lookup_q       [QUERY_GROUPS];
+  thread_mask_t       expiry_onehot_q     [           2];
 
   // Chain lookup and expiry pair
   thread_t            chain_next;
@@ -456,6 +458,7 @@ module adc_trk_rel
       .pick_i              (a_q),
       .pick_entry_i        (a_entry),
       .pair_lookup_i       (pair_lookup_q),
+      .expiry_onehot_i     (expiry_onehot_q),
       .slow_i              (c_q),
       .slow_onehot_i       (slow_onehot_q),
       .slow_next_i         (slow_next_q),
@@ -618,6 +621,7 @@ module adc_trk_rel
       .pick_onehot_o       (a_onehot_q),
       .pick_retry_o        (a_retry_q),
       .pair_lookup_o       (pair_lookup_q),
+      .expiry_onehot_o     (expiry_onehot_q),
       .slow_i              (c_d),
       .slow_onehot_i       (slow_onehot_d),
       .pair_onehot_i       (pair_onehot_d),
