@@ -12,7 +12,7 @@ module adc_trk_cand
     // One valid copy per group of the pick (PICK_GROUP threads)
     localparam int unsigned BUSY_GROUPS  = (NUM_THREADS < 16) ? 1 : NUM_THREADS / 16,
     // Two copies of the expiry flag per group of the pair query
-    localparam int unsigned QUERY_GROUPS = (NUM_THREADS < 16) ? 1 : NUM_THREADS / 16
+    localparam int unsigned QUERY_GROUPS = (NUM_THREADS < 8) ? 1 : NUM_THREADS / 8
 ) (
     input logic   clk_i,
     input logic   rst_ni,

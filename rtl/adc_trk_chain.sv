@@ -11,7 +11,7 @@ module adc_trk_chain
     // Sources in the order shared path, chain, direct 0, direct 1, with one more bit for none
     localparam int unsigned SOURCES      = 4,
     // Groups of the shared path's query, each with its own copy of the key
-    localparam int unsigned QUERY_GROUPS = (NUM_THREADS < 16) ? 1 : NUM_THREADS / 16
+    localparam int unsigned QUERY_GROUPS = (NUM_THREADS < 8) ? 1 : NUM_THREADS / 8
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -255,7 +255,8 @@ module adc_trk_chain
   // Query of the shared path and the pair. The key would otherwise go from one select to every
   // thread, through a buffer tree of some 500 loads. Every group of GROUP_THREADS threads
   // selects its own key instead, on its own two copies of the pair flag (one for the domain
-  // and the skip, one for the stamp), and has its own query.
+  // and the skip, one for the stamp), and has its own query. With eight threads in a group,
+  // a key bit drives about 16 gates.
   logic [QUERY_GROUPS-1:0] group_pending;
   logic [QUERY_GROUPS-1:0] group_older;
 

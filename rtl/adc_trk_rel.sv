@@ -416,7 +416,7 @@ module adc_trk_rel
 
   // Copies of the expiry flag, two per group of the pair query, and of the pick's one-hot
   // thread for the pair's reads
-  localparam int unsigned QUERY_GROUPS = (NUM_THREADS < 16) ? 1 : NUM_THREADS / 16;
+  localparam int unsigned QUERY_GROUPS = (NUM_THREADS < 8) ? 1 : NUM_THREADS / 8;
 
   logic         [1:0] pair_lookup_q       [QUERY_GROUPS];
   thread_mask_t       expiry_onehot_q     [           2];
