@@ -380,6 +380,7 @@ module adc_trk_chain
 
   `ADC_ASSERT(PairReadyNext, pair_next[0] == entry_next(pick_entry_i))
   `ADC_ASSERT(PairEntryNext, pair_next[1] == entry_next(pick_entry_i))
+
   assign pair_found_o = pair_ready_o && !short_pending[0];
   assign pair_entry_o = pair_entry;
 
@@ -494,6 +495,7 @@ module adc_trk_chain
   );
 
   `ADC_COVER(CoverChainPastYounger, chain_found && chain_younger)
+  `ADC_COVER(CoverPairPastYounger, pair_found_o && pair_younger)
 
   // The groups of the shared path's query answer as one query over all threads would, with
   // the wrapped compare of the package.
@@ -519,7 +521,6 @@ module adc_trk_chain
 
   `ADC_ASSERT(GroupsPending, short_pending[0] == whole_pending)
   `ADC_ASSERT(GroupsOlder, short_older[0] == whole_older)
-  `ADC_COVER(CoverPairPastYounger, pair_found_o && pair_younger)
 
   // A re-tag left out of the chain's query leaves in the cycle the chain forms.
   thread_mask_t chain_skip;
