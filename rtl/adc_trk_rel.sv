@@ -424,26 +424,32 @@ module adc_trk_rel
         !(expected[3] && direct_q[1].cand.flush);
   end
 
+  // Copies of the expiry flag, two per group of the pair query, and of the pick's one-hot
+  // thread for the pair's reads
+  localparam int unsigned QUERY_GROUPS = (NUM_THREADS < 8) ? 1 : NUM_THREADS / 8;
+
+  logic         [1:0] pair_lookup_q       [QUERY_GROUPS];
+  thread_mask_t       expiry_onehot_q     [           2];
+
   // Chain lookup and expiry pair
-  thread_t                             chain_next;
-  logic                                chain_try;
-  logic                                chain_record;
-  logic                                chain_context;
-  logic                                chain_next_done;
-  logic                                chain_next_quar;
-  logic                                chain_next_collide;
-  logic                                pair_ready;
-  logic                                pair_found;
+  thread_t            chain_next;
+  logic               chain_try;
+  logic               chain_record;
+  logic               chain_context;
+  logic               chain_next_done;
+  logic               chain_next_quar;
+  logic               chain_next_collide;
+  logic               pair_ready;
+  logic               pair_found;
   // Only some fields of this entry are read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_t                              pair_entry;
+  entry_t             pair_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [DOMAIN_W+STAMP_W-1:0] pair_lookup_q;
-  thread_mask_t                        direct_next_onehot_q[2];
-  thread_mask_t                        slow_next_onehot_q;
-  thread_mask_t                        slow_next_onehot_d;
-  thread_mask_t                        chain_next_onehot_q;
-  thread_mask_t                        chain_next_onehot_d;
+  thread_mask_t       direct_next_onehot_q[           2];
+  thread_mask_t       slow_next_onehot_q;
+  thread_mask_t       slow_next_onehot_d;
+  thread_mask_t       chain_next_onehot_q;
+  thread_mask_t       chain_next_onehot_d;
 
   adc_trk_chain u_chain (
       .clk_i               (clk_i),
@@ -462,6 +468,7 @@ module adc_trk_rel
       .pick_i              (a_q),
       .pick_entry_i        (a_entry),
       .pair_lookup_i       (pair_lookup_q),
+      .expiry_onehot_i     (expiry_onehot_q),
       .slow_i              (c_q),
       .slow_onehot_i       (slow_onehot_q),
       .slow_next_i         (slow_next_q),
@@ -625,6 +632,7 @@ module adc_trk_rel
       .pick_onehot_o       (a_onehot_q),
       .pick_retry_o        (a_retry_q),
       .pair_lookup_o       (pair_lookup_q),
+      .expiry_onehot_o     (expiry_onehot_q),
       .slow_i              (c_d),
       .slow_onehot_i       (slow_onehot_d),
       .pair_onehot_i       (pair_onehot_d),
