@@ -423,6 +423,29 @@ module adc_trk_chain
   `ADC_COVER(CoverChainFromDirect, chain_found && expected_i[2])
   `ADC_COVER(CoverChainFromSlow, chain_found && expected_i[0])
 
+  // Next state of the chain register against a binary read of the table
+`ifndef SYNTHESIS
+  // Only some fields of this entry are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t chain_read_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  chain_t chain_read;
+
+  assign chain_read_entry = table_i[chain_thread_o];
+
+  always_comb begin
+    chain_read = '0;
+    chain_read.cand = cand_of(chain_read_entry, chain_thread_o);
+    chain_read.cand.valid = chain_o.cand.valid;
+    chain_read.index = chain_o.index;
+  end
+`endif
+
+  `ADC_ASSERT(
+      ChainReadBinary, (chain_o == chain_read) && (chain_next_o == entry_next(chain_read_entry
+      )) && (chain_successor_o == {chain_read_entry.succ_stamp, retag_next_i[chain_read_entry.next]}) && (chain_onehot_o == thread_onehot(
+      chain_thread_o)))
+
   // The successor's stamp, re-tag flag and target, taken per source, are those of the entry
   // that the chain reads.
   `ADC_ASSERT(ChainSuccessorStamp, chain_try_i |-> (chain_next_stamp == chain_o.cand.stamp))
