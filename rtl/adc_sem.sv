@@ -168,12 +168,21 @@ module adc_sem
   (* dont_touch = "true" *)
   thread_t                     rel_owner_high_q;
 
+  // Copies of the request's thread for the read of its held count, which needs the one-hot
+  // select of every count bit and had the original's slew ahead of a 256-way read
+  (* dont_touch = "true" *)
+  thread_mask_t                held_hot_q;
+  (* dont_touch = "true" *)
+  thread_t                     held_thread_q;
+
   always_ff @(posedge clk_i) begin
     if (sem_req_valid_i && sem_req_ready_o) begin
       req_q            <= sem_req_data_i;
       req_owner_low_q  <= sem_req_data_i.thread;
       req_owner_high_q <= sem_req_data_i.thread;
       req_hot_q        <= req_hot_in;
+      held_hot_q       <= req_hot_in;
+      held_thread_q    <= sem_req_data_i.thread;
       req_sem_hot_q    <= NUM_SEMS'(1) << sem_req_data_i.sem;
       req_match_q      <= req_match_in;
       req_turn_q       <= req_turn_in;
@@ -234,6 +243,7 @@ module adc_sem
   logic                        unlink_go;
   thread_t                     unlink_thread;
   thread_mask_t                unlink_thread_hot;
+  logic                        unlink_queued;
   sem_t                        unlink_sem;
   logic         [NUM_SEMS-1:0] unlink_sem_hot;
   logic                        append_valid;
@@ -514,6 +524,7 @@ module adc_sem
       .linked_i           (linked),
       .link_sem_i         (link_sem),
       .queued_i           (queued),
+      .unlink_queued_i    (unlink_queued),
       .pop_valid_i        (pop_valid),
       .pop_head_i         (pop_head),
       .clear_valid_i      (clear_valid),
@@ -604,7 +615,8 @@ module adc_sem
       .append_to_parity_i(append_to_parity),
       .append_thread_i   (append_thread),
       .held_add_i        (req_held_add),
-      .held_hot_i        (req_hot_q),
+      .held_hot_i        (held_hot_q),
+      .held_thread_i     (held_thread_q),
       .held_live_i       (due_live),
       .req_sem_fail_i    (req_sem_fail),
       .req_sem_held_i    (req_sem_held),
@@ -615,6 +627,8 @@ module adc_sem
       .pend_parity_o     (pend_parity),
       .skipped_o         (skipped),
       .pend_sem_o        (pend_sem),
+      .read_hot_i        (unlink_thread_hot),
+      .read_queued_o     (unlink_queued),
       .held_o            (held),
       .held_full_o       (held_full)
   );
@@ -687,6 +701,8 @@ module adc_sem
   `ADC_ASSERT(ReleaseHot, rel_valid_q |-> (rel_hot_q == (NUM_THREADS'(1) << rel_thread)))
   `ADC_ASSERT(ReleaseSemHot, rel_valid_q |-> (rel_sem_hot_q == (NUM_SEMS'(1) << rel_sem)))
   `ADC_ASSERT(SkipCancelSame, skip_cancel == (cancel_here != '0))
+  `ADC_ASSERT(HeldCopies,
+              req_valid_q |-> ((held_hot_q == req_hot_q) && (held_thread_q == req_thread)))
   `ADC_ASSERT(RequestOwnerCopies,
               req_valid_q |-> ((req_owner_low_q == req_thread) && (req_owner_high_q == req_thread)))
   `ADC_ASSERT(ReleaseOwnerCopies,

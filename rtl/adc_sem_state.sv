@@ -38,7 +38,12 @@ module adc_sem_state
     // Held error grant counted for the request being checked, and a held grant performed
     input logic         held_add_i,
     input thread_mask_t held_hot_i,
+    input thread_t      held_thread_i,
     input logic         held_live_i,
+
+    // Whether the thread of a one-hot select is queued, for the unlink
+    input  thread_mask_t read_hot_i,
+    output logic         read_queued_o,
 
     // Late outcomes of the request check and the join
     input logic req_sem_fail_i,
@@ -76,13 +81,41 @@ module adc_sem_state
   pend_e        join_over_state_q;
   pend_e        join_over_state_d;
 
+  // The request's outcome arrives late and is read by every thread, so each group of threads
+  // reads its own copy of the overlay state. dont_touch keeps synthesis from merging the copies,
+  // and they all load one kept net.
+  localparam int unsigned OVER_GROUP_W = (NUM_THREADS < 16) ? NUM_THREADS : 16;
+  localparam int unsigned OVER_GROUPS = NUM_THREADS / OVER_GROUP_W;
+
+  (* keep *)pend_e req_over_state_keep;
+  pend_e req_over_copy       [OVER_GROUPS];
+
+  assign req_over_state_keep = req_over_state_d;
+
+  for (genvar g = 0; g < int'(OVER_GROUPS); g++) begin : g_over_copy
+    (* dont_touch = "true" *)
+    pend_e req_over_copy_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_over_copy_q <= PEND_NONE;
+      end else begin
+        req_over_copy_q <= req_over_state_keep;
+      end
+    end
+
+    assign req_over_copy[g] = req_over_copy_q;
+
+    `ADC_ASSERT(OverlayCopy, req_over_copy_q == req_over_state_q)
+  end
+
   // Overlaid state
-  pend_e        pend              [NUM_THREADS];
+  pend_e        pend        [NUM_THREADS];
   thread_mask_t pend_parity;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      pend[t] = req_over_hot_q[t] ? req_over_state_q
+      pend[t] = req_over_hot_q[t] ? req_over_copy[t/OVER_GROUP_W]
           : join_over_hot_q[t] ? join_over_state_q : pend_q[t];
       pend_parity[t] = pend_parity_q[t] || (join_over_hot_q[t] && join_over_fail_q);
     end
@@ -92,6 +125,26 @@ module adc_sem_state
   assign pend_parity_o = pend_parity;
   assign skipped_o     = skipped_q;
   assign pend_sem_o    = pend_sem_q;
+
+  // Queued flag of one thread. The three sources are read through the select from registers, and
+  // the overlay's state only chooses at the end, because it is late and the unlink that reads
+  // the flag reaches every entry of the table.
+  thread_mask_t own_queued;
+  logic         read_req_over;
+  logic         read_join_over;
+  logic         read_own_queued;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      own_queued[t] = pend_q[t] == PEND_QUEUED;
+    end
+  end
+
+  assign read_req_over = (req_over_hot_q & read_hot_i) != '0;
+  assign read_join_over = (join_over_hot_q & read_hot_i) != '0;
+  assign read_own_queued = (own_queued & read_hot_i) != '0;
+  assign read_queued_o   = read_req_over ? (req_over_state_q == PEND_QUEUED)
+      : read_join_over ? (join_over_state_q == PEND_QUEUED) : read_own_queued;
 
   // Early per-thread events
   thread_mask_t grant_here;
@@ -214,7 +267,7 @@ module adc_sem_state
       pend_parity_q     <= pend_parity_d;
       skipped_q         <= skipped_d;
       req_over_hot_q    <= req_sel;
-      req_over_state_q  <= req_over_state_d;
+      req_over_state_q  <= req_over_state_keep;
       join_over_hot_q   <= join_sel;
       join_over_state_q <= join_over_state_d;
       join_over_fail_q  <= join_fail_i;
@@ -231,65 +284,97 @@ module adc_sem_state
   // At most one thread adds and one takes in a cycle, so we form the two new values once, from
   // the counts read through the one-hot threads, and each thread only selects. The nonzero and
   // full flags are kept in flops of their own, because the request check and the channel's
-  // ready read them early in the cycle.
+  // ready read them early in the cycle, and they follow the add and the take in their own cycle.
   //
-  // The add is decided late behind the request check, and as the select of every bit of every
-  // count it needed a buffer tree that did not fit. We therefore write the new count one cycle
-  // later from registers, and an add of the same thread in that cycle reads the registered sum in
-  // place of the count. The flags still follow the add in its own cycle.
-  logic         [HELD_W-1:0] held_q          [NUM_THREADS];
+  // Both new counts are registered and written one cycle later, because as selects of every bit
+  // of every count they needed buffer trees that did not fit. An add or take of the same thread
+  // in that cycle uses the registered count in place of the stored one, with the choice made
+  // from a compare of registered threads after both sums are formed. The flags need no read of
+  // the count: each thread also keeps whether its count is one (the take that clears it) and
+  // whether it is one below full (the add that fills it).
+  logic         [HELD_W-1:0] held_q         [NUM_THREADS];
   thread_mask_t              held_nonzero_q;
   thread_mask_t              held_nonzero_d;
   thread_mask_t              held_full_q;
   thread_mask_t              held_full_d;
+  thread_mask_t              held_one_q;
+  thread_mask_t              held_one_d;
+  thread_mask_t              held_near_q;
+  thread_mask_t              held_near_d;
+  thread_mask_t              held_one_now;
+  thread_mask_t              held_near_now;
   thread_mask_t              held_sub_hot;
   thread_mask_t              held_add;
   thread_mask_t              held_sub;
-  thread_t                   held_add_thread;
   logic                      held_add_again;
+  logic                      held_sub_again;
   logic         [HELD_W-1:0] held_add_read;
-  logic         [HELD_W-1:0] held_add_count;
-  logic         [HELD_W-1:0] held_sub_count;
+  logic         [HELD_W-1:0] held_sub_read;
   logic         [HELD_W-1:0] held_add_sum;
   logic         [HELD_W-1:0] held_sub_sum;
-  logic                      held_add_full;
-  logic                      held_sub_last;
+  logic                      held_add_near;
+  logic                      held_sub_one;
 
   logic                      write_valid_q;
   thread_t                   write_thread_q;
   logic         [HELD_W-1:0] write_count_q;
+  logic                      write_near_q;
   thread_mask_t              write_hot;
 
+  logic                      sub_valid_q;
+  thread_t                   sub_thread_q;
+  logic         [HELD_W-1:0] sub_count_q;
+  logic                      sub_one_q;
+  thread_mask_t              sub_hot;
+
   always_comb begin
-    held_add_read   = '0;
-    held_sub_count  = '0;
-    held_add_thread = '0;
+    held_add_read = '0;
+    held_sub_read = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       held_sub_hot[t] = owed_thread_i == thread_t'(t);
       write_hot[t] = write_valid_q && (write_thread_q == thread_t'(t));
+      sub_hot[t] = sub_valid_q && (sub_thread_q == thread_t'(t));
       if (held_hot_i[t]) begin
         held_add_read |= held_q[t];
-        held_add_thread |= thread_t'(t);
       end
       if (held_sub_hot[t]) begin
-        held_sub_count |= held_q[t];
+        held_sub_read |= held_q[t];
       end
     end
   end
 
-  assign held_add_again = write_valid_q && (write_thread_q == held_add_thread);
-  assign held_add_count = held_add_again ? write_count_q : held_add_read;
-  assign held_add_sum   = held_add_count + HELD_W'(1);
-  assign held_sub_sum   = held_sub_count - HELD_W'(1);
-  assign held_add_full  = held_add_sum == HELD_W'(HELD_MAX);
-  assign held_sub_last  = held_sub_count == HELD_W'(1);
+  // New counts, formed for the stored and the registered count side by side
+  assign held_add_again = write_valid_q && (write_thread_q == held_thread_i);
+  assign held_sub_again = sub_valid_q && (sub_thread_q == owed_thread_i);
 
+  always_comb begin
+    if (held_add_again) begin
+      held_add_sum  = write_count_q + HELD_W'(1);
+      held_add_near = write_count_q == HELD_W'(HELD_MAX - 2);
+    end else begin
+      held_add_sum  = held_add_read + HELD_W'(1);
+      held_add_near = held_add_read == HELD_W'(HELD_MAX - 2);
+    end
+    if (held_sub_again) begin
+      held_sub_sum = sub_count_q - HELD_W'(1);
+      held_sub_one = sub_count_q == HELD_W'(2);
+    end else begin
+      held_sub_sum = held_sub_read - HELD_W'(1);
+      held_sub_one = held_sub_read == HELD_W'(2);
+    end
+  end
+
+  // Flags
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       held_add[t] = held_add_i && held_hot_i[t];
       held_sub[t] = held_live_i && held_sub_hot[t];
-      held_nonzero_d[t] = held_add[t] || (held_nonzero_q[t] && !(held_sub[t] && held_sub_last));
-      held_full_d[t] = held_add[t] ? held_add_full : (held_full_q[t] && !held_sub[t]);
+      held_one_now[t] = sub_hot[t] ? sub_one_q : held_one_q[t];
+      held_near_now[t] = write_hot[t] ? write_near_q : held_near_q[t];
+      held_nonzero_d[t] = held_add[t] || (held_nonzero_q[t] && !(held_sub[t] && held_one_now[t]));
+      held_full_d[t] = held_add[t] ? held_near_now[t] : (held_full_q[t] && !held_sub[t]);
+      held_one_d[t] = held_add[t] ? !held_nonzero_q[t] : held_one_now[t];
+      held_near_d[t] = held_sub[t] ? held_full_q[t] : held_near_now[t];
     end
   end
 
@@ -301,22 +386,36 @@ module adc_sem_state
       held_q         <= '{default: '0};
       held_nonzero_q <= '0;
       held_full_q    <= '0;
+      held_one_q     <= '0;
+      held_near_q    <= '0;
       write_valid_q  <= 1'b0;
       write_thread_q <= '0;
       write_count_q  <= '0;
+      write_near_q   <= 1'b0;
+      sub_valid_q    <= 1'b0;
+      sub_thread_q   <= '0;
+      sub_count_q    <= '0;
+      sub_one_q      <= 1'b0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (write_hot[t]) begin
           held_q[t] <= write_count_q;
-        end else if (held_sub[t]) begin
-          held_q[t] <= held_sub_sum;
+        end else if (sub_hot[t]) begin
+          held_q[t] <= sub_count_q;
         end
       end
       held_nonzero_q <= held_nonzero_d;
       held_full_q    <= held_full_d;
+      held_one_q     <= held_one_d;
+      held_near_q    <= held_near_d;
       write_valid_q  <= held_add_i;
-      write_thread_q <= held_add_thread;
+      write_thread_q <= held_thread_i;
       write_count_q  <= held_add_sum;
+      write_near_q   <= held_add_near;
+      sub_valid_q    <= held_live_i;
+      sub_thread_q   <= owed_thread_i;
+      sub_count_q    <= held_sub_sum;
+      sub_one_q      <= held_sub_one;
     end
   end
 
@@ -326,6 +425,10 @@ module adc_sem_state
   `ADC_NEVER(HeldAddSub, (held_add & held_sub) != '0)
   `ADC_NEVER(HeldOverflow, (held_add & held_full_o) != '0)
   `ADC_NEVER(HeldUnderflow, (held_sub & ~held_o) != '0)
+  `ADC_NEVER(HeldSubBeforeWrite, (held_sub & write_hot) != '0)
+  `ADC_NEVER(HeldAddBeforeWrite, (held_add & sub_hot) != '0)
+  `ADC_NEVER(HeldWritesMeet, (write_hot & sub_hot) != '0)
+  `ADC_ASSERT(HeldAddThread, held_add_i |-> (held_hot_i == (NUM_THREADS'(1) << held_thread_i)))
 
 `ifndef SYNTHESIS
   // Reference copy of the state with the outcomes written in their own cycle, as the overlay
@@ -365,6 +468,17 @@ module adc_sem_state
   `ADC_NEVER(OverlayMatches, overlay_wrong != '0)
   `ADC_NEVER(OverlayHotTwice, (req_over_hot_q & join_over_hot_q) != '0)
 
+  // The unlink's read against the overlaid state
+  thread_mask_t queued_ref;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      queued_ref[t] = pend[t] == PEND_QUEUED;
+    end
+  end
+
+  `ADC_ASSERT(ReadQueued, read_queued_o == ((read_hot_i & queued_ref) != '0))
+
   // Reference counts without a width limit, so that a wrap or a count below zero shows, and the
   // flags checked against them
   longint       held_ref_q [NUM_THREADS];
@@ -374,9 +488,12 @@ module adc_sem_state
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       held_wrong[t] = (held_ref_q[t] < 0) || (held_ref_q[t] > longint'(HELD_MAX))
-          || ((write_hot[t] ? longint'(write_count_q) : longint'(held_q[t])) != held_ref_q[t])
+          || ((write_hot[t] ? longint'(write_count_q) : sub_hot[t] ? longint'(sub_count_q)
+          : longint'(held_q[t])) != held_ref_q[t])
           || (held_nonzero_q[t] != (held_ref_q[t] != 0))
-          || (held_full_q[t] != (held_ref_q[t] == longint'(HELD_MAX)));
+          || (held_full_q[t] != (held_ref_q[t] == longint'(HELD_MAX)))
+          || (held_one_now[t] != (held_ref_q[t] == 1))
+          || (held_near_now[t] != (held_ref_q[t] == longint'(HELD_MAX) - 1));
       held_many[t] = held_add[t] && (held_ref_q[t] >= longint'(ERR_GRANTS));
     end
   end
@@ -392,7 +509,6 @@ module adc_sem_state
   end
 
   `ADC_NEVER(HeldCountMatches, held_wrong != '0)
-  `ADC_NEVER(HeldSubBeforeWrite, (held_sub & write_hot) != '0)
   `ADC_ASSERT(HeldAddOneHot, held_add_i |-> $onehot(held_hot_i))
   `ADC_COVER(HeldPastBuffer, held_many != '0)
 `endif
@@ -400,6 +516,8 @@ module adc_sem_state
   `ADC_COVER(OverlayFolded, (req_over_hot_q & req_free_i) != '0)
   `ADC_COVER(OverlayThenEnd, (req_over_hot_q & ending_i) != '0)
   `ADC_COVER(HeldFull, held_full_o != '0)
+  `ADC_COVER(HeldAddAgain, held_add_i && held_add_again)
+  `ADC_COVER(HeldSubAgain, held_live_i && held_sub_again)
   `ADC_COVER(HeldAcrossEnd, (held_o & ending_i) != '0)
 
 endmodule

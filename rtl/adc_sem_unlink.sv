@@ -17,6 +17,9 @@ module adc_sem_unlink
     input sem_t         link_sem_i[NUM_THREADS],
     input thread_mask_t queued_i,
 
+    // Whether the thread of the unlink is queued, read through unlink_thread_hot_o
+    input logic unlink_queued_i,
+
     // Pop and parity reset of this cycle
     input logic    pop_valid_i,
     input thread_t pop_head_i,
@@ -114,11 +117,11 @@ module adc_sem_unlink
   end
 
   // A node popped and queued again between the pick and the unlink is live, and is left alone.
-  // Its pending state is read through the one-hot copy of the thread.
+  // Its pending state is read by the thread state through the one-hot copy of the thread.
   // The unlink also waits for an append to the same queue, so that the append never depends on
   // it. A node that keeps waiting is dropped at the head at the latest.
   assign unlink_valid_o = unlink_valid_q && unlink_linked_q
-      && ((queued_i & unlink_thread_hot_q) == '0)
+      && !unlink_queued_i
       && !(append_valid_i && (append_sem_i == unlink_sem_q));
   assign unlink_thread_o = unlink_thread_q;
   assign unlink_thread_hot_o = unlink_thread_hot_q;
@@ -140,6 +143,7 @@ module adc_sem_unlink
   `ADC_ASSERT(
       UnlinkNodeKnown,
       (unlink_valid_q && !queued_i[unlink_thread_q]) |-> (unlink_linked_q == unlink_node_now))
+  `ADC_ASSERT(UnlinkQueuedRead, unlink_queued_i == queued_i[unlink_thread_q])
   `ADC_ASSERT(UnlinkThreadHot,
               unlink_valid_q |-> (unlink_thread_hot_q == (NUM_THREADS'(1) << unlink_thread_q)))
   `ADC_ASSERT(UnlinkSemHot, unlink_sem_hot_q == (NUM_SEMS'(1) << unlink_sem_q))
