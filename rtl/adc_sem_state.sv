@@ -287,9 +287,9 @@ module adc_sem_state
   // ready read them early in the cycle, and they follow the add and the take in their own cycle.
   //
   // Both new counts are registered and written one cycle later, because as selects of every bit
-  // of every count they needed buffer trees that did not fit. An add or take of the same thread
-  // in that cycle uses the registered count in place of the stored one, with the choice made
-  // from a compare of registered threads after both sums are formed. The flags need no read of
+  // of every count they needed buffer trees that did not fit. An add of the same thread in that
+  // cycle uses the registered count in place of the stored one, with the choice made from a
+  // compare of registered threads after both sums are formed. The flags need no read of
   // the count: each thread also keeps whether its count is one (the take that clears it) and
   // whether it is one below full (the add that fills it).
   logic         [HELD_W-1:0] held_q         [NUM_THREADS];
@@ -307,7 +307,6 @@ module adc_sem_state
   thread_mask_t              held_add;
   thread_mask_t              held_sub;
   logic                      held_add_again;
-  logic                      held_sub_again;
   logic         [HELD_W-1:0] held_add_read;
   logic         [HELD_W-1:0] held_sub_read;
   logic         [HELD_W-1:0] held_add_sum;
@@ -343,9 +342,9 @@ module adc_sem_state
     end
   end
 
-  // New counts, formed for the stored and the registered count side by side
+  // New counts. Only the add needs the registered count, because the owed picker keeps its last
+  // taken thread out of the next pick.
   assign held_add_again = write_valid_q && (write_thread_q == held_thread_i);
-  assign held_sub_again = sub_valid_q && (sub_thread_q == owed_thread_i);
 
   always_comb begin
     if (held_add_again) begin
@@ -355,14 +354,10 @@ module adc_sem_state
       held_add_sum  = held_add_read + HELD_W'(1);
       held_add_near = held_add_read == HELD_W'(HELD_MAX - 2);
     end
-    if (held_sub_again) begin
-      held_sub_sum = sub_count_q - HELD_W'(1);
-      held_sub_one = sub_count_q == HELD_W'(2);
-    end else begin
-      held_sub_sum = held_sub_read - HELD_W'(1);
-      held_sub_one = held_sub_read == HELD_W'(2);
-    end
   end
+
+  assign held_sub_sum = held_sub_read - HELD_W'(1);
+  assign held_sub_one = held_sub_read == HELD_W'(2);
 
   // Flags
   always_comb begin
@@ -428,6 +423,7 @@ module adc_sem_state
   `ADC_NEVER(HeldSubBeforeWrite, (held_sub & write_hot) != '0)
   `ADC_NEVER(HeldAddBeforeWrite, (held_add & sub_hot) != '0)
   `ADC_NEVER(HeldWritesMeet, (write_hot & sub_hot) != '0)
+  `ADC_NEVER(HeldSubAgain, held_live_i && sub_valid_q && (sub_thread_q == owed_thread_i))
   `ADC_ASSERT(HeldAddThread, held_add_i |-> (held_hot_i == (NUM_THREADS'(1) << held_thread_i)))
 
 `ifndef SYNTHESIS
@@ -516,8 +512,6 @@ module adc_sem_state
   `ADC_COVER(OverlayFolded, (req_over_hot_q & req_free_i) != '0)
   `ADC_COVER(OverlayThenEnd, (req_over_hot_q & ending_i) != '0)
   `ADC_COVER(HeldFull, held_full_o != '0)
-  `ADC_COVER(HeldAddAgain, held_add_i && held_add_again)
-  `ADC_COVER(HeldSubAgain, held_live_i && held_sub_again)
   `ADC_COVER(HeldAcrossEnd, (held_o & ending_i) != '0)
 
 endmodule
