@@ -269,14 +269,17 @@ register for every other thread. The next-state logic starts from this
 view, so the overlay is folded into the slot in that cycle, and an end,
 grant or cancel of that cycle applies on top of it exactly as if the
 slot had been written a cycle earlier. The late signals thus drive
-seven flops instead of 256 slots. Each overlay state is a single
-register that drives the multiplexer of every thread, which is fine
-because it starts the cycle. Copies per group of threads are not used.
-Synthesis gives each kept copy its own copy of the logic in front of it,
-here the table's parity trees and owner compares, and eight copies of
-each state added some 79,000 cells to the unit. A simulation-only
-reference copy of the slots, written with the outcomes in their own
-cycle, is checked against the overlaid view in every cycle.
+a few flops instead of 256 slots. The join's overlay state is a single
+register that drives the multiplexer of every thread. The request's
+overlay state is read by more logic, and it reached the table's entries
+through the unlink's check of its thread, so it has one copy for each
+group of 16 threads. The copies are kept apart by synthesis and all load
+one kept next-state net, because without that net synthesis gives each
+copy its own copy of the table's parity trees and owner compares in
+front of it. An assertion keeps every copy equal to the original. A
+simulation-only reference copy of the slots, written with the outcomes
+in their own cycle, is checked against the overlaid view in every
+cycle.
 
 For example, a request of thread 7 checked in cycle *c* that finds its
 semaphore free and may join sets bit 7 of the request mask and the
@@ -383,13 +386,25 @@ the count reaches about half of its range at most and never fills. Only one
 thread adds to the counts and one takes from them in a cycle, so the
 unit forms the incremented and decremented counts once, reading the
 count of the request's thread and of the owed grant's thread through
-their one-hot selects, and each thread only selects its new value. The
-add is decided late behind the request check, too late to select every
-bit of every count, so the incremented count is registered and written
-in the next cycle, and an add of the same thread in that cycle reads the
-registered value in place of the count. The nonzero and full flags of
-each count are flops of their own that follow the add in its own cycle,
-because the request check and the request channel's ready read them.
+their one-hot selects. Both new counts are registered and written in the
+next cycle, because as selects of every bit of every count they did not
+fit behind the request check and the owed grant's read. An add of the
+same thread in that next cycle uses the registered count in place of the
+stored one. We form the new count from both side by side and choose with
+a compare of the registered threads, so the choice comes early. A take
+needs no such bypass, because the owed-grant picker keeps its last taken
+thread out of the next pick. An add and a take never meet on one thread, and neither meets a
+write of the other still in flight, because a count grows only while
+its thread has a pending request and shrinks only while it has none.
+
+The nonzero and full flags of each count are flops of their own that
+follow the add and the take in their own cycle, because the request
+check and the request channel's ready read them. Each thread also keeps
+a flag for a count of one and a flag for a count one below full, so the
+take that empties the count and the add that fills it are seen without
+a read of the count. A simulation-only reference count per thread,
+without a width limit, is checked against the count and all four flags
+in every cycle.
 
 With the watchdog off (``WDOG_LIMIT`` 0) a thread can fill its count
 with 1,048,575 held grants. A further second request for the semaphore
@@ -658,7 +673,10 @@ next, and it is unlinked in the third, all from registered values. At
 the unlink the node must still be linked to that semaphore and must not
 be queued, because it may have been dropped at the head and queued again
 by a new request in the meantime. The first condition is found in the
-read cycle and registered. A node linked in that cycle keeps its
+read cycle and registered. The second is read by the per-thread state
+through the one-hot thread, with the request's overlay state applied
+last, because that state comes late and the unlink reaches every entry
+of the table. A node linked in that cycle keeps its
 semaphore, because only an unlinked node is appended, and stays linked unless
 that cycle pops it or resets its entry after a parity failure. The unlink
 of the same cycle is never for it, because a node in flight is not picked
