@@ -187,6 +187,9 @@ in flops. The slot is read through an overlay, described under Requests.
      - 20
      - Error grants held for second requests of the semaphore of the
        pending request. Kept when the thread ends.
+   * - ``held`` flags
+     - 4
+     - The count is nonzero, full, exactly one, or one below full.
    * - ``linked``
      - 1
      - The list node is in a queue.
