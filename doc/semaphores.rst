@@ -391,7 +391,8 @@ unit forms the incremented and decremented counts once, reading the
 count of the request's thread and of the owed grant's thread through
 their one-hot selects. Both new counts are registered and written in the
 next cycle, because as selects of every bit of every count they did not
-fit behind the request check and the owed grant's read. An add of the
+fit behind the request check and the owed grant's read. The take
+registers the count as read and decrements it at the write. An add of the
 same thread in that next cycle uses the registered count in place of the
 stored one. We form the new count from both side by side and choose with
 a compare of the registered threads, so the choice comes early. A take

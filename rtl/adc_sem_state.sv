@@ -322,7 +322,7 @@ module adc_sem_state
 
   logic                      sub_valid_q;
   thread_t                   sub_thread_q;
-  logic         [HELD_W-1:0] sub_count_q;
+  logic         [HELD_W-1:0] sub_read_q;
   logic                      sub_one_q;
   thread_mask_t              sub_hot;
 
@@ -356,7 +356,6 @@ module adc_sem_state
     end
   end
 
-  assign held_sub_sum = held_sub_read - HELD_W'(1);
   assign held_sub_one = held_sub_read == HELD_W'(2);
 
   // Flags
@@ -373,8 +372,12 @@ module adc_sem_state
     end
   end
 
-  assign held_o      = held_nonzero_q;
-  assign held_full_o = held_full_q;
+  assign held_o       = held_nonzero_q;
+  assign held_full_o  = held_full_q;
+
+  // The take's count is registered as read and decremented at the write, which keeps the
+  // decrement off the end of the 256-way read.
+  assign held_sub_sum = sub_read_q - HELD_W'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -389,14 +392,14 @@ module adc_sem_state
       write_near_q   <= 1'b0;
       sub_valid_q    <= 1'b0;
       sub_thread_q   <= '0;
-      sub_count_q    <= '0;
+      sub_read_q     <= '0;
       sub_one_q      <= 1'b0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (write_hot[t]) begin
           held_q[t] <= write_count_q;
         end else if (sub_hot[t]) begin
-          held_q[t] <= sub_count_q;
+          held_q[t] <= held_sub_sum;
         end
       end
       held_nonzero_q <= held_nonzero_d;
@@ -409,7 +412,7 @@ module adc_sem_state
       write_near_q   <= held_add_near;
       sub_valid_q    <= held_live_i;
       sub_thread_q   <= owed_thread_i;
-      sub_count_q    <= held_sub_sum;
+      sub_read_q     <= held_sub_read;
       sub_one_q      <= held_sub_one;
     end
   end
@@ -484,7 +487,7 @@ module adc_sem_state
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       held_wrong[t] = (held_ref_q[t] < 0) || (held_ref_q[t] > longint'(HELD_MAX))
-          || ((write_hot[t] ? longint'(write_count_q) : sub_hot[t] ? longint'(sub_count_q)
+          || ((write_hot[t] ? longint'(write_count_q) : sub_hot[t] ? longint'(held_sub_sum)
           : longint'(held_q[t])) != held_ref_q[t])
           || (held_nonzero_q[t] != (held_ref_q[t] != 0))
           || (held_full_q[t] != (held_ref_q[t] == longint'(HELD_MAX)))
