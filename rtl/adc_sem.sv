@@ -240,6 +240,7 @@ module adc_sem
   thread_t                     pop_head;
   thread_mask_t                pop_head_sel;
   logic                        pop_own;
+  logic                        pop_gated;
   logic                        unlink_go;
   thread_t                     unlink_thread;
   thread_mask_t                unlink_thread_hot;
@@ -277,6 +278,7 @@ module adc_sem
       .pop_head_i         (pop_head),
       .pop_head_sel_i     (pop_head_sel),
       .pop_own_i          (pop_own),
+      .pop_gated_i        (pop_gated),
       .unlink_valid_i     (unlink_go),
       .unlink_thread_i    (unlink_thread),
       .unlink_thread_hot_i(unlink_thread_hot),
@@ -581,6 +583,7 @@ module adc_sem
       .pop_head_o     (pop_head),
       .pop_head_sel_o (pop_head_sel),
       .pop_own_o      (pop_own),
+      .pop_gated_o    (pop_gated),
       .grant_live_o   (grant_live),
       .owed_live_o    (owed_live),
       .owed_thread_o  (owed_thread),

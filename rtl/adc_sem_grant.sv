@@ -58,6 +58,7 @@ module adc_sem_grant
     output thread_t pop_head_o,
     output thread_mask_t pop_head_sel_o,
     output logic    pop_own_o,
+    output logic    pop_gated_o,
 
     // Grants performed
     output logic    grant_live_o,
@@ -308,7 +309,8 @@ module adc_sem_grant
   assign pop_sem_hot_o = grant_sem_hot_q;
   assign pop_head_o = grant_head_q;
   assign pop_head_sel_o = grant_head_sel;
-  assign pop_own_o = grant_live;
+  assign pop_own_o = head_live;
+  assign pop_gated_o = head_gated;
   assign grant_live_o = grant_live;
   assign owed_live_o = owed_live;
   assign owed_thread_o = grant_thread_q;

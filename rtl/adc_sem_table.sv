@@ -28,7 +28,8 @@ module adc_sem_table
 
     // Pop of a queue head, taking the semaphore or only dropping a cancelled node. The head is
     // the one read at the grant select, which the grant stage has checked against the entry's
-    // moved flag, and comes both as a number and as a one-hot select.
+    // moved flag, and comes both as a number and as a one-hot select. The pop takes the semaphore
+    // if the head is live, and is held back while the head is gated by an older error grant.
     input logic    pop_try_i,
     input logic    pop_valid_i,
     input sem_t    pop_sem_i,
@@ -36,6 +37,7 @@ module adc_sem_table
     input thread_t pop_head_i,
     input thread_mask_t pop_head_sel_i,
     input logic    pop_own_i,
+    input logic    pop_gated_i,
 
     // Unlink of a cancelled node, given only while the node is linked to that semaphore
     input logic    unlink_valid_i,
@@ -130,31 +132,26 @@ module adc_sem_table
     end
   end
 
-  // The pop is decided late, behind the parity check of the popped entry, and reaches the
-  // entries and nodes through one gate per group that takes only if the group holds the popped
-  // entry or head. From a single gate it had a fan-out above 300.
-  localparam int unsigned SEM_GROUP_W = (NUM_SEMS < 8) ? NUM_SEMS : 8;
-  localparam int unsigned SEM_GROUPS = NUM_SEMS / SEM_GROUP_W;
+  // The pop is decided late, behind the parity check of the popped entry. Each entry forms its
+  // own pop from its own parity and flags, because the 64-way OR of the grant stage's decision
+  // reached the entries' field selects through a slow buffer chain. The nodes take the pop
+  // through one gate per group that takes only if the group holds the popped head. From a single
+  // gate it had a fan-out above 300.
   localparam int unsigned NODE_GROUP_W = (NUM_THREADS < 16) ? NUM_THREADS : 16;
   localparam int unsigned NODE_GROUPS = NUM_THREADS / NODE_GROUP_W;
 
-  (* keep *) logic [SEM_GROUPS-1:0] pop_group;
-  (* keep *) logic [SEM_GROUPS-1:0] own_group;
   (* keep *) logic [NODE_GROUPS-1:0] pop_node_group;
   logic [NUM_SEMS-1:0] pop_here;
   logic [NUM_SEMS-1:0] own_here;
 
   always_comb begin
-    for (int g = 0; g < int'(SEM_GROUPS); g++) begin
-      pop_group[g] = pop_valid_i && (pop_sem_hot_i[g*SEM_GROUP_W+:SEM_GROUP_W] != '0);
-      own_group[g] = pop_valid_i && pop_own_i && (pop_sem_hot_i[g*SEM_GROUP_W+:SEM_GROUP_W] != '0);
-    end
     for (int g = 0; g < int'(NODE_GROUPS); g++) begin
       pop_node_group[g] = pop_valid_i && (pop_head_sel_i[g*NODE_GROUP_W+:NODE_GROUP_W] != '0);
     end
     for (int s = 0; s < NUM_SEMS; s++) begin
-      pop_here[s] = pop_group[s/SEM_GROUP_W] && pop_sem_hot_i[s];
-      own_here[s] = own_group[s/SEM_GROUP_W] && pop_sem_hot_i[s];
+      pop_here[s] = pop_try_i && pop_sem_hot_i[s] && entry_q[s].waiting && !parity_fail[s]
+          && !head_moved_q[s] && !pop_gated_i;
+      own_here[s] = pop_here[s] && pop_own_i;
     end
   end
 
@@ -513,6 +510,7 @@ module adc_sem_table
   `ADC_NEVER(AppendWaitingHere,
              append_valid_i && ((append_sem_hot_i & append_waiting_here) != '0) != append_waiting)
   `ADC_COVER(AppendToFailing, append_try_i && ((parity_fail & append_sem_hot_i) != '0))
+  `ADC_ASSERT(PopHere, pop_here == (pop_valid_i ? pop_sem_hot_i : '0))
   `ADC_ASSERT(PopSemHot, pop_try_i |-> (pop_sem_hot_i == (NUM_SEMS'(1) << pop_sem_i)))
   `ADC_ASSERT(ClearHot, clear_hot_i == (clear_valid_i ? (NUM_SEMS'(1) << clear_sem_i) : '0))
   `ADC_ASSERT(OpsKnown, !$isunknown({pop_valid_i, unlink_valid_i, append_valid_i, free_i,
