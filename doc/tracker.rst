@@ -63,10 +63,14 @@ Sub-modules
      - Loading of the shared path: expiry, flush step, the grouped
        round-robin pick of the releasable mask with its pointer, and its
        retry.
+   * - ``adc_trk_slot``
+     - Choice of the commit's slot: the source picked for each case of
+       the shared path's and the chain's holds and record parity, and a
+       copy of the source select for each group of its consumers.
    * - ``adc_trk_commit``
-     - Commit of the release engine: choice of the slot for each outcome
-       of the record parity, release contents, list update, parking,
-       output skid buffer.
+     - Commit of the release engine: release contents of every source,
+       the offers to the enqueue stage, list update, parking, output
+       skid buffer.
    * - ``adc_trk_rtg``
      - Compare port and re-tag inserter.
    * - ``adc_trk_turn``
@@ -743,16 +747,25 @@ successors and with the thread of every candidate register before the
 source is known, and the source then only picks one compare result. Assertions check that both forms agree with
 ``head_o`` and ``unlink_o``.
 
-The record parity of the shared-path and chain candidates settles last.
-The commit therefore picks the source in the order above for each of the
-four outcomes of the two parity checks, from the other terms alone, and
-the parity result only selects one of the four one-hot picks. A parity
-error counts only for a candidate that is otherwise clear. The release
-of every source, flush and synthesized drops included, and whether it
-goes to the inserter, are built before the choice, so the release on
-``rel_o[0]`` is an AND-OR of the source selects with them. In a cycle
-without a commit, ``rel_o[0]`` is all zeros. An assertion checks the
-pick against the plain priority of the sources.
+The record parity of the shared-path and chain candidates settles last,
+together with the holds of their domains. The slot choice
+(``adc_trk_slot``) therefore picks the source in the order above for
+each of the four cases of whether these two candidates may commit, from
+the other terms alone, and the late terms only select one of the four
+one-hot picks. A parity error counts only for a candidate that is
+otherwise clear. The release of every source, flush and synthesized
+drops included, and whether it goes to the inserter, are built before
+the choice, so the release on ``rel_o[0]`` is an AND-OR of the source
+selects with them. In a cycle without a commit, ``rel_o[0]`` is all
+zeros. The source select would otherwise fan out to every bit of the
+release, the thread masks, the direct registers and the enqueue stage
+at the end of the cycle, so each group of about thirty of these loads
+gets a copy of its own, kept apart in synthesis. The commit also hands
+the first release of every source to the enqueue stage as an offer,
+with the one-hot pick, and the enqueue stage works out its next count
+and pointers for every offer and lets the pick choose last. Assertions
+check the pick and every copy against the plain priority of the
+sources, and the picked offer against the release on the port.
 
 The commit's own table updates reach the thread table as one bit per
 thread rather than as thread numbers. These are the threads that leave
@@ -987,10 +1000,15 @@ does not need in that cycle because no chain is looked up while an
 expiry is in the query stage. Its inputs are the expired head's domain
 and successor stamp (``pair_stamp_q``), registered in the pick cycle
 from the kept thread when the pick retakes a kept expiry, and from the
-applied expiry's thread otherwise. Each bit of this copy's domain and
-stamp switches between the pair and the chain on a copy of its own of
-the pick register's expiry flag, because every bit drives a compare in
-every entry. When ``pending`` is set, the successor is not chained or
+applied expiry's thread otherwise. The pair's query is split
+into groups of eight threads. Each group switches its own key between
+the pair and the chain on two copies of its own of the pick register's
+expiry flag, one for the domain and one for the stamp, because every
+key bit drives a compare in every entry, and the group results are
+ORed. The expiry pair reads its successor's entry through two copies
+of the pick's one-hot thread, one for the ready check and one for the
+fields that the pair hands on. In every query the stamp compare takes
+its borrow from a tree rather than a ripple. When ``pending`` is set, the successor is not chained or
 paired and goes to the mask, where the full query decides again. A
 re-tag successor is chained only if it would be released at once, so
 ``older`` stops it as well. The exception is a re-tag into its own
