@@ -7,14 +7,21 @@ does not meet 2.08 ns on them yet (README, Measured results).
 
 - Semaphore error grants: an error grant held for the thread's own pending request no longer
   holds other threads' error grants or keeps the request channel not ready. Each thread counts
-  up to three such grants, which leave after the answer to its pending request.
+  such grants in 20 bits, more than a thread can send before its watchdog expires, and they
+  leave after the answer to its pending request.
 - Release engine: a re-tag whose target has an older pending re-tag moves into the target and
   waits there, so its old domain goes on. An expiry that loses its slot to the inserter or the
   skid is kept and committed first, and hand-overs into its domain wait for it. The short
   queries of the chain and the expiry pair count only older pending re-tags, and a finished
   successor with a re-tag that is released at once chains.
 - Register block: `QUAR_RELEASE` ignores a thread number that the build does not have.
-- Timing rounds in the domain table link and the semaphore grant picker.
+- Timing rounds that keep every port cycle as it was: the chain lookup per source through
+  one-hot successor copies, in its own module; the commit's slot choice per case of the late
+  holds and parity, with a copy of its select for each group of consumers, and the enqueue
+  stage's next state worked out for every offer; the completion register's one-hot thread; the
+  grouped pair query with a tree stamp compare; the pick's kept expiries, the thread table, the
+  flush engine, the turn pick and the domain table's link; the dispatcher's head for the
+  watchdog; the semaphore unit's held counts, table pops, log flags and owed-grant picker.
 - Directed and random tests for each of these, the head-bound monitor back in every top-level
   test, and corrections and additions to the interface and specification.
 
