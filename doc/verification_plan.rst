@@ -312,7 +312,10 @@ units and get the most tests.
        commits in the cycle an older head of its target would commit,
        so that the head loses and the insertion is written at the
        retry's pick, query or commit, each round checked to reach its
-       stage).
+       stage), ``expiry_keep_overflow`` (expiries that lose their slot
+       in consecutive cycles behind a full skid until both keep entries
+       are full, every head ahead of its successor within the release
+       bound once the port opens).
    * - ``tb_sem``
      - ``accept`` (closed channels, then a stale request in the first
        cycle), ``unordered_fifo``, ``ordered_turn`` (dispatch order
@@ -322,7 +325,13 @@ units and get the most tests.
        ``end_cancel`` (waiters at head, middle and tail, release and
        revoke), ``parity``, ``backpressure`` (a stalled grant channel),
        ``random_basic``, ``random_ends``, ``random_contention``,
-       ``reset_traffic``.
+       ``reset_traffic``, and by name ``second_many`` (six threads with
+       4 to 40 second requests each and the owner's nested request,
+       then with grant backpressure and an expiry while grants are
+       held), ``grant_waits`` (a ``GNT_OK`` that gives up its slot for
+       an older error grant of its thread behind a full output buffer)
+       and ``held_full`` (a held count filled to its end with the
+       watchdog off, 5.2 million cycles).
    * - ``tb_err``
      - ``expiry_cycle``, ``end_near_expiry``, ``back_to_back``,
        ``limit_lowered``, ``limit_raised``, ``limit_zero``,
@@ -779,6 +788,28 @@ measures the targets, and the second the errors, semaphores and resets.
        from the watchdog rule. A successor without a re-tag must leave
        within 16 cycles of the expiry unless an older re-tag into its
        domain may be pending then. The test reports the maximum.
+   * - ``second_many``, ``second_many_wdog_off``
+     - Owner C takes semaphore S, six (reduced) or eight waiters queue
+       on S and send 4 to 40 second requests each, interleaved at
+       random, and C then asks for S2 before releasing S. Every request
+       must be taken within 2 cycles of being presented unless it waits
+       for its own thread's held error grants, C's request must be
+       granted within 7 cycles of its handshake, and each waiter must
+       get its ``GNT_OK`` and then exactly one ``GNT_ERR_REQUEST`` per
+       second request. Run with the watchdog at its reset limit and off.
+   * - ``second_many_mix``
+     - The same pressure beside ordered and unordered traffic of other
+       threads, second requests for other semaphores, releases of
+       semaphores not held and requests with a stale number. Error
+       grants that are not held must show within 15 cycles.
+   * - ``second_many_end``
+     - Waiters with many held error grants expire or complete while
+       their first request waits, then send requests with their old
+       number. Every rejected request must draw its error grant after
+       the held ones and every cancelled request none. The log events
+       of requests that wait for held error grants are matched by kind,
+       thread and semaphore without a fixed cycle (interface, Error
+       event timing).
    * - ``retag_chain_latency``
      - 48 chains of a head and 1 to 10 finished successors in an idle
        engine, about half of the successors re-tagged to an empty domain
