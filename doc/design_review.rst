@@ -11,12 +11,16 @@ covers it. Rows 1 to 10 come from the review of the first plan, rows
 followed it, rows 17 to 24 from the review of the change that writes
 the dispatch link into the thread table one cycle after its check, and
 rows 25 to 36 from the review of the planned retry of a shared-path
-candidate that loses the slot, and rows 37 to 42 from the review of the
+candidate that loses the slot, rows 37 to 42 from the review of the
 release engine change that sends a re-tag behind a pending re-tag into
 its target to the inserter, keeps an expiry that loses its slot, and
-gives the short queries of the chain and the pair a stamp compare.
-These two reviews were made on the plans, and the Fix column of their
-rows says what was built.
+gives the short queries of the chain and the pair a stamp compare, and
+rows 43 to 47 from the review of the timing change that reads each
+source's successor through one-hot copies and picks the commit's source
+for each outcome of the record parity. The reviews of rows 25 to 42
+were made on the plans, and the Fix column of their rows says what was
+built. The review of rows 43 to 47 was made on the RTL, by comparing the
+old and new logic cycle by cycle in simulation.
 
 A test is named by its bench and its name: ``tb_trk retag`` is the
 test ``retag`` of the tracker's unit testbench, which ``make test`` runs
@@ -660,3 +664,44 @@ worked through and nothing was found.
        chapter (Progress bound), and ``HeadProgress`` pauses in it.
      - ``make formal`` (tasks ``trk progress`` and
        ``trk progress_domains``), ``HeadProgress`` in every simulation
+   * - 43
+     - In a cycle without a commit the first release (``rel_o[0]``) is
+       now all zeros, where it carried the lower record port's read data,
+       so the skid's first register and the enqueue stage's data
+       registers load other values while nothing is valid.
+     - low
+     - Kept, because no valid transfer changes and stale record data no
+       longer reaches the bus. The tracker chapter states it.
+     - Port digest of every top-level test, which takes data only while
+       it is valid
+   * - 44
+     - The chain's successor assertions compared the new one-hot read
+       with its own result, so a wrong index in one source's read would
+       be caught only by its effects.
+     - low
+     - ``ChainReadBinary`` checks the chain register's whole next state
+       against a binary read of the thread table in every cycle.
+     - Every ``tb_trk`` test and every top-level test
+   * - 45
+     - Only the commit's source was checked against the plain priority,
+       not the prebuilt release or the inserter flag.
+     - low
+     - The slot choice checks every select copy against the plain
+       priority, and the picked offer against the release on the port.
+       The release is not yet checked against the form built from the
+       winner alone.
+     - Every ``tb_trk`` test and every top-level test
+   * - 46
+     - ``adc_trk_commit.sv`` passed the 600 lines of logic at which a
+       module is split.
+     - low
+     - The choice of the slot moved into ``adc_trk_slot``.
+     - ``make lines``
+   * - 47
+     - The order of the sources (shared path, chain, direct 0, direct 1,
+       none) is written out separately in three modules, so a reorder in
+       one of them would pass lint.
+     - low
+     - None yet. Named constants in the tracker package would tie them.
+     - The assertions of the slot choice and of the chain's expected
+       source
