@@ -14,14 +14,15 @@ Missed targets
 
    * - Issue
      - Reason
-   * - The ingress build misses 2.08 ns at the slow corner in full-size
-       synthesis.
-     - ``make synth-ingress`` gives -164.1 ps on the chain successor's
-       companion registers and -16.0 ps on the chain valid and its
-       copies (Timing edge). Both groups grew with the per-source short
-       queries and the chaining of re-tag successors. The egress build
-       meets the clock by 19.3 ps, and the layout of the reduced
-       configuration meets it at both corners (README, Layout).
+   * - Both builds miss 2.08 ns at the slow corner in full-size
+       synthesis, and neither has the margin of 100 ps that one
+       synthesis moves a path by.
+     - ``make synth-ingress`` gives -124.5 ps on two bits of a direct
+       candidate register loaded from the completion register, and
+       ``make synth-egress`` -45.6 ps on the shared path's one-hot
+       successor copy from the thread table (Timing edge). Both meet the
+       fast corner, and the layout of the reduced configuration meets
+       the clock at both corners (README, Layout).
    * - A finished head held by a stream of younger re-tags into its
        domain can wait past the release bound.
      - ``bound_retag_stream`` measures 653 (ingress) and 654 (egress)
@@ -45,17 +46,29 @@ Missed targets
 Timing edge
 -----------
 
-The ingress build misses 2.08 ns at the slow corner in ``make synth``
-(``make synth-ingress``) by 164.1 ps, and the egress build meets it by
-19.3 ps (``make synth-egress``). Both meet the fast corner. The table
-lists every path group within 50 ps of the clock in that run. One
-synthesis moves a group by 100 ps and more after changes elsewhere: in
-full-size syntheses of the same logic made while these figures were
-taken, the chain successor group ranged from -194 ps to -5 ps and the
-domain table's link select from -154 ps to +64 ps. The cause is that
+Both builds miss 2.08 ns at the slow corner in ``make synth``, the
+ingress build by 124.5 ps (``make synth-ingress``) and the egress build
+by 45.6 ps (``make synth-egress``). Both meet the fast corner. The table
+lists every path group within 100 ps of the clock among the 500 worst
+endpoints of each run, which reach +27.4 ps in ingress and +87.6 ps in
+egress, so ingress groups between those figures and +100 ps are not
+seen.
+
+One synthesis moves a group by 100 ps and more after changes elsewhere,
+and by 200 ps and more in this round. The enqueue's read pointer, for
+example, was at +5.8 ps in one synthesis and above +244 ps in another
+of the same commit logic, and the watchdog's registers moved from +66
+ps to -42.9 ps when only the tracker changed. The cause is that
 synthesis builds the buffer trees of wide nets cheaply, expecting
 placement to rebuild them, while the report times the netlist as it
-stands. Every late net of wide fan-out is therefore a risk.
+stands. Every late net of wide fan-out is therefore a risk, and the
+timing changes of this round give most late selects a copy for each
+group of about thirty loads. The groups that each change aimed at
+reached +100 ps or more in the runs made for it, but each run turned up
+others. One trial synthesis that built the buffer trees in synthesis
+rather than leaving them to placement gave -94.3 ps on a tree that had
+given -137.8 ps, with other groups at the top, so it is no cure, and
+the flow keeps its setting.
 
 .. list-table::
    :header-rows: 1
@@ -66,68 +79,116 @@ stands. Every late net of wide fan-out is therefore a risk.
      - Slack
      - Endpoints
    * - ingress
-     - ``u_trk.u_rel.u_cand.chain_successor_q`` from
-       ``u_trk.u_rel.u_cand.retry_valid_q``
-     - -164.1 ps
-     - 13
+     - ``u_trk.u_rel.u_cand.direct_q[][]`` from
+       ``u_trk.g_port[].u_cmp.data_q[]``
+     - -124.5 ps
+     - 2
    * - ingress
-     - ``u_trk.u_rel.u_cand`` ``chain_q`` and the chain's valid copies
-       ``g_valid_copy[].valid_copy_q`` from ``u_rel.u_cand.pick_q``
-     - -16.0 ps
-     - 17
+     - ``u_trk.u_tab.table_q[][]`` from
+       ``u_trk.u_rec1_ram.g_macro.g_row[].g_col[].u_macro``
+     - -50.2 ps
+     - 12
    * - ingress
-     - ``u_trk.u_rel.u_pick.keep_onehot_q`` from
-       ``u_trk.expire_thread_q``
-     - +2.9 ps
-     - 182
+     - ``u_trk.u_rel.u_cand.slow_busy_q[]`` from
+       ``u_trk.u_rel.u_cand.g_pair_lookup[].pair_lookup_q[]``
+     - -34.3 ps
+     - 192
    * - ingress
-     - ``u_sem.u_log.revoke_pend_q`` from ``u_sem.rel_owner_low_q``
-     - +11.6 ps
-     - 1
+     - ``u_sem.u_join.u_pick.from_q[]`` from
+       ``u_sem.u_join.u_pick.from_q[]``
+     - -11.1 ps
+     - 5
    * - ingress
-     - ``u_trk.u_rel.u_cand.direct_successor_q`` from the completion
-       register ``u_cmp.data_q``
-     - +27.4 ps
-     - 3
-   * - ingress
-     - ``u_trk.u_tab.table_q`` from the record RAM read data
-     - +47.5 ps
-     - 1
-   * - egress
-     - ``u_enq.count_q`` from the record RAM read data
-     - +19.3 ps
+     - ``u_enq.out_lo_new_q[]`` from
+       ``u_trk.u_rec1_ram.g_macro.g_row[].g_col[].u_macro``
+     - -3.4 ps
      - 4
+   * - ingress
+     - ``u_enq.store_q[][]`` from
+       ``u_trk.u_rec1_ram.g_macro.g_row[].g_col[].u_macro``
+     - -0.1 ps
+     - 72
+   * - ingress
+     - ``u_trk.u_rel.u_cand.slow_next_onehot_q[]`` from
+       ``u_trk.u_rel.u_cand.g_pair_lookup[].pair_lookup_q[]``
+     - +6.7 ps
+     - 213
    * - egress
-     - ``u_enq.read_ptr_q`` and ``read_ptr_ctrl_q`` from the record RAM
-       read data
-     - +28.1 ps
-     - 6
+     - ``u_trk.u_rel.u_cand.slow_next_onehot_q[]`` from
+       ``u_trk.u_tab.table_q[][]``
+     - -45.6 ps
+     - 256
    * - egress
-     - ``u_trk.u_rel.u_pick.keep_domain_q`` from
-       ``u_trk.expire_thread_q``
-     - +39.5 ps
+     - ``u_trk.u_dom.l1_q[]`` from
+       ``u_trk.u_dom.u_look.g_domain_copy[].domain_q[]``
+     - +21.8 ps
+     - 24
+   * - egress
+     - ``u_trk.u_dom.u_even_ram.g_macro.g_row[].g_col[].u_macro/ren_in`` from
+       ``u_trk.u_dom.u_look.g_domain_copy[].domain_q[]``
+     - +42.1 ps
      - 2
    * - egress
-     - ``u_trk.u_rel.u_cand.chain_successor_q`` from
-       ``u_trk.u_rtg.state_q``
-     - +46.2 ps
+     - ``u_trk.u_rel.u_cand.direct_q[][]`` from
+       ``u_trk.g_port[].u_cmp.data_q[]``
+     - +60.5 ps
      - 2
+   * - egress
+     - ``u_trk.u_tab.table_q[][]`` from
+       ``u_trk.u_rec1_ram.g_macro.g_row[].g_col[].u_macro``
+     - +70.3 ps
+     - 2
+   * - egress
+     - ``u_trk.u_dom.u_look.g_domain_copy[].domain_q[]`` from
+       ``u_trk.u_dom.u_look.g_domain_copy[].domain_q[]``
+     - +71.4 ps
+     - 35
+   * - egress
+     - ``u_enq.out_hi_new_q[]`` from
+       ``u_enq.read_ptr_q[]``
+     - +72.4 ps
+     - 28
+   * - egress
+     - ``u_trk.u_rel.u_cand.g_pair_lookup[].pair_lookup_q[]`` from
+       ``u_trk.u_rel.u_cand.pick_onehot_q[]``
+     - +75.3 ps
+     - 64
+   * - egress
+     - ``u_trk.u_rel.u_cand.direct_onehot_q[][]`` from
+       ``u_trk.u_rec0_ram.g_macro.g_row[].g_col[].u_macro``
+     - +78.5 ps
+     - 27
+   * - egress
+     - ``u_trk.u_dom.u_even_ram.g_macro.rrow_q[]`` from
+       ``u_trk.u_dom.u_look.g_domain_copy[].domain_q[]``
+     - +81.6 ps
+     - 1
+   * - egress
+     - ``u_trk.u_rel.u_cand.direct_successor_q[][]`` from
+       ``u_trk.u_rec0_ram.g_macro.g_row[].g_col[].u_macro``
+     - +82.2 ps
+     - 2
+   * - egress
+     - ``u_trk.u_rel.u_cand.direct_next_onehot_q[][]`` from
+       ``u_trk.u_rec0_ram.g_macro.g_row[].g_col[].u_macro``
+     - +86.5 ps
+     - 56
+   * - egress
+     - ``u_err.u_wdog.aged_q[]`` from
+       ``dsp_ready_i``
+     - +86.9 ps
+     - 1
 
-The chain successor's companion registers (thread, stamp and re-tag
-target of the successor of the commit expected from flops) take the
-predicted source and then two 256-way reads of the thread table through
-binary thread numbers, the successor's entry and then its re-tag view.
-A form that reads each source's successor from its own flops and lets
-the predicted source select last was tried on the unit and swung from
-+145.9 ps to -109.8 ps between two syntheses of the same logic, so a
-one-hot copy of each source's successor thread is the likely fix. The
-chain valid waits for the commit's source, and its 16 copies for the
-pick add a buffer. The kept expiry's one-hot thread is loaded from the
-applied expiry's binary thread. The enqueue's count and read pointer
-wait for the release's copy count, which the tracker's commit selects
-through nets of wide fan-out. Hold before layout misses by 2.8 ps
-(ingress) and 2.9 ps (egress) at the write data pins of the record RAM
-macros, which the layout repairs (``tools/README.rst``).
+In ingress the worst group loads two bits of a direct candidate
+register from the completion register through the direct load's
+successor read. The thread table's registers wait for the record RAM's
+read data through the commit's late selects. The shared path's one-hot
+successor copy and its busy vector wait for the pair query in ingress
+and for the pair's successor read from the thread table in egress. The
+domain table's L1 register and read port wait for the thread table's
+corrupt flag read through the RAM's read data. Hold before layout misses
+by 2.8 ps (ingress) and 1.6 ps (egress) at the write data pins of the
+record RAM macros, which the layout repairs (``tools/README.rst``).
 
 Failing tests
 -------------
@@ -172,16 +233,6 @@ Verification not yet done
 
    * - Issue
      - Reason
-   * - Two RTL cover properties are excluded because no test reaches
-       them yet.
-     - ``GrantWaitsForReject`` (semaphore grant: a ``GNT_OK`` that gives
-       up its slot for an older error grant of its thread) and
-       ``CoverKeepOverflow`` (tracker pick: an expiry lost while both
-       keep entries are full) were never hit in ``make coverage``. The
-       first needs an error grant held in the buffer while a later
-       request of its thread is granted, the second losses in three
-       consecutive cycles behind a full skid. No test exercises these
-       two cases. Both are listed in ``dv/cov/exclusions.txt``.
    * - The release bound of finished heads is judged from the ports
        only, and loosely.
      - The head-bound monitor starts each wait at the latest cycle the
@@ -272,8 +323,8 @@ Verification not yet done
        the limit and failed, so the stage needs a machine that is not
        heavily shared. No run on an idle machine was made.
    * - The Murphi pipeline model checks progress only as a drain.
-     - ``make model`` passes (pipeline model 3,757,722 states in 397 s,
-       message model 3,882,889 states in 173 s, on the shared machine).
+     - ``make model`` passes (pipeline model 4,163,939 states in 138 s,
+       message model 3,882,889 states in 45 s, on the shared machine).
        Its verifiers are compiled with clang where it is installed. With
        gcc alone they were 2.5 to 4 times slower per state, which a
        machine of two cores may not fit in the 1,200 s limit, and
@@ -531,9 +582,17 @@ Verification not yet done
        prefix stages and group flags, and the copies of the re-tag hold
        domain, the offered core, the semaphore port's thread, the
        candidate registers' valid bits for each group of the pick, the
-       linking domain for each quarter of the thread table and the
+       linking domain for each eighth of the thread table and the
        enqueue store's read pointer are marked so that synthesis neither
-       merges nor refolds them. Without
+       merges nor refolds them. So are the copies added for timing in
+       the latest round: the commit's source select for each group of
+       its consumers, the pair query's expiry flag for each group of
+       eight threads, the one-hot successor copies, the dispatcher's
+       read pointer one ahead, the turn pick's select for each group of
+       threads, the domain table's load enables, and the semaphore
+       unit's request overlay state and held-count threads. Synthesis
+       reports that some of these copies still share gates, because not
+       everything they read is copied. Without
        the marks the completion intake moved from +151.8 ps to -37.4 ps
        between two syntheses of the same logic. A synthesis that
        ignores the marks would give back the old paths. The timing rounds
@@ -543,20 +602,17 @@ Verification not yet done
        about 18,000. The private copies of the link's tail check, of the
        semaphore grant head's halves and of the reject gate's threads
        are kept the same way.
-   * - Two tracker modules are past the 600 lines of logic at which a
-       module is split.
-     - ``make lines`` counts 759 lines of logic in ``adc_trk_rel.sv``,
-       which now holds the per-source successor checks and short
-       queries beside the commit register and the pair lookup, and 610
-       in ``adc_trk_dom.sv``, which holds both outcomes of the link's
-       tail check. The successor checks are the natural part to move
-       into a module of their own.
-   * - The per-source short queries cost about 80,000 cells.
+   * - The per-source short queries and the timing copies cost about
+       150,000 cells.
      - The chain and the expiry pair each get a short query of their
        own with a stamp compare over all 256 entries, and every
        candidate register keeps its successor's stamp and re-tag target,
        so that the predicted commit only selects a result bit. Simpler
        forms missed the clock by 215 ps and more in the tracker's own
-       synthesis. The full design went from 474,722 to 553,617 cells
-       (ingress) and from 478,521 to 556,120 (egress), with the other
-       changes of this version included (``make synth``).
+       synthesis. Each source also reads its successor's entry through
+       an AND-OR of its own, the pair's query runs in groups of eight
+       threads, and late selects are copied for each group of their
+       loads. The semaphore unit counts held error grants in 20 bits per
+       thread. The full design went from 474,722 to 622,674 cells
+       (ingress) and from 478,521 to 626,542 (egress) since 1.0
+       (``make synth``), about 69,000 of them in the latest round.
