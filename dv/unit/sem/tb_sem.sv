@@ -16,6 +16,9 @@ module tb_sem;
   // A semaphore that is free with a waiter that has surely joined must be granted in this time
   localparam longint LIVE_LIMIT = 3000;
 
+  // Grants performed but not yet taken on the channel, at most
+  localparam int OUT_GRANTS = 4;
+
   // Request record states
   localparam int RQ_WAIT = 0;
   localparam int RQ_JOIN = 1;
@@ -143,6 +146,7 @@ module tb_sem;
     bit          seen;
     bit          reported;
     longint      errors_before;
+    bit          held_wait;
   } request_t;
 
   typedef struct {
@@ -191,6 +195,7 @@ module tb_sem;
   int          exp_fifo_behind   [        $];
   longint      exp_fifo_number   [        $];
   longint      errors_pushed     [       NT];
+  longint      held_done         [       NT];
   event_t      exp_reports       [        $];
   bit          exp_err0_valid;
   event_t      exp_err0;
@@ -250,6 +255,7 @@ module tb_sem;
       unlink_until[t] = -1;
       free_due[t] = NEVER;
       seq_flipped[t] = 1'b0;
+      held_done[t] = -1;
     end
     for (int d = 0; d < ND; d++) begin
       domain_list[d].delete();
@@ -307,6 +313,7 @@ module tb_sem;
     rq[id].seen = 1'b0;
     rq[id].reported = 1'b0;
     rq[id].errors_before = errors_pushed[thread];
+    rq[id].held_wait = 1'b0;
     return id;
   endfunction
 
@@ -336,6 +343,16 @@ module tb_sem;
       end
     end
     checks++;
+  endfunction
+
+  // Held error grants of a thread not yet taken on the channel
+  function automatic int held_left(int t);
+    int n;
+    n = 0;
+    foreach (exp_fifo[i]) begin
+      n += exp_fifo[i].thread == t && exp_fifo_behind[i] >= 0;
+    end
+    return n;
   endfunction
 
   function automatic void join_queue(int id, longint lo, longint hi);
@@ -434,6 +451,23 @@ module tb_sem;
       end
     end
     id = pend[u];
+
+    // A request that still waits in the check register for the held error grants of its thread
+    // is rejected by the end. More held grants left than the output buffer holds means that one
+    // is still counted, so the unit has surely not checked the request yet.
+    if (id >= 0 && rq[id].held_wait && rq[id].state == RQ_JOIN) begin
+      if (held_left(u) > OUT_GRANTS) begin
+        leave_queue(id);
+        rq[id].state = RQ_CANCEL;
+        pend[u] = -1;
+        expect_error_grant(u, rq[id].seq, rq[id].sem, GNT_ERR_THREAD, -1);
+        exp_reports.push_back(make_event(ERR_SEM_THREAD, u, rq[id].sem));
+        id = -1;
+      end else if (held_left(u) > 0 || cycle <= held_done[u] + 1) begin
+        fail($sformatf("end of thread %0d may meet the check of its waiting request", u));
+      end
+    end
+
     if (id >= 0) begin
       if (rq[id].state == RQ_JOIN) begin
         bit maybe;
@@ -543,8 +577,10 @@ module tb_sem;
           int id;
           id = new_request(t, chk_req.seq, s, chk_req.mode == SEM_ORDERED, RQ_WAIT);
           pend[t] = id;
+          rq[id].held_wait = held_left(t) > 0;
           if (chk_req.mode == SEM_UNORDERED || chk_req_turn) begin
-            join_queue(id, cycle, (cycle <= unlink_until[t]) ? NEVER : cycle);
+            join_queue(id, cycle,
+                       (cycle <= unlink_until[t] || rq[id].held_wait) ? NEVER : cycle);
           end
         end
       end
@@ -722,6 +758,9 @@ module tb_sem;
       if (exp_fifo[i].thread == t) begin
         if (exp_fifo[i].seq == g.seq && exp_fifo[i].sem == s && exp_fifo[i].status == g.status
             && !(exp_fifo_behind[i] >= 0 && pend[t] == exp_fifo_behind[i])) begin
+          if (exp_fifo_behind[i] >= 0) begin
+            held_done[t] = cycle;
+          end
           exp_fifo.delete(i);
           exp_fifo_behind.delete(i);
           exp_fifo_number.delete(i);
@@ -2256,6 +2295,152 @@ module tb_sem;
     finish_test();
   endtask
 
+  // A request of a thread with held error grants waits in the check register, and an end of the
+  // thread in that time rejects it. The grant channel is held so that some held grants stay
+  // counted while the thread expires.
+  task automatic test_held_end();
+    localparam int SECONDS = 8;
+    gnt_status_e status;
+    gnt_status_e want[$];
+    int holder;
+    int waiter;
+    int sem_held;
+    int sem_late;
+    start_test("held_end");
+    cfg_msg_gap = 0;
+    holder = th(170);
+    waiter = th(171);
+    sem_held = sm(28);
+    sem_late = sm(29);
+    dispatch(holder, 0);
+    dispatch(waiter, 1);
+    step(4);
+    send_req(holder, thread_seq[holder], sem_held, SEM_UNORDERED);
+    wait_grant(holder, status);
+    expect_true(status == GNT_OK, "holder not granted");
+    send_req(waiter, thread_seq[waiter], sem_held, SEM_UNORDERED);
+    for (int i = 0; i < SECONDS; i++) begin
+      send_req(waiter, thread_seq[waiter], sem_held, SEM_UNORDERED);
+    end
+    step(40);
+    expect_true(count_status(waiter, GNT_ERR_REQUEST) == 0, "held error grant left early");
+
+    // the answer is taken, then the channel closes and a new request waits behind the rest
+    send_rel(holder, thread_seq[holder], sem_held, SEM_RELEASE);
+    wait_grant(waiter, status);
+    expect_true(status == GNT_OK, "waiter not granted first");
+    hold_grants = 1'b1;
+    send_req(waiter, thread_seq[waiter], sem_late, SEM_UNORDERED);
+    step(12);
+    expect_true(req_queue.size() == 0 && held_left(waiter) > OUT_GRANTS,
+                "request not sent while the held error grants wait");
+    end_thread(waiter, END_EXPIRE);
+    step(12);
+    hold_grants = 1'b0;
+    for (int n = 0; n < 200 && count_status(waiter, GNT_ERR_THREAD) == 0; n++) begin
+      step();
+    end
+
+    want = '{GNT_OK};
+    for (int i = 0; i < SECONDS; i++) begin
+      want.push_back(GNT_ERR_REQUEST);
+    end
+    want.push_back(GNT_ERR_THREAD);
+    expect_thread_order(waiter, want);
+    expect_true(owner[sem_late] == -1 && !dut.u_table.entry_q[sem_late].owned,
+                "request of the ended thread took its semaphore");
+    step(10);
+    finish_test();
+  endtask
+
+  // A free semaphore with a waiter is selected in every cycle that no other source takes, so
+  // grants leave back to back while semaphores wait, also around a held error grant performed
+  // between them. Once that grant has left, the owed source has nothing and must not take a
+  // slot. The holder takes its semaphores in rising order, so the first one freed at its end,
+  // which the thread with the held grant waits for, is picked first.
+  task automatic test_grant_stream();
+    localparam int OTHERS = 6;
+    localparam int SECONDS = 1;
+    gnt_status_e status;
+    gnt_status_e want[$];
+    int holder;
+    int first;
+    int waiter[OTHERS];
+    int sem[OTHERS + 1];
+    int logged;
+    int granted;
+    longint first_ok;
+    longint last_ok;
+    longint taken_at[$];
+    start_test("grant_stream");
+    cfg_msg_gap = 0;
+    holder = th(180);
+    first = th(181);
+    for (int i = 0; i <= OTHERS; i++) begin
+      sem[i] = sm(i);
+    end
+    dispatch(holder, 0);
+    dispatch(first, 1);
+    for (int i = 0; i < OTHERS; i++) begin
+      waiter[i] = th(182 + i);
+      dispatch(waiter[i], 1 + i % 3);
+    end
+    step(4);
+    foreach (sem[i]) begin
+      send_req(holder, thread_seq[holder], sem[i], SEM_UNORDERED);
+      wait_grant(holder, status);
+      expect_true(status == GNT_OK, "holder not granted");
+    end
+    send_req(first, thread_seq[first], sem[0], SEM_UNORDERED);
+    for (int i = 0; i < SECONDS; i++) begin
+      send_req(first, thread_seq[first], sem[0], SEM_UNORDERED);
+    end
+    foreach (waiter[i]) begin
+      send_req(waiter[i], thread_seq[waiter[i]], sem[i+1], SEM_UNORDERED);
+    end
+    step(40);
+
+    // every semaphore is freed in one cycle
+    end_thread(holder, END_COMPLETE);
+    logged = grant_log.size();
+    granted = 0;
+    first_ok = NEVER;
+    last_ok = NEVER;
+    for (int n = 0; n < 200 && granted <= OTHERS; n++) begin
+      step();
+      if (grant_log.size() > logged) begin
+        logged = grant_log.size();
+        taken_at.push_back(cycle);
+        if (grant_log[logged-1].status == GNT_OK) begin
+          granted++;
+          first_ok = (first_ok == NEVER) ? cycle : first_ok;
+          last_ok = cycle;
+        end
+      end
+    end
+    expect_true(granted == OTHERS + 1, $sformatf("%0d of %0d semaphores granted", granted,
+                                                 OTHERS + 1));
+    for (longint c = first_ok; c <= last_ok && last_ok != NEVER; c++) begin
+      if (!(c inside {taken_at})) begin
+        fail($sformatf("no grant in cycle %0d while a freed semaphore waited", c));
+        break;
+      end
+    end
+    checks++;
+
+    foreach (waiter[i]) begin
+      send_rel(waiter[i], thread_seq[waiter[i]], sem[i+1], SEM_RELEASE);
+    end
+    send_rel(first, thread_seq[first], sem[0], SEM_RELEASE);
+    step(60);
+    want = '{GNT_OK};
+    for (int i = 0; i < SECONDS; i++) begin
+      want.push_back(GNT_ERR_REQUEST);
+    end
+    expect_thread_order(first, want);
+    finish_test();
+  endtask
+
   // With the watchdog off, a thread can send enough second requests to fill its count. The
   // next ones take held entries in the error grant buffer, which the error grant of another
   // thread passes, and the owner's nested request is still taken.
@@ -2894,6 +3079,8 @@ module tb_sem;
         test_reject_held();
         test_second_many();
         test_grant_waits();
+        test_held_end();
+        test_grant_stream();
         test_stale();
         test_end_cancel();
         test_parity();
@@ -2910,6 +3097,8 @@ module tb_sem;
       "second_many": test_second_many();
       "grant_waits": test_grant_waits();
       "held_full": test_held_full();
+      "held_end": test_held_end();
+      "grant_stream": test_grant_stream();
       default: $fatal(1, "tb_sem: no test %s", only);
     endcase
 
