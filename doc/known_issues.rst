@@ -392,7 +392,7 @@ Verification not yet done
        about 31 minutes, which fails the target but names no differing
        point.
    * - The layout covers the reduced configuration only.
-     - The full design of about 555,000 cells is past the 40,000 cells
+     - The full design of about 625,000 cells is past the 40,000 cells
        at which the layout runs whole, so ``make pnr`` lays out
        ``rtl/adc_reduced.f``. Its arrays all stay under 4,096 bits, so
        no memory macro is placed, while the full design has 12

@@ -8,8 +8,8 @@ order, hang or fail. It also grants 64 semaphores in request order or in the dis
 domain. The RTL is SystemVerilog for ASAP7 at one clock near 480 MHz (2.08 ns), in two builds
 selected by the top-level parameter `BUILD`: ingress (64 fabric queues, one copy) and egress
 (256 port queues, up to eight copies). The last release is 1.0 (`HISTORY.md`). The main line
-carries the changes that `HISTORY.md` lists as unreleased, and on them the ingress build does
-not yet meet the clock in full-size synthesis (Measured results).
+carries the changes that `HISTORY.md` lists as unreleased, and on them neither build meets the
+clock in full-size synthesis yet (Measured results).
 
 ```
              s_data  s_ctrl  s_tmr          (AXI4-Stream descriptors)
@@ -82,8 +82,9 @@ in every configuration (`sw/adc_regs.h`, interface document, section Registers).
 Each figure below was measured by the make target named beside it, on the team simulator with
 the seeds listed in `dv/tb/tests.txt` and `dv/tb/tests_long.txt`, on the current RTL of the main
 line (`HISTORY.md`, Unreleased). Its changes to the semaphore error grants and the release engine
-change what leaves the ports in some tests. Its timing rounds (domain table link, semaphore grant
-picker) left every port digest of the tests run on them unchanged (`dv/tb/compare_digests.py`).
+change what leaves the ports in some tests. The timing changes that followed left the port digest
+of every one of the 179 top-level runs that existed before them unchanged
+(`dv/tb/compare_digests.py`), so the figures of this table did not move.
 
 | Target | Required | Measured | Make target (test) |
 |---|---|---|---|
@@ -103,34 +104,35 @@ a driving cell on every data input and a load on every output, each with its rea
 
 | Build | Setup, slow corner | Setup, fast corner | Hold, fast corner (before layout) | Cells | Flops | Macros | Area |
 |---|---|---|---|---|---|---|---|
-| ingress | -164.1 ps | +813.2 ps | -2.8 ps | 553,617 | 63,017 | 14 | 81,876 um2 |
-| egress | +19.3 ps | +817.5 ps | -2.9 ps | 556,120 | 63,890 | 16 | 83,048 um2 |
+| ingress | -124.5 ps | +786.4 ps | -2.8 ps | 622,674 | 70,702 | 14 | 92,962 um2 |
+| egress | -45.6 ps | +793.3 ps | -1.6 ps | 626,542 | 71,571 | 16 | 94,108 um2 |
 
-The ingress build misses the slow corner by 164.1 ps on the companion registers of the chain
-successor (13 endpoints) and by 16.0 ps on the chain valid and its copies, which the per-source
-short queries and the chaining of re-tagged successors made longer. The egress build meets both
-corners, with its closest groups within 50 ps. One synthesis moves a group by 100 ps and more
-after changes elsewhere. Every group within 50 ps is listed in `doc/known_issues.rst` (Timing
-edge). Hold before layout misses by a few picoseconds on flop-to-macro write data of the record
-RAMs, which synthesis does not repair and the layout does (`tools/README.rst`).
+Neither build meets the slow corner. The ingress build misses by 124.5 ps on two bits of a
+direct candidate register loaded from the completion register, and the egress build by 45.6 ps
+on the shared path's one-hot successor copy. One synthesis moves a group by 100 ps and more
+after changes elsewhere, so the timing changes of this round cut the fan-out of late selects,
+and each group they aimed at reached +100 ps in the runs made for it, while each run turned up
+others. Every group within 100 ps is listed in `doc/known_issues.rst` (Timing edge). Hold
+before layout misses by a few picoseconds on flop-to-macro write data of the record RAMs, which
+synthesis does not repair and the layout does (`tools/README.rst`).
 
 ## Verification results
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` (289 passed; the two runs of `apb_setup_hold` and the two of `bound_retag_stream` fail as listed); 179 top-level runs | `make test` |
+| Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` (319 passed; the two runs of `apb_setup_hold` and the two of `bound_retag_stream` fail as listed); 191 top-level runs | `make test` |
 | Line and branch coverage, Verilator | ingress 99.1% of lines, 97.5% of branches; egress 99.2% of lines, 98.2% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason (two RTL cover properties excluded because no test reaches them yet, `doc/known_issues.rst`); 162 runs pass and the two listed `bound_retag_stream` runs fail as expected | `make coverage` |
 | Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 16 of 16 tasks pass. In the full environment (both completion ports, register release) at 2 cores of 2 threads: order to 14 steps, loss to 15, turn to 14, past the first thread that is released, returned to the pool and dispatched again (cover in step 12, linked again in step 15); at 16 threads order and loss to 11, turn to 10. Narrowed environment: re-tag hold to 14, head progress to 21 in one domain and 30 in four, expiry bound to 29; four reachability covers. Semaphore ownership to 11 with a grant to a thread's next packet covered in step 8, cover to 12. Slowest task 96 s (`progress_domains`) in a CI run with `JOBS=8` | `make formal` |
 | Planted faults | 30 rows: 27 killed, 2 proved equivalent with eqy (m10, m34), 1 waived (m02) | `make mutants` |
-| Ordering protocol models | message model: 3,882,889 states, no error, 60 s; pipeline model with the re-tag move, the kept expiry, the stamped short queries and the refused pair: 4,163,939 states, no error, 243 s (limit 1,200 s), on a shared machine (what the model leaves out is in `formal/murphi/README.rst`) | `make model` |
-| Lines of logic (neither blank nor comments) | RTL 9,486 in 38 files (largest `adc_trk_rel.sv` 759, `adc_trk_dom.sv` 610, `adc_sem.sv` 580, the first two past the guideline of 600); top-level testbench 10,996; unit testbenches 8,641; formal harnesses 766; Murphi models 2,041; scripts 1,278 | `make lines` |
+| Ordering protocol models | message model: 3,882,889 states, no error, 45 s; pipeline model with the re-tag move, the kept expiry, the stamped short queries and the refused pair: 4,163,939 states, no error, 138 s (limit 1,200 s), on a shared machine (what the model leaves out is in `formal/murphi/README.rst`) | `make model` |
+| Lines of logic (neither blank nor comments) | RTL 10,789 in 42 files (largest `adc_sem.sv` 596, `adc_trk_dom.sv` 589, `adc_trk_commit.sv` 576, all within the guideline of 600); top-level testbench 11,742; unit testbenches 9,227; formal harnesses 766; Murphi models 2,041; scripts 1,280 | `make lines` |
 
 ## Layout
 
-The full design is about 555,000 cells, well past the 40,000 cells at which the layout runs
+The full design is about 625,000 cells, well past the 40,000 cells at which the layout runs
 whole, so `make pnr` lays out the reduced configuration of `rtl/adc_reduced.f` (8 cores of 4
-threads, 256 domains, 8 semaphores) for each build. It still holds about 107,000 (ingress) and
-117,000 (egress) cells after synthesis. None of its arrays is past 4,096 bits, so the RAM
+threads, 256 domains, 8 semaphores) for each build. It still holds about 121,000 (ingress) and
+131,000 (egress) cells after synthesis. None of its arrays is past 4,096 bits, so the RAM
 wrapper keeps them all in flops and the layout places no memory macro. The layout runs the
 stock OpenROAD flow scripts on ASAP7 from one configuration, `pnr/config.mk`, with the
 synthesis constraints `syn/adc.sdc` as they are, and is timed after extraction at the slow (WC,
@@ -186,14 +188,17 @@ The last release is 1.0 (`HISTORY.md`), which met 2.08 ns at both corners in bot
 main line since then mends five defects seen at the ports (semaphore error grants held behind
 another thread's, the successor of an expired head and a re-tagged successor left late, a re-tag
 head that held its old domain for its target's order, and `QUAR_RELEASE` with a thread number the
-build does not have), with tests for each. The reduced configuration is laid out, routed and
-proved equal to its RTL on it, and every figure above is measured on it, but the ingress build
-misses the clock in full-size synthesis, so it is not a release. What it does not do is listed
-with reasons in `doc/known_issues.rst`. In short: the ingress timing miss on the chain
-successor's lookup, a finished head held by a stream of younger re-tags into its domain waits
-past the release bound (653 cycles against 520), more than three second requests of one thread
-for the semaphore it waits for can still close the request channel, a flush's head search can be
-held off by a stream of insertions, the per-source short queries cost about 80,000 cells, two
-tracker modules are past the line guideline, the layout covers the reduced configuration only,
-the routed netlists are proved equal to the RTL in two chained checks whose second claim is
-weaker than a register-by-register proof, and the formal proofs and models are bounded.
+build does not have), with tests for each, and counts a thread's held error grants in 20 bits so
+that second requests cannot close the request channel while the watchdog runs. It also carries
+timing changes that keep every port cycle as it was. The reduced configuration is laid out,
+routed and proved equal to its RTL on it, and every figure above is measured on it, but neither
+build meets the clock in full-size synthesis, so it is not a release. What it does not do is
+listed with reasons in `doc/known_issues.rst`. In short: the full-size timing miss in both builds
+and the lack of margin against the way one synthesis moves a path, a finished head held by a
+stream of younger re-tags into its domain waits past the release bound (653 cycles against 520),
+with the watchdog off more than a million second requests of one thread can still close the
+request channel, a flush's head search can be held off by a stream of insertions, the short
+queries and timing copies cost about 150,000 cells since 1.0, the layout covers the reduced
+configuration only, the routed netlists are proved equal to the RTL in two chained checks whose
+second claim is weaker than a register-by-register proof, and the formal proofs and models are
+bounded.
