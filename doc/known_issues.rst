@@ -233,6 +233,15 @@ Verification not yet done
 
    * - Issue
      - Reason
+   * - Two planted faults are waived as equivalent by inspection, the
+       most the requirements allow.
+     - m02 (a reset value in the watchdog) and m44 (the reset value of
+       the pick register's retry flag) change only a register that is
+       read while a valid flag of its own is set, and that flag resets
+       to zero. Their tests cannot catch them. eqy pairs registers by
+       name and cannot take a changed reset value, and its run on the
+       release engine for m44 did not finish partitioning in 20 minutes,
+       so neither has a proof (``dv/mutants/mutants.tsv``).
    * - The release bound of finished heads is judged from the ports
        only, and loosely.
      - The head-bound monitor starts each wait at the latest cycle the
