@@ -55,14 +55,14 @@ egress, so ingress groups between those figures and +100 ps are not
 seen.
 
 One synthesis moves a group by 100 ps and more after changes elsewhere,
-and by 200 ps and more in this round. The enqueue's read pointer, for
+and by 200 ps and more in the latest syntheses. The enqueue's read pointer, for
 example, was at +5.8 ps in one synthesis and above +244 ps in another
 of the same commit logic, and the watchdog's registers moved from +66
 ps to -42.9 ps when only the tracker changed. The cause is that
 synthesis builds the buffer trees of wide nets cheaply, expecting
 placement to rebuild them, while the report times the netlist as it
 stands. Every late net of wide fan-out is therefore a risk, and the
-timing changes of this round give most late selects a copy for each
+latest timing changes give most late selects a copy for each
 group of about thirty loads. The groups that each change aimed at
 reached +100 ps or more in the runs made for it, but each run turned up
 others. One trial synthesis that built the buffer trees in synthesis
@@ -593,9 +593,9 @@ Verification not yet done
        candidate registers' valid bits for each group of the pick, the
        linking domain for each eighth of the thread table and the
        enqueue store's read pointer are marked so that synthesis neither
-       merges nor refolds them. So are the copies added for timing in
-       the latest round: the commit's source select for each group of
-       its consumers, the pair query's expiry flag for each group of
+       merges nor refolds them. So are the copies of the latest timing
+       changes: the commit's source select for each group of its
+       consumers, the pair query's expiry flag for each group of
        eight threads, the one-hot successor copies, the dispatcher's
        read pointer one ahead, the turn pick's select for each group of
        threads, the domain table's load enables, and the semaphore
@@ -624,4 +624,4 @@ Verification not yet done
        loads. The semaphore unit counts held error grants in 20 bits per
        thread. The full design went from 474,722 to 622,674 cells
        (ingress) and from 478,521 to 626,542 (egress) since 1.0
-       (``make synth``), about 69,000 of them in the latest round.
+       (``make synth``), about 69,000 of them in the latest timing changes.

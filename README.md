@@ -110,7 +110,7 @@ a driving cell on every data input and a load on every output, each with its rea
 Neither build meets the slow corner. The ingress build misses by 124.5 ps on two bits of a
 direct candidate register loaded from the completion register, and the egress build by 45.6 ps
 on the shared path's one-hot successor copy. One synthesis moves a group by 100 ps and more
-after changes elsewhere, so the timing changes of this round cut the fan-out of late selects,
+after changes elsewhere, so the latest timing changes cut the fan-out of late selects,
 and each group they aimed at reached +100 ps in the runs made for it, while each run turned up
 others. Every group within 100 ps is listed in `doc/known_issues.rst` (Timing edge). Hold
 before layout misses by a few picoseconds on flop-to-macro write data of the record RAMs, which
