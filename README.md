@@ -121,7 +121,7 @@ synthesis does not repair and the layout does (`tools/README.rst`).
 | Check | Result | Make target |
 |---|---|---|
 | Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` (319 passed; the two runs of `apb_setup_hold` and the two of `bound_retag_stream` fail as listed); 191 top-level runs | `make test` |
-| Line and branch coverage, Verilator | ingress 99.1% of lines, 97.5% of branches; egress 99.2% of lines, 98.2% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason (two RTL cover properties excluded because no test reaches them yet, `doc/known_issues.rst`); 162 runs pass and the two listed `bound_retag_stream` runs fail as expected | `make coverage` |
+| Line and branch coverage, Verilator | ingress 99.2% of lines, 97.9% of branches; egress 99.3% of lines, 98.3% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason (no RTL cover property is excluded); 171 runs pass and the two listed `bound_retag_stream` runs fail as expected | `make coverage` |
 | Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 16 of 16 tasks pass. In the full environment (both completion ports, register release) at 2 cores of 2 threads: order to 14 steps, loss to 15, turn to 14, past the first thread that is released, returned to the pool and dispatched again (cover in step 12, linked again in step 15); at 16 threads order and loss to 11, turn to 10. Narrowed environment: re-tag hold to 14, head progress to 21 in one domain and 30 in four, expiry bound to 29; four reachability covers. Semaphore ownership to 11 with a grant to a thread's next packet covered in step 8, cover to 12. Slowest task 142 s (`progress_domains`) in a CI run with `JOBS=8` | `make formal` |
 | Planted faults | 30 rows: 26 killed, 2 proved equivalent with eqy (m10, m34), 2 waived (m02, m44, equivalent by inspection, with their reasons in the table) | `make mutants` |
 | Ordering protocol models | message model: 3,882,889 states, no error, 45 s; pipeline model with the re-tag move, the kept expiry, the stamped short queries and the refused pair: 4,163,939 states, no error, 138 s (limit 1,200 s), on a shared machine (what the model leaves out is in `formal/murphi/README.rst`) | `make model` |
