@@ -17,6 +17,11 @@ set_clock_uncertainty -setup 50 [get_clocks clk_i]
 # hold with it at both corners.
 set_clock_uncertainty -hold 10 [get_clocks clk_i]
 
+# No net may switch slower than the cell library allows (320 ps on every pin of the ASAP7 RVT
+# cells), so that synthesis sizes the buffer trees it builds to a load that the library's
+# tables cover and the timing of its netlist does not rest on slews outside them.
+set_max_transition 320 [current_design]
+
 # Data ports, without the clock and the unbuffered reset
 set data_inputs [get_ports -filter "direction == input && name != clk_i && name != rst_ni" *]
 set data_outputs [all_outputs]
