@@ -99,7 +99,12 @@ if {$mode in {synth layout}} {
   # A late derate of 5% on paths between registers leaves room for what layout loses. Nets
   # that feed four or more data pins get their buffers here, because the reports time the
   # netlist as it stands and a macro pin bus left to layout showed up as a 1.1 ns miss.
-  set_layout_estimate -figures {derate 0.05 pin_trees 4}
+  # Synthesis aims at 88% of the period and builds every buffer tree itself (hand_over 0).
+  # At the default aim it traded every ps it found spare for area, and in a design of this
+  # size it built the trees of wide nets from single small cells for placement to rebuild,
+  # with slews past the library's limit. The reports time the netlist as it stands, so both
+  # left the full-size design without margin.
+  set_layout_estimate -figures {derate 0.05 pin_trees 4 aim 0.88 hand_over 0}
 
   # The layout netlist keeps its stage records, which the equivalence check reads as hints
   if {$mode eq "layout"} {
