@@ -69,6 +69,9 @@ module adc_sem_join
   logic                        join_append;
   logic                        append_valid_q;
   thread_t                     append_thread_q;
+  (* dont_touch = "true" *)
+  thread_t                     append_end_thread_q;
+  logic                        append_ends;
   sem_t                        append_sem_q;
   logic         [NUM_SEMS-1:0] append_sem_hot_q;
   logic                        append_fail;
@@ -166,22 +169,28 @@ module adc_sem_join
     if (!rst_ni) begin
       append_valid_q  <= 1'b0;
       append_thread_q <= '0;
+      append_end_thread_q <= '0;
       append_sem_q    <= '0;
       append_sem_hot_q <= NUM_SEMS'(1);
     end else begin
       append_valid_q  <= req_append_i || join_append;
       append_thread_q <= req_append_i ? req_thread_i : join_thread;
+      append_end_thread_q <= req_append_i ? req_thread_i : join_thread;
       append_sem_q    <= req_append_i ? req_sem_i : join_sem;
       append_sem_hot_q <= NUM_SEMS'(1) << (req_append_i ? req_sem_i : join_sem);
     end
   end
 
+  // The end compare reads its own copy of the thread, because the original feeds the pointer
+  // writes of every entry and node, and its buffer tree lay ahead of the append decision.
+  assign append_ends        = ends_now(append_end_thread_q, end_i);
+
   // The semaphore of the append is also kept one-hot, because it selects the tail in the table
   // and the full build has no time for a binary decode ahead of the pointer writes.
   assign append_fail        = (parity_fail_i & append_sem_hot_q) != '0;
-  assign append_try_o       = append_valid_q && !ends_now(append_thread_q, end_i);
-  assign append_go_o        = append_valid_q && !ends_now(append_thread_q, end_i) && !append_fail;
-  assign append_to_parity_o = append_valid_q && !ends_now(append_thread_q, end_i) && append_fail;
+  assign append_try_o       = append_valid_q && !append_ends;
+  assign append_go_o        = append_valid_q && !append_ends && !append_fail;
+  assign append_to_parity_o = append_valid_q && !append_ends && append_fail;
 
   assign append_valid_o     = append_valid_q;
   assign append_thread_o    = append_thread_q;
@@ -192,6 +201,8 @@ module adc_sem_join
   `ADC_NEVER(JoinSemMoved, join_alive && (join_sem != pend_sem_i[join_thread]))
   `ADC_ASSERT(JoinNewHot,
               join_new_hot == (join_new_valid_q ? (NUM_THREADS'(1) << join_new_thread_q) : '0))
+
+  `ADC_ASSERT(AppendEndThread, append_end_thread_q == append_thread_q)
 
   `ADC_COVER(JoinWaits, join_lost)
 
