@@ -226,15 +226,29 @@ module adc_sem_table
   end
 
   // The entry written by the append checks its own parity and forms its own waiting flag, so
-  // that the ORs over the entries reach only the node writes.
-  logic [NUM_SEMS-1:0] append_here;
-  logic [NUM_SEMS-1:0] append_waiting_here;
+  // that the ORs over the entries reach only the node writes. The attempt, which comes late
+  // behind the end compare, reaches the entries through one kept gate per group of semaphores
+  // that takes only if the group holds the append's entry. As a single net it fed every entry
+  // through a slow buffer tree. Each entry then forms the head write beside the tail write
+  // rather than behind it, so neither waits on the other's fan-out.
+  localparam int unsigned SEM_GROUP_W = (NUM_SEMS < 8) ? NUM_SEMS : 8;
+  localparam int unsigned SEM_GROUPS = NUM_SEMS / SEM_GROUP_W;
+
+  (* keep *)logic [SEM_GROUPS-1:0] append_group;
+  logic [  NUM_SEMS-1:0] append_waiting_here;
+  logic [  NUM_SEMS-1:0] append_here;
+  (* keep *)logic [  NUM_SEMS-1:0] append_head_here;
 
   always_comb begin
+    for (int g = 0; g < int'(SEM_GROUPS); g++) begin
+      append_group[g] = append_try_i && (append_sem_hot_i[g*SEM_GROUP_W+:SEM_GROUP_W] != '0);
+    end
     for (int s = 0; s < NUM_SEMS; s++) begin
-      append_here[s] = append_try_i && append_sem_hot_i[s] && !parity_fail[s];
       append_waiting_here[s] = entry_q[s].waiting
           && !(pop_try_i && pop_sem_hot_i[s] && single[s] && !head_moved_q[s]);
+      append_here[s] = append_group[s/SEM_GROUP_W] && append_sem_hot_i[s] && !parity_fail[s];
+      append_head_here[s] = append_group[s/SEM_GROUP_W] && append_sem_hot_i[s] && !parity_fail[s]
+          && !append_waiting_here[s];
     end
   end
 
@@ -255,6 +269,9 @@ module adc_sem_table
   (* keep *)logic   [NUM_SEMS-1:0] queue_pop_parity;
   (* keep *)logic   [NUM_SEMS-1:0] queue_stay_parity;
   logic   [NUM_SEMS-1:0] stay_touched;
+  logic                  append_parity;
+
+  assign append_parity = ^append_thread_i;
 
   always_comb begin
     for (int s = 0; s < NUM_SEMS; s++) begin
@@ -264,6 +281,10 @@ module adc_sem_table
       logic   popped_tail_parity;
       logic   stay_head_parity;
       logic   stay_tail_parity;
+      logic   popped_parity;
+      logic   stay_parity;
+      logic   popped_append_parity;
+      logic   stay_append_parity;
       logic   unlink_here;
 
       // After a pop
@@ -304,26 +325,34 @@ module adc_sem_table
         end
       end
 
+      // Parity of each candidate without the append and with a tail append, formed ahead of the
+      // append's late decision, which then only selects. An append to an empty queue leaves one
+      // node as both head and tail, so its parity is the waiting bit alone.
+      popped_parity        = popped.waiting ^ popped_head_parity ^ popped_tail_parity;
+      stay_parity          = stay.waiting ^ stay_head_parity ^ stay_tail_parity;
+      popped_append_parity = popped.waiting ^ popped_head_parity ^ append_parity;
+      stay_append_parity   = stay.waiting ^ stay_head_parity ^ append_parity;
+
       // Append on either
       if (append_here[s]) begin
-        if (!append_waiting_here[s]) begin
-          popped.waiting     = 1'b1;
-          popped.head        = append_thread_i;
-          popped_head_parity = ^append_thread_i;
-          stay.waiting       = 1'b1;
-          stay.head          = append_thread_i;
-          stay_head_parity   = ^append_thread_i;
-        end
-        popped.tail        = append_thread_i;
-        popped_tail_parity = ^append_thread_i;
-        stay.tail          = append_thread_i;
-        stay_tail_parity   = ^append_thread_i;
+        popped.tail   = append_thread_i;
+        stay.tail     = append_thread_i;
+        popped_parity = popped_append_parity;
+        stay_parity   = stay_append_parity;
+      end
+      if (append_head_here[s]) begin
+        popped.waiting = 1'b1;
+        popped.head    = append_thread_i;
+        stay.waiting   = 1'b1;
+        stay.head      = append_thread_i;
+        popped_parity  = 1'b1;
+        stay_parity    = 1'b1;
       end
 
       queue_pop[s]         = popped;
       queue_stay[s]        = stay;
-      queue_pop_parity[s]  = popped.waiting ^ popped_head_parity ^ popped_tail_parity;
-      queue_stay_parity[s] = stay.waiting ^ stay_head_parity ^ stay_tail_parity;
+      queue_pop_parity[s]  = popped_parity;
+      queue_stay_parity[s] = stay_parity;
       stay_touched[s]      = unlink_here || append_here[s];
     end
   end
@@ -507,6 +536,7 @@ module adc_sem_table
   `ADC_ASSERT(UnlinkSemHot, unlink_valid_i |-> (unlink_sem_hot_i == (NUM_SEMS'(1) << unlink_sem_i)))
   `ADC_ASSERT(AppendSemHot, append_valid_i |-> (append_sem_hot_i == (NUM_SEMS'(1) << append_sem_i)))
   `ADC_ASSERT(AppendHere, append_here == (append_valid_i ? append_sem_hot_i : '0))
+  `ADC_ASSERT(AppendHeadHere, append_head_here == (append_here & ~append_waiting_here))
   `ADC_NEVER(AppendWaitingHere,
              append_valid_i && ((append_sem_hot_i & append_waiting_here) != '0) != append_waiting)
   `ADC_COVER(AppendToFailing, append_try_i && ((parity_fail & append_sem_hot_i) != '0))
