@@ -124,6 +124,23 @@ is made or after the grant ahead of it is taken. An error grant of
 another request taken up to two cycles later can take the select slot,
 so such a request loses the exact prediction.
 
+A request is a second pending request only if the grant of its thread's
+earlier request was made after the handshake. The channel shows that
+grant one cycle after it is made at the earliest, and later while it is
+held, so a request taken while the earlier grant may already have been
+made has two readings. The checker tells them apart by the ports'
+timing. Such a grant is made four cycles after its request and three
+cycles after its semaphore is freed by another owner at the earliest.
+When the earlier grant is shown by the cycle after the request, the
+request was not a second one, and when no grant made by the request's
+cycle could have been shown so late, it was. Otherwise the request's own
+answer decides, and a request that draws no answer was a second one only
+if the earlier grant never came. Until then its ``ERR_SEM_REQUEST`` is
+expected as optional. Under either reading a request is judged by its
+thread's state at the handshake, however long it waits in the check
+register, so ``GNT_ERR_THREAD`` to a thread that was running then fails
+every test, unless the request was taken in a flush window.
+
 Every test except ``regs``, the error log tests and the register race
 tests reads the error log while it runs. The
 APB agent polls ``ERRLOG_STATUS`` whenever it is otherwise idle, then

@@ -339,6 +339,11 @@ class adc_ref_model;
   // specification leaves the kind free; an optional event may not happen at all.
   function void log_event(int unsigned kinds, thread_t thread, int unsigned aux[$], bit optional = 0,
                          int source = LOG_SRC_NONE, int group = -1);
+    void'(expect_event(kinds, thread, aux, optional, source, group));
+  endfunction
+
+  function adc_log_entry expect_event(int unsigned kinds, thread_t thread, int unsigned aux[$], bit optional = 0,
+                                     int source = LOG_SRC_NONE, int group = -1);
     adc_log_entry entry;
     int unsigned kind;
     entry = new();
@@ -365,6 +370,27 @@ class adc_ref_model;
       error_exact[kind]++;
     end
     adc_tb_report::trace($sformatf("error event %s", entry.name()));
+    return entry;
+  endfunction
+
+  // An optional event of one kind, once the model knows whether it happened
+  function void settle_event(adc_log_entry entry, bit happened);
+    int unsigned kind;
+    if (!entry.optional) return;
+    drop_optional(entry.kinds);
+    entry.optional = 0;
+    if (happened) begin
+      kind = 0;
+      while (!entry.kinds[kind]) kind++;
+      error_exact[kind]++;
+      return;
+    end
+    foreach (log_expected[i])
+      if (log_expected[i] == entry) begin
+        log_expected.delete(i);
+        return;
+      end
+    error($sformatf("error event %s from cycle %0d reached the log, but it did not happen", entry.name(), entry.cycle));
   endfunction
 
   function void log_exact(err_kind_e kind, thread_t thread, int unsigned aux, int source = LOG_SRC_NONE);

@@ -21,6 +21,13 @@ class adc_sem_request;
 
   // Taken into an idle unit, so the grant is made exactly four cycles after the handshake
   bit            exact;
+
+  // Accepted request of the thread whose grant may have been made before this request was
+  // taken, in which case this one is judged as the thread's only request, and otherwise as
+  // a second pending request. The ERR_SEM_REQUEST that only the second reading gives is
+  // expected as optional until the checker knows which.
+  adc_sem_request maybe_second_of;
+  adc_log_entry   second_event;
 endclass
 
 class adc_sem_owner;
@@ -205,16 +212,60 @@ class adc_sem_checker;
     return pending_of(packet, cycle) != null;
   endfunction
 
+  // Held error grants of the thread still to be shown
+  function bit held_open(thread_t thread);
+    foreach (pending[i]) if (pending[i].held && !pending[i].granted && pending[i].req.thread == thread) return 1;
+    return 0;
+  endfunction
+
   // A request of a thread with no pending request waits in the check register until the
   // thread's held error grants have been made. We count a held grant until it is shown, and
   // one shown in the request's own cycle is noted after the request, because we cannot tell
   // whether it was made before the check.
   function bit waits_for_held(thread_t thread, cycle_t cycle);
-    bit held;
-    held = 0;
-    foreach (pending[i]) if (pending[i].held && !pending[i].granted && pending[i].req.thread == thread) held = 1;
-    if (!held) return 0;
+    if (!held_open(thread)) return 0;
     return model.by_thread[thread] == null || !has_pending(model.by_thread[thread], cycle);
+  endfunction
+
+  // Whether the grant of an accepted request can have been made by `cycle`, so that a request
+  // of its thread taken then is no second request. A grant is made four cycles after its
+  // request at the earliest, and three cycles after the release or end that frees its
+  // semaphore from another owner.
+  function bit may_be_answered(adc_sem_request entry, cycle_t cycle);
+    adc_sem_owner held;
+    cycle_t freed;
+    if (cycle < entry.req_cycle + 4) return 0;
+    held = owner[entry.req.sem];
+    if (held == null || held.packet == entry.packet || model.in_flush_window(held.packet)) return 1;
+    freed = held.release_cycle;
+    if (end_cycle(held.packet) >= 0 && (freed < 0 || end_cycle(held.packet) < freed)) freed = end_cycle(held.packet);
+    return freed >= 0 && cycle >= freed + 3;
+  endfunction
+
+  // A request that may have come after the grant of its thread's earlier request, once the
+  // checker knows whether it was a second request
+  function void settle_second(adc_sem_request entry, bit second);
+    adc_sem_request first;
+    first = entry.maybe_second_of;
+    entry.maybe_second_of = null;
+    if (second) begin
+      entry.outcome = EXPECT_ERR_REQUEST;
+      entry.held = first.req.sem == entry.req.sem;
+      entry.exact = 0;
+    end
+    if (entry.second_event != null) model.settle_event(entry.second_event, second);
+    entry.second_event = null;
+  endfunction
+
+  // The grant of an earlier request shown in `shown` tells for each later request of the
+  // thread whether it was made before that request was taken. The port does not always
+  // tell, and the request's own answer decides then.
+  function void settle_after(adc_sem_request first, cycle_t shown);
+    foreach (pending[i])
+      if (pending[i].maybe_second_of == first) begin
+        if (shown <= pending[i].req_cycle + 1) settle_second(pending[i], 0);
+        else if (!made_by(pending[i].req_cycle, shown)) settle_second(pending[i], 1);
+      end
   endfunction
 
   function void on_request(sem_req_t req, cycle_t cycle);
@@ -242,20 +293,36 @@ class adc_sem_checker;
     end else begin
       // A skip counts before a request checked in the same cycle, and a release after it
       first = pending_of(packet, cycle);
-      if (first != null) begin
-        entry.outcome = EXPECT_ERR_REQUEST;
-        entry.held = first.req.sem == req.sem;
-      end else if (req.mode == SEM_ORDERED && packet.skip_cycle >= 0 && packet.skip_cycle <= cycle) entry.outcome = EXPECT_ERR_REQUEST;
+      if (req.mode == SEM_ORDERED && packet.skip_cycle >= 0 && packet.skip_cycle <= cycle) entry.outcome = EXPECT_ERR_REQUEST;
       else if (owner[req.sem] != null && owner[req.sem].packet == packet &&
                (owner[req.sem].release_cycle < 0 || owner[req.sem].release_cycle >= cycle))
         entry.outcome = EXPECT_ERR_REQUEST;
       else entry.outcome = EXPECT_OK;
+
+      // The earlier request may have been answered already, and then this one is no second
+      // request and waits for the thread's held error grants, if any are still to come
+      if (first != null && may_be_answered(first, cycle)) begin
+        entry.maybe_second_of = first;
+        if (held_open(req.thread)) begin
+          source = LOG_SRC_NONE;
+          waits = 1;
+          model.window_break($sformatf("request of thread %0d for semaphore %0d may wait for held error grants", req.thread, req.sem));
+        end
+        if (entry.outcome == EXPECT_OK) begin
+          int unsigned aux[$];
+          aux.push_back(req.sem);
+          entry.second_event = model.expect_event(1 << ERR_SEM_REQUEST, req.thread, aux, 1);
+        end
+      end else if (first != null) begin
+        entry.outcome = EXPECT_ERR_REQUEST;
+        entry.held = first.req.sem == req.sem;
+      end
       if (entry.outcome == EXPECT_ERR_REQUEST) log_sem(ERR_SEM_REQUEST, req.thread, req.sem, 0, source);
 
       // Checked while the thread still runs, then cancelled by its end
       if (end_cycle(packet) >= 0) entry.cancel_cycle = end_cycle(packet);
       entry.exact = entry.outcome == EXPECT_OK && req.mode == SEM_UNORDERED && unit_idle(req, cycle) && !waits &&
-                    !model.flush_domain.exists(packet.domain());
+                    entry.maybe_second_of == null && !model.flush_domain.exists(packet.domain());
 
       // A flush may have revoked the thread already, and then the request is refused
       if (model.in_flush_window(packet)) begin
@@ -297,6 +364,7 @@ class adc_sem_checker;
     adc_sem_request entry;
     int index;
     cycle_t ended;
+    bit wrong_thread;
     // A GNT_OK answers an accepted request, even one made after a rejected request for the
     // same semaphore whose error grant has not left yet
     index = -1;
@@ -307,6 +375,14 @@ class adc_sem_checker;
           index = i;
           break;
         end
+    // A GNT_ERR_THREAD answers a request taken after its thread's end, or one taken in a flush window
+    if (index < 0 && gnt.status == GNT_ERR_THREAD)
+      foreach (pending[i])
+        if (!pending[i].granted && pending[i].req.thread == gnt.thread && pending[i].req.seq == gnt.seq &&
+            pending[i].req.sem == gnt.sem && (pending[i].outcome == EXPECT_ERR_THREAD || pending[i].in_window)) begin
+          index = i;
+          break;
+        end
     // A request cancelled by its thread's end draws no grant made after the end, so a later
     // error grant for the same semaphore answers a rejected request of the thread
     if (index < 0)
@@ -314,7 +390,8 @@ class adc_sem_checker;
         if (!pending[i].granted && pending[i].req.thread == gnt.thread && pending[i].req.seq == gnt.seq &&
             pending[i].req.sem == gnt.sem) begin
           if (pending[i].outcome == EXPECT_OK && pending[i].cancel_cycle >= 0 && pending[i].packet != null &&
-              last_grant_cycle(pending[i].packet) >= 0 && !made_by(last_grant_cycle(pending[i].packet), cycle))
+              last_grant_cycle(pending[i].packet) >= 0 && !made_by(last_grant_cycle(pending[i].packet), cycle) &&
+              gnt.status != GNT_ERR_THREAD)
             continue;
           index = i;
           break;
@@ -326,6 +403,19 @@ class adc_sem_checker;
     entry = pending[index];
     entry.granted = 1;
     pending.delete(index);
+
+    // A thread that ran at the handshake had the request judged as from a running thread,
+    // however long the request then waited
+    wrong_thread = gnt.status == GNT_ERR_THREAD && entry.outcome != EXPECT_ERR_THREAD && !entry.in_window;
+    if (wrong_thread)
+      error($sformatf("grant GNT_ERR_THREAD to %s for semaphore %0d, requested in cycle %0d while the thread was running", entry.packet.name(),
+                      gnt.sem, entry.req_cycle));
+    if (entry.maybe_second_of != null) begin
+      if (gnt.status == GNT_OK && !entry.maybe_second_of.granted)
+        error($sformatf("grant GNT_OK to %s for semaphore %0d shown ahead of any grant for its request of cycle %0d", entry.packet.name(),
+                        gnt.sem, entry.maybe_second_of.req_cycle));
+      settle_second(entry, gnt.status == GNT_ERR_REQUEST || (gnt.status != GNT_OK && !entry.maybe_second_of.granted));
+    end
 
     // Unordered requests for one semaphore are served in request order
     if (gnt.status == GNT_OK && entry.req.mode == SEM_UNORDERED && entry.outcome == EXPECT_OK)
@@ -339,7 +429,7 @@ class adc_sem_checker;
     else grants_error[gnt.status]++;
 
     // Grants of an accepted request, owed error grants included, stop with the thread's end
-    if (entry.outcome == EXPECT_OK && entry.packet != null) begin
+    if (entry.outcome == EXPECT_OK && entry.packet != null && !wrong_thread) begin
       cycle_t last;
       last = last_grant_cycle(entry.packet);
       if (last >= 0 && !made_by(last, cycle))
@@ -358,6 +448,7 @@ class adc_sem_checker;
                         gnt.status.name(), entry.packet.name(), gnt.sem, cycle, due));
       note_exact(entry, due != entry.req_cycle + 5);
     end
+    settle_after(entry, cycle);
     port_shown.push_back(cycle);
     port_taken.push_back(-1);
     if (port_shown.size() > 8) begin
@@ -371,7 +462,7 @@ class adc_sem_checker;
     end
     case (entry.outcome)
       EXPECT_OK:
-        if (gnt.status == GNT_ERR_THREAD && entry.in_window) begin
+        if (gnt.status == GNT_ERR_THREAD) begin
           return;
         end else if (gnt.status == GNT_ERR_REQUEST && entry.req.mode == SEM_ORDERED && entry.packet.skip_cycle > entry.req_cycle) begin
           int unsigned aux[$];
@@ -385,7 +476,7 @@ class adc_sem_checker;
         if (gnt.status != GNT_ERR_THREAD)
           error($sformatf("grant %s to thread %0d seq %0d, which is not running that packet", gnt.status.name(), gnt.thread, gnt.seq));
       EXPECT_ERR_REQUEST:
-        if (gnt.status != GNT_ERR_REQUEST)
+        if (gnt.status != GNT_ERR_REQUEST && !wrong_thread)
           error($sformatf("grant %s to %s, expected GNT_ERR_REQUEST", gnt.status.name(), entry.packet.name()));
     endcase
     if (gnt.status != GNT_OK) return;
@@ -537,8 +628,11 @@ class adc_sem_checker;
     owner[sem] = null;
   endfunction
 
-  // Requests that are still owed a grant when traffic has stopped
+  // Requests that are still owed a grant when traffic has stopped. A request that may have
+  // come after its thread's earlier grant and drew no answer was a second request only if
+  // that grant never came.
   function void check_drained();
+    foreach (pending[i]) if (pending[i].maybe_second_of != null) settle_second(pending[i], !pending[i].maybe_second_of.granted);
     foreach (pending[i]) begin
       adc_sem_request entry;
       entry = pending[i];
