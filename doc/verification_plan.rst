@@ -827,6 +827,21 @@ measures the targets, and the second the errors, semaphores and resets.
        of requests that wait for held error grants are matched by kind,
        thread and semaphore without a fixed cycle (interface, Error
        event timing).
+   * - ``second_wait_end``
+     - Threads C, X, A1 and A2 in four domains, with the watchdog off
+       and unordered requests. C holds semaphore 1, and X queues behind
+       it and asks for 1 again, so X's error grant is held. The grant
+       channel is then held not ready while A1 and A2 take semaphores 2
+       and 3 and C releases 1 in c - 10, so X's ``GNT_OK`` for 1 is made
+       in c - 7 as the third grant in the output buffer, and the held
+       error grant cannot be made. X asks for semaphore 4 in cycle c and
+       completes in c, c + 2 or c + 5, and the channel is ready again
+       from c + 30. X was running at that handshake, so its request for
+       4 must be cancelled without a grant. X must draw only its
+       ``GNT_OK`` and ``GNT_ERR_REQUEST`` for 1, the four grants must
+       leave in the order they were made, ``CNT_ERR`` of
+       ``ERR_SEM_THREAD`` must not move, and ``IRQ_STATUS`` must show
+       only ``ERR_SEM_REQUEST`` of X's second request.
    * - ``retag_chain_latency``
      - 48 chains of a head and 1 to 10 finished successors in an idle
        engine, about half of the successors re-tagged to an empty domain

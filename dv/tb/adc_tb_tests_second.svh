@@ -817,6 +817,147 @@ task automatic test_second_many_end();
   finish_traffic();
 endtask
 
+// C holds semaphore 1, and X queues behind it and asks again, so X's error grant for 1 is held.
+// With the grant port held, A1 and A2 take 2 and 3 and C lets 1 go, so three grants wait in
+// the output buffer and the held one cannot be made. X then asks for 4 in cycle c, which
+// waits in the check register, and completes in c + offset. X was running at that handshake,
+// so the request must be cancelled by the end with no grant and no event.
+task automatic second_wait_end_round(int unsigned round, int unsigned offset);
+  adc_packet threads[$];
+  adc_packet owner;
+  adc_packet waiter;
+  adc_packet first;
+  adc_packet second;
+  adc_packet order[$];
+  sem_t sems[$];
+  gnt_status_e expected[$];
+  logic [APB_DATA_W-1:0] thread_errors;
+  logic [APB_DATA_W-1:0] request_errors;
+  logic [APB_DATA_W-1:0] data;
+  cycle_t start;
+  cycle_t freed;
+  cycle_t asked;
+  cycle_t ended;
+  cycle_t open_from;
+  int index;
+  int shown;
+  string label;
+  label = $sformatf("second_wait_end, end in c + %0d", offset);
+  spread(bound_domain(150 + 4 * round), 4, threads);
+  owner = threads[0];
+  waiter = threads[1];
+  first = threads[2];
+  second = threads[3];
+
+  request_at(owner, 1, cycle + 4);
+  wait_grant(owner, 1, GNT_OK, 100, label);
+  step(8);
+
+  // Counters and interrupt bits before the round
+  reg_read(REG_CNT_ERR + 4 * ERR_SEM_THREAD, thread_errors);
+  reg_read(REG_CNT_ERR + 4 * ERR_SEM_REQUEST, request_errors);
+  reg_write(REG_IRQ_STATUS, 32'h1_FFFF);
+  while (!env.apb.idle()) step();
+  step(4);
+
+  // The release in c - 10 makes X's GNT_OK for 1 in c - 7 (checked c - 9, selected c - 8),
+  // while the buffer holds only the grants of A1 and A2. A buffer of three takes no further
+  // selection, so the held error grant waits for the port.
+  semx_mark();
+  start = cycle + 4;
+  freed = start + 16;
+  asked = start + 26;
+  ended = asked + offset;
+  open_from = asked + 30;
+  grant_low(start + 6, open_from);
+  finish_at(waiter, ended, plain_completion(waiter, OP_ENQUEUE, 1));
+  request_at(waiter, 1, start);
+  request_at(waiter, 1, start + 1);
+  request_at(first, 2, start + 8);
+  request_at(second, 3, start + 9);
+  release_at(owner, 1, freed);
+  request_at(waiter, 4, asked);
+  wait_cycle(open_from);
+
+  // Every grant due, then time for a late one
+  wait_grant(waiter, 1, GNT_ERR_REQUEST, SEM_PROGRESS_LIMIT, label);
+  step(200);
+
+  check_request_cycle(waiter, 1, 0, start, label);
+  check_request_cycle(waiter, 1, 1, start + 1, label);
+  check_request_cycle(first, 2, 0, start + 8, label);
+  check_request_cycle(second, 3, 0, start + 9, label);
+  check_request_cycle(waiter, 4, 0, asked, label);
+  if (semx_release_cycle(owner, 1) != freed)
+    adc_tb_report::error($sformatf("%s: release of semaphore 1 by %s taken in cycle %0d, planned %0d", label, owner.name(),
+                                   semx_release_cycle(owner, 1), freed));
+  if (!waiter.cmp_seen || waiter.cmp_cycle != ended)
+    adc_tb_report::error($sformatf("%s: completion of %s %s, planned in cycle %0d", label, waiter.name(),
+                                   waiter.cmp_seen ? $sformatf("taken in cycle %0d", waiter.cmp_cycle) : "not taken", ended));
+
+  // X's request for 4 draws nothing, and the grants leave in the order they were made
+  sems = '{1};
+  expected = '{GNT_OK};
+  expect_grants(owner, sems, expected, label);
+  sems = '{2};
+  expect_grants(first, sems, expected, label);
+  sems = '{3};
+  expect_grants(second, sems, expected, label);
+  sems = '{1, 1};
+  expected = '{GNT_OK, GNT_ERR_REQUEST};
+  expect_grants(waiter, sems, expected, label);
+  order = '{first, second, waiter, waiter};
+  sems = '{2, 3, 1, 1};
+  shown = 0;
+  foreach (semx_grants[i]) begin
+    if (semx_grants[i].shown < semx_since) continue;
+    if (shown >= order.size())
+      adc_tb_report::error($sformatf("%s: grant %s of semaphore %0d to thread %0d shown in cycle %0d, after the four grants of the round",
+                                     label, semx_grants[i].gnt.status.name(), semx_grants[i].gnt.sem, semx_grants[i].gnt.thread,
+                                     semx_grants[i].shown));
+    else if (semx_grants[i].gnt.thread != order[shown].thread || semx_grants[i].gnt.sem != sems[shown])
+      adc_tb_report::error($sformatf("%s: grant %0d of the round is %s of semaphore %0d to thread %0d, expected semaphore %0d to thread %0d",
+                                     label, shown, semx_grants[i].gnt.status.name(), semx_grants[i].gnt.sem, semx_grants[i].gnt.thread,
+                                     sems[shown], order[shown].thread));
+    shown++;
+  end
+  if (shown < order.size()) adc_tb_report::error($sformatf("%s: %0d grants shown in the round, expected %0d", label, shown, order.size()));
+  index = semx_grant_index(waiter, 4);
+  measure($sformatf("second_wait_end_%0d_grant_for_4", offset),
+          (index < 0) ? "none" : $sformatf("%s in c + %0d", semx_grants[index].gnt.status.name(), semx_grants[index].shown - asked));
+
+  // The round's one event is the second request's ERR_SEM_REQUEST
+  reg_read(REG_CNT_ERR + 4 * ERR_SEM_THREAD, data);
+  if (data != thread_errors)
+    adc_tb_report::error($sformatf("%s: CNT_ERR[ERR_SEM_THREAD] moved from %0d to %0d", label, thread_errors, data));
+  reg_read(REG_CNT_ERR + 4 * ERR_SEM_REQUEST, data);
+  if (data != request_errors + 1)
+    adc_tb_report::error($sformatf("%s: CNT_ERR[ERR_SEM_REQUEST] moved from %0d to %0d, expected one more", label, request_errors, data));
+  reg_expect(REG_IRQ_STATUS, 32'h1 << ERR_SEM_REQUEST, $sformatf("%s: IRQ_STATUS", label));
+
+  finish_after(owner, 0, plain_completion(owner, OP_ENQUEUE, 0));
+  finish_after(first, 0, plain_completion(first, OP_ENQUEUE, 2));
+  finish_after(second, 0, plain_completion(second, OP_ENQUEUE, 3));
+  wait_all_released(threads, 2000);
+  step(env.semchk.node_settle);
+endtask
+
+task automatic test_second_wait_end();
+  int unsigned offsets[$];
+  directed_mode();
+  cfg.wdog_limit = 0;
+
+  // Room for the errors of all three rounds
+  cfg.max_errors = 40;
+  adc_tb_report::max_errors = 40;
+  bring_up();
+  start_port_trace();
+  start_grant_watch();
+  offsets = '{0, 2, 5};
+  foreach (offsets[i]) second_wait_end_round(i, offsets[i]);
+  finish_traffic();
+endtask
+
 task automatic run_second_test(output bit found);
   found = 1;
   case (test_name)
@@ -824,6 +965,7 @@ task automatic run_second_test(output bit found);
     "second_many_wdog_off": test_second_many(1);
     "second_many_mix": test_second_many_mix();
     "second_many_end": test_second_many_end();
+    "second_wait_end": test_second_wait_end();
     default: found = 0;
   endcase
 endtask
