@@ -100,6 +100,10 @@ module adc_sem
   // Thread state of the handshake cycle, so that no check starts from an input port
   logic         req_match_in;
   logic         req_match_q;
+  logic         req_waited_q;
+  logic         req_ended_q;
+  logic         req_match;
+  logic         req_ended;
   logic         req_turn_q;
   logic         req_passed_q;
   logic         rel_match_in;
@@ -175,7 +179,11 @@ module adc_sem
   (* dont_touch = "true" *)
   thread_t                     held_thread_q;
 
+  // A request that waits keeps its place, so a stall in this cycle means the same request in the
+  // next one
   always_ff @(posedge clk_i) begin
+    req_waited_q <= req_stall;
+    req_ended_q  <= req_stall && req_ended;
     if (sem_req_valid_i && sem_req_ready_o) begin
       req_q            <= sem_req_data_i;
       req_owner_low_q  <= sem_req_data_i.thread;
@@ -188,8 +196,7 @@ module adc_sem
       req_turn_q       <= req_turn_in;
       req_passed_q     <= req_passed_in;
     end else if (req_stall) begin
-      // An end applied while the request waits still rejects it
-      req_match_q <= req_match_q && !ends_now(req_q.thread, end_q);
+      req_match_q <= req_match;
     end
     if (sem_rel_valid_i && sem_rel_ready_o) begin
       rel_thread_q     <= sem_rel_data_i.thread;
@@ -390,7 +397,6 @@ module adc_sem
   thread_t                     req_thread;
   sem_t                        req_sem;
   logic                        req_ordered;
-  logic                        req_match;
   logic                        req_may_join;
   thread_mask_t                req_free;
   logic         [NUM_SEMS-1:0] req_owner_is;
@@ -411,15 +417,20 @@ module adc_sem
   assign req_thread = req_q.thread;
   assign req_sem = req_q.sem;
   assign req_ordered = req_q.mode == SEM_ORDERED;
-  assign req_match = req_match_q && !ends_now(req_thread, end_q);
   assign req_may_join = !req_ordered || req_turn_q;
+
+  // An end applied in the first check cycle was due before the handshake, so it rejects the
+  // request. One applied later, while the request waits for the held error grants of its thread
+  // or in the cycle it is checked at last, cancels it as a pending request, without a grant.
+  assign req_match = req_match_q && (req_waited_q || !ends_now(req_thread, end_q));
+  assign req_ended = req_waited_q && (req_ended_q || ends_now(req_thread, end_q));
 
   // A skip checked in the same cycle counts first. A thread without a pending request but with
   // held error grants takes no request until they have been performed, because they read the
   // thread's semaphore and sequence number.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      req_free[t] = req_valid_q && req_hot_q[t] && req_match_q && !ending[t]
+      req_free[t] = req_valid_q && req_hot_q[t] && req_match_q && !req_ended_q && !ending[t]
           && (pend[t] == PEND_NONE) && !req_held_q
           && !(req_ordered && (req_passed_q || skipped[t] || skip_here[t]));
     end
@@ -439,7 +450,7 @@ module adc_sem
   assign req_defer = ((req_free & linked) != '0) && req_sem_clear && req_may_join;
   assign req_wait = (req_free != '0) && req_sem_clear && !req_may_join;
   assign req_stall = req_valid_q && req_held_q && ((req_hot_q & pending) == '0);
-  assign req_reject = req_valid_q && !req_ok && !req_stall;
+  assign req_reject = req_valid_q && !req_ok && !req_stall && !(req_match && req_ended);
 
   // A second request for the semaphore of the pending request is answered after that request.
   // Its error grant is counted for the thread and goes into the buffer only once the count is
@@ -719,7 +730,12 @@ module adc_sem
   `ADC_NEVER(AcceptedWithHeld, req_ok && held[req_thread])
   `ADC_NEVER(HeldPushedWithRoom, req_push && req_behind && !held_full[req_thread])
   `ADC_ASSERT(HeldCheckFlag, req_valid_q |-> (req_held_q || !held[req_thread]))
+
+  // A request that waited finds its thread without a pending request, so it is never a second
+  // request, and one that is dropped adds no held error grant
+  `ADC_NEVER(WaitedBehind, req_valid_q && req_waited_q && req_behind)
   `ADC_COVER(RequestWaitsForHeld, req_stall)
+  `ADC_COVER(WaitingRequestEnds, req_valid_q && !req_stall && req_match && req_ended)
   `ADC_COVER(HeldPushedFull, req_push && req_behind)
   `ADC_COVER(SkipCancels, skip_cancel)
   `ADC_COVER(FourEnds, end_q[0].valid && end_q[1].valid && end_q[2].valid && end_q[3].valid)

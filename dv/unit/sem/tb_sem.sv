@@ -231,8 +231,9 @@ module tb_sem;
   int          parity_sem;
   int          parity_sem_next;
 
-  // Grant order log for directed checks
+  // Grant and error event logs for directed checks
   grant_t      grant_log         [        $];
+  event_t      event_log         [        $];
 
   // Threads whose stored sequence number was given a parity error
   bit          seq_flipped       [       NT];
@@ -294,6 +295,7 @@ module tb_sem;
     parity_sem = -1;
     parity_sem_next = -1;
     grant_log.delete();
+    event_log.delete();
   endfunction
 
   function automatic int new_request(int thread, seq_t seq, int sem, bit ordered, int state);
@@ -452,19 +454,16 @@ module tb_sem;
     end
     id = pend[u];
 
-    // A request that still waits in the check register for the held error grants of its thread
-    // is rejected by the end. More held grants left than the output buffer holds means that one
-    // is still counted, so the unit has surely not checked the request yet.
+    // A request that waits in the check register for the held error grants of its thread is
+    // pending, so the end cancels it without a grant. More held grants left than the output
+    // buffer holds means that one is still counted, so the request has surely not been checked
+    // yet. Otherwise it may already be queued or granted, as any pending request.
     if (id >= 0 && rq[id].held_wait && rq[id].state == RQ_JOIN) begin
       if (held_left(u) > OUT_GRANTS) begin
         leave_queue(id);
         rq[id].state = RQ_CANCEL;
         pend[u] = -1;
-        expect_error_grant(u, rq[id].seq, rq[id].sem, GNT_ERR_THREAD, -1);
-        exp_reports.push_back(make_event(ERR_SEM_THREAD, u, rq[id].sem));
         id = -1;
-      end else if (held_left(u) > 0 || cycle <= held_done[u] + 1) begin
-        fail($sformatf("end of thread %0d may meet the check of its waiting request", u));
       end
     end
 
@@ -529,6 +528,27 @@ module tb_sem;
     end
   endfunction
 
+  // Event of a rejected request. A request of a thread that may have held error grants and no
+  // pending request in the unit can wait in the check register, so its event has no fixed cycle.
+  // The count of held grants walks the whole error grant queue, so it is read last and only when
+  // needed. Verilator calls a function without side effects even where && would skip it.
+  function automatic void expect_request_event(event_t ev, int t);
+    bit may_wait;
+    may_wait = 1'b1;
+    if (pend[t] >= 0) begin
+      may_wait = rq[pend[t]].state == RQ_OWED || maybe_decided(pend[t], cycle);
+    end
+    if (may_wait && cycle > held_done[t] + 2) begin
+      may_wait = held_left(t) > 0;
+    end
+    if (may_wait) begin
+      exp_reports.push_back(ev);
+    end else begin
+      exp_err0_valid = 1'b1;
+      exp_err0 = ev;
+    end
+  endfunction
+
   // Request and release checks of this cycle
   function automatic void check_messages();
     bit skip_now;
@@ -550,8 +570,7 @@ module tb_sem;
       s = int'(chk_req.sem);
       if (!chk_req_match || ended_now[t]) begin
         expect_error_grant(t, chk_req.seq, s, GNT_ERR_THREAD, -1);
-        exp_err0_valid = 1'b1;
-        exp_err0 = make_event(ERR_SEM_THREAD, t, s);
+        expect_request_event(make_event(ERR_SEM_THREAD, t, s), t);
       end else begin
         bit passed_now;
         bit second;
@@ -566,8 +585,7 @@ module tb_sem;
             || (s != parity_sem && owner[s] == t)) begin
           expect_error_grant(t, chk_req.seq, s, GNT_ERR_REQUEST,
                              (second && rq[pend[t]].sem == s) ? pend[t] : -1);
-          exp_err0_valid = 1'b1;
-          exp_err0 = make_event(ERR_SEM_REQUEST, t, s);
+          expect_request_event(make_event(ERR_SEM_REQUEST, t, s), t);
         end else if (s == parity_sem) begin
           int id;
           id = new_request(t, chk_req.seq, s, chk_req.mode == SEM_ORDERED, RQ_OWED);
@@ -853,6 +871,12 @@ module tb_sem;
 
   // Output checks of the cycle against the expectations of the previous one
   function automatic void check_outputs();
+    for (int i = 0; i < 2; i++) begin
+      if (err[i].valid) begin
+        event_log.push_back(make_event(err[i].kind, int'(err[i].thread), int'(err[i].aux)));
+      end
+    end
+
     // slot 0: request errors in their exact cycle
     if (exp_err0_valid) begin
       expect_true(event_matches(err[0], exp_err0), $sformatf(
@@ -1627,6 +1651,15 @@ module tb_sem;
     return n;
   endfunction
 
+  function automatic int count_events(err_kind_e kind, int t, int s);
+    int n;
+    n = 0;
+    foreach (event_log[i]) begin
+      n += event_log[i].kind == kind && event_log[i].thread == t && event_log[i].sem == s;
+    end
+    return n;
+  endfunction
+
   // Directed tests name threads and semaphores of the full-size build, and a reduced build folds
   // them onto its own. The numbers are chosen to stay distinct after folding.
   function automatic int th(int n);
@@ -2296,8 +2329,8 @@ module tb_sem;
   endtask
 
   // A request of a thread with held error grants waits in the check register, and an end of the
-  // thread in that time rejects it. The grant channel is held so that some held grants stay
-  // counted while the thread expires.
+  // thread in that time cancels it without a grant. The grant channel is held so that some held
+  // grants stay counted while the thread expires.
   task automatic test_held_end();
     localparam int SECONDS = 8;
     gnt_status_e status;
@@ -2337,19 +2370,221 @@ module tb_sem;
     end_thread(waiter, END_EXPIRE);
     step(12);
     hold_grants = 1'b0;
-    for (int n = 0; n < 200 && count_status(waiter, GNT_ERR_THREAD) == 0; n++) begin
+    for (int n = 0; n < 200 && held_left(waiter) > 0; n++) begin
       step();
     end
+    step(20);
 
     want = '{GNT_OK};
     for (int i = 0; i < SECONDS; i++) begin
       want.push_back(GNT_ERR_REQUEST);
     end
-    want.push_back(GNT_ERR_THREAD);
     expect_thread_order(waiter, want);
+    expect_true(count_events(ERR_SEM_THREAD, waiter, sem_late) == 0,
+                "request of the ended thread logged as from a thread that is not running");
     expect_true(owner[sem_late] == -1 && !dut.u_table.entry_q[sem_late].owned,
                 "request of the ended thread took its semaphore");
     step(10);
+    finish_test();
+  endtask
+
+  // The waiter queues behind the holder with more second requests than the output buffer takes,
+  // its GNT_OK is taken, and the grant channel is then held, so its held error grants stay in
+  // the unit
+  localparam int HELD_SECONDS = OUT_GRANTS + 4;
+
+  task automatic held_setup(int holder, int waiter, int sem);
+    gnt_status_e status;
+    gnt_status_e seen[$];
+    dispatch(holder, 0);
+    dispatch(waiter, 1);
+    step(4);
+    send_req(holder, thread_seq[holder], sem, SEM_UNORDERED);
+    wait_grant(holder, status);
+    expect_true(status == GNT_OK, "holder not granted");
+    send_req(waiter, thread_seq[waiter], sem, SEM_UNORDERED);
+    for (int i = 0; i < HELD_SECONDS; i++) begin
+      send_req(waiter, thread_seq[waiter], sem, SEM_UNORDERED);
+    end
+    step(40);
+    grants_for(waiter, sem, seen);
+    expect_true(seen.size() == 0, "grant left before the holder released");
+    send_rel(holder, thread_seq[holder], sem, SEM_RELEASE);
+    wait_grant(waiter, status);
+    expect_true(status == GNT_OK, "waiter not granted first");
+    hold_grants = 1'b1;
+    step(4);
+    expect_true(req_queue.size() == 0 && held_left(waiter) > OUT_GRANTS,
+                "held error grants left while the grant channel was held");
+  endtask
+
+  // Request handshake and end of one thread as the ports show them, and what the unit did with
+  // its waiting request when the end was applied. These only check the stimulus.
+  longint watch_req_at;
+  longint watch_end_at;
+  bit     watch_waited;
+  int     watch_stall_ends;
+  int     watch_check_ends;
+
+  function automatic void watch_reset();
+    watch_req_at = NEVER;
+    watch_end_at = NEVER;
+    watch_waited = 1'b0;
+    watch_stall_ends = 0;
+    watch_check_ends = 0;
+  endfunction
+
+  task automatic step_watch(int t, int count = 1);
+    repeat (count) begin
+      step();
+      if (req_taken && int'(chk_req.thread) == t) begin
+        watch_req_at = cycle;
+      end
+      for (int i = 0; i < END_SLOTS; i++) begin
+        if (chk_end_valid[i] && int'(chk_end[i].thread) == t) begin
+          watch_end_at = cycle;
+        end
+      end
+      if (dut.req_valid_q && int'(dut.req_q.thread) == t) begin
+        if (dut.ending[t]) begin
+          watch_stall_ends += dut.req_stall;
+          watch_check_ends += !dut.req_stall && watch_waited;
+        end
+        watch_waited |= dut.req_stall;
+      end
+    end
+  endtask
+
+  // A thread with held error grants requests another semaphore while the grant channel is held,
+  // so the request waits in the check register, and the thread completes around the handshake.
+  // For a handshake in cycle c the unit sees the end in c + offset. At offset 0 the thread
+  // counted as ended at the handshake, so the request gets GNT_ERR_THREAD after the held grants.
+  // From offset 1 on (completion in c - 1, c, c + 2 and c + 5) the request was pending when its
+  // thread ended and is cancelled without a grant or an error event.
+  task automatic test_held_end_offsets();
+    int offsets[5] = '{0, 1, 2, 4, 7};
+    start_test("held_end_offsets");
+    cfg_msg_gap = 0;
+    foreach (offsets[r]) begin
+      int holder;
+      int waiter;
+      int sem_held;
+      int sem_late;
+      gnt_status_e seen[$];
+      gnt_status_e want[$];
+      holder = th(210 + 2 * r);
+      waiter = th(211 + 2 * r);
+      sem_held = sm(33);
+      sem_late = sm(36);
+      event_log.delete();
+      held_setup(holder, waiter, sem_held);
+
+      watch_reset();
+      send_req(waiter, thread_seq[waiter], sem_late, SEM_UNORDERED);
+      if (offsets[r] < 2) begin
+        step_watch(waiter, offsets[r]);
+      end else begin
+        for (int n = 0; n < 20 && watch_req_at == NEVER; n++) begin
+          step_watch(waiter);
+        end
+        step_watch(waiter, offsets[r] - 2);
+      end
+      end_thread(waiter, END_COMPLETE);
+      step_watch(waiter, 16);
+      expect_true(watch_end_at == watch_req_at + offsets[r], $sformatf(
+                  "end seen %0d cycles after the handshake, expected %0d",
+                  watch_end_at - watch_req_at,
+                  offsets[r]
+                  ));
+      expect_true(watch_waited && watch_stall_ends == 1,
+                  "end not applied while the request waited for the held error grants");
+
+      hold_grants = 1'b0;
+      for (int n = 0; n < 300 && held_left(waiter) > 0; n++) begin
+        step_watch(waiter);
+      end
+      step_watch(waiter, 20);
+      grants_for(waiter, sem_late, seen);
+      want.delete();
+      if (offsets[r] == 0) begin
+        want.push_back(GNT_ERR_THREAD);
+      end
+      expect_true(seen == want, $sformatf(
+                  "end at offset %0d: %0d grants for the waiting request, expected %0d",
+                  offsets[r],
+                  seen.size(),
+                  want.size()
+                  ));
+      expect_true(count_events(ERR_SEM_THREAD, waiter, sem_late) == want.size(), $sformatf(
+                  "end at offset %0d: %0d ERR_SEM_THREAD events, expected %0d",
+                  offsets[r],
+                  count_events(ERR_SEM_THREAD, waiter, sem_late),
+                  want.size()
+                  ));
+      end_thread(holder, END_COMPLETE);
+      step(20);
+    end
+    finish_test();
+  endtask
+
+  // As held_end_offsets, with the grant channel opened four cycles after the handshake and the
+  // end swept over the cycles in which the held error grants leave. Wherever the end falls, the
+  // request never gets GNT_ERR_THREAD. At least one end must be applied in the cycle that the
+  // waiting request is checked at last, and that request is cancelled without a grant.
+  task automatic test_held_end_check();
+    localparam int DELAYS = 28;
+    int hits;
+    int waiting;
+    int holder;
+    int waiter;
+    int sem_held;
+    int sem_late;
+    start_test("held_end_check");
+    cfg_msg_gap = 0;
+    holder = th(230);
+    waiter = th(231);
+    sem_held = sm(34);
+    sem_late = sm(37);
+    hits = 0;
+    waiting = 0;
+    for (int delay = 0; delay < DELAYS; delay++) begin
+      gnt_status_e seen[$];
+      bit rejected;
+      event_log.delete();
+      held_setup(holder, waiter, sem_held);
+
+      watch_reset();
+      send_req(waiter, thread_seq[waiter], sem_late, SEM_UNORDERED);
+      for (int n = 0; n < 20 && watch_req_at == NEVER; n++) begin
+        step_watch(waiter);
+      end
+      step_watch(waiter, 4);
+      hold_grants = 1'b0;
+      step_watch(waiter, delay);
+      end_thread(waiter, (delay % 2 == 0) ? END_COMPLETE : END_EXPIRE);
+      for (int n = 0; n < 300 && held_left(waiter) > 0; n++) begin
+        step_watch(waiter);
+      end
+      step_watch(waiter, 30);
+      expect_true(watch_waited, "request did not wait for the held error grants");
+
+      grants_for(waiter, sem_late, seen);
+      rejected = GNT_ERR_THREAD inside {seen}
+          || count_events(ERR_SEM_THREAD, waiter, sem_late) > 0;
+      expect_true(!rejected, $sformatf(
+                  "end %0d cycles after the channel opened rejected the waiting request", delay));
+      waiting += watch_stall_ends;
+      if (watch_check_ends > 0) begin
+        hits++;
+        expect_true(seen.size() == 0, $sformatf(
+                    "end in the last check cycle: %0d grants for the request", seen.size()));
+      end
+      end_thread(holder, END_COMPLETE);
+      step(20);
+    end
+    $display("tb_sem: held_end_check: %0d ends, %0d while the request waited, %0d at its check",
+             DELAYS, waiting, hits);
+    expect_true(hits > 0, "no end met the last check of a waiting request");
     finish_test();
   endtask
 
@@ -3080,6 +3315,8 @@ module tb_sem;
         test_second_many();
         test_grant_waits();
         test_held_end();
+        test_held_end_offsets();
+        test_held_end_check();
         test_grant_stream();
         test_stale();
         test_end_cancel();
@@ -3098,6 +3335,8 @@ module tb_sem;
       "grant_waits": test_grant_waits();
       "held_full": test_held_full();
       "held_end": test_held_end();
+      "held_end_offsets": test_held_end_offsets();
+      "held_end_check": test_held_end_check();
       "grant_stream": test_grant_stream();
       default: $fatal(1, "tb_sem: no test %s", only);
     endcase
