@@ -636,10 +636,11 @@ whose sequence number is read in *k* + 1. Its semaphore is freed,
 counted or logged one cycle later, once the read has passed parity
 (see Parity).
 
-A request or release checked in cycle *k* + 1 is rejected by the end
-itself, and the tracker holds ``thr_running_i`` low from cycle *k* + 1 at
-the latest, so a message taken from then on finds the thread not
-running. The unit needs no other ordering with the tracker.
+A request or release taken in cycle *k* is rejected by the end itself
+in its check in *k* + 1, and the tracker holds ``thr_running_i`` low
+from cycle *k* + 1 at the latest, so a message taken from then on finds
+the thread not running. The unit needs no other ordering with the
+tracker.
 
 Grants around an end
 ~~~~~~~~~~~~~~~~~~~~
@@ -651,12 +652,13 @@ from *k* + 1 at the earliest. The buffer holds at most four grants, so
 with ``sem_gnt_ready_i`` high every such grant has left by *k* + 4, and
 a stalled channel holds them for as long as it stalls. A grant of the
 ended packet selected in *k* or later is dropped at the perform stage. A
-request taken in *k* - 1 or earlier that is still pending in *k* + 1 is
-cancelled without a grant, even if its append or join falls in that
-cycle, while a request of the ended packet taken in *k* or later is
-rejected with ``GNT_ERR_THREAD``. Error grants of rejected requests are
-never dropped, so these, any others still in the error grant buffer
-and the held ones can leave well after the end. A request of the next
+request taken in *k* - 1 or earlier that is still pending in *k* + 1, or
+still waits in the check register, is cancelled without a grant, even if
+its append, join or final check falls in that cycle, while a request of
+the ended packet taken in *k* or later is rejected with
+``GNT_ERR_THREAD``. Error grants of rejected requests are never dropped,
+so these, any others still in the error grant buffer and the held ones
+can leave well after the end. A request of the next
 packet of the thread waits in the check register until the held ones
 have left. The thread no longer holds the semaphore
 of a ``GNT_OK`` grant that leaves after the end, because the unit frees
@@ -759,8 +761,13 @@ order of the table, and the first that fails decides.
      - none
 
 A request of a thread that has held error grants but no pending request
-is not checked until they have left (see Grants). An end of its thread
-applied while it waits counts as applied in its check cycle.
+is not checked until they have left (see Grants). It keeps the thread
+match of its first check cycle, where an end of its thread rejects it
+as the table says. An end applied in a later cycle, up to and including
+the cycle in which the request is finally checked, cancels it as it
+would a pending request, with no grant and no log entry. For example, a
+thread that completes in the cycle of such a request's handshake never
+gets a grant for it, however long the request waits.
 
 .. list-table:: Release and skip checks
    :header-rows: 1
@@ -1143,6 +1150,20 @@ parity bit of a word of the sequence RAM.
        request wait behind them. The ``GNT_OK`` of that request is
        selected first, gives up its slot and leaves after the error
        grant.
+   * - ``held_end``
+     - A request that waits for eight held error grants while the grant
+       channel is held, and an expiry of its thread in that time. The
+       request gets no grant and no event.
+   * - ``held_end_offsets``
+     - The same wait, with the completion seen 0, 1, 2, 4 and 7 cycles
+       after the request's handshake. Only at 0, where the thread
+       counted as ended at the handshake, does the request get
+       ``GNT_ERR_THREAD`` and ``ERR_SEM_THREAD``.
+   * - ``held_end_check``
+     - The grant channel is opened again while the request waits, and
+       the end is swept over 28 cycles from then. No end rejects the
+       request, and at least one must meet its final check, where it
+       gets no grant.
    * - ``held_full``
      - One thread fills its count and sends two more second requests,
        which take held entries in the error grant buffer. An error grant
