@@ -1225,11 +1225,10 @@ and 2 at full size, ``SkipCancels`` is hit by ``request_errors`` and
 ``parity``, which was checked on seed 1 at full size and seed 3 at the
 reduced size.
 
-All seventeen tests pass in the simulator on seeds 1 and 2 at full size
-and on seed 1 at the reduced size, and under Verilator with
-``--x-initial unique`` and random reset values on seeds 1 to 4 at full
-size and seeds 1 and 2 at the reduced size. ``make coverage`` measures
-the unit's line and branch coverage in the ingress build.
+The unit testbench's lines in ``dv/unit/tests.txt`` run in ``make test``
+on the team simulator and under Verilator with ``--x-initial unique``
+and random reset values, at full and reduced size. ``make coverage``
+measures the unit's line and branch coverage in the ingress build.
 
 Synthesis
 ---------
