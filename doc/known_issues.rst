@@ -14,18 +14,25 @@ Missed targets
 
    * - Issue
      - Reason
-   * - Both builds miss 2.08 ns at the slow corner in full-size
-       synthesis, and neither has the margin of 100 ps that one
-       synthesis moves a path by.
-     - ``make synth-ingress`` gives -124.5 ps on two bits of a direct
-       candidate register loaded from the completion register, and
-       ``make synth-egress`` -45.6 ps on the shared path's one-hot
-       successor copy from the thread table (Timing edge). Both meet the
-       fast corner, and the layout of the reduced configuration meets
-       the clock at both corners (README, Layout).
+   * - A request that waits for its thread's held error grants is
+       judged by the thread's semaphores and skip at its final check,
+       not at its handshake.
+     - The check register keeps the handshake's thread match, so an end
+       during the wait cancels the request as the interface asks
+       (``held_end_offsets``, ``held_end_check``, ``second_wait_end``).
+       The owner check and the skip check still read the unit's state
+       in the cycle the request is finally checked. A request for a
+       semaphore that its thread releases during the wait is accepted,
+       where the interface (Semaphore channels) gives it
+       ``GNT_ERR_REQUEST`` because the thread held the semaphore at the
+       handshake. An ordered request that had its turn, followed by a
+       skip of its thread during the wait, gets ``GNT_ERR_REQUEST`` at
+       its check, as a request taken after the skip would, rather than
+       being handled as a request taken before it. Both were found by
+       reading the RTL, and no test covers them.
    * - A finished head held by a stream of younger re-tags into its
        domain can wait past the release bound.
-     - ``bound_retag_stream`` measures 653 (ingress) and 654 (egress)
+     - ``bound_retag_stream`` measures 654 (ingress) and 653 (egress)
        cycles against the bound of 2 x NUM_THREADS + 8 = 520 (Failing
        tests). Each insertion drops the candidates of its domain, so
        the head can miss every pick while the insertions go on.
@@ -46,29 +53,23 @@ Missed targets
 Timing edge
 -----------
 
-Both builds miss 2.08 ns at the slow corner in ``make synth``, the
-ingress build by 124.5 ps (``make synth-ingress``) and the egress build
-by 45.6 ps (``make synth-egress``). Both meet the fast corner. The table
-lists every path group within 100 ps of the clock among the 500 worst
-endpoints of each run, which reach +27.4 ps in ingress and +87.6 ps in
-egress, so ingress groups between those figures and +100 ps are not
-seen.
+Both builds meet 2.08 ns at both corners in ``make synth``, the ingress
+build with +192.6 ps at the slow corner (``make synth-ingress``) and the
+egress build with +117.3 ps (``make synth-egress``). The table lists
+every path group within 250 ps of the clock among the 500 worst
+endpoints of each run. Those reach +301.8 ps in ingress and +173.1 ps
+in egress, so egress groups between +173.1 ps and +250 ps are not seen.
 
-One synthesis moves a group by 100 ps and more after changes elsewhere,
-and by 200 ps and more in the latest syntheses. The enqueue's read pointer, for
-example, was at +5.8 ps in one synthesis and above +244 ps in another
-of the same commit logic, and the watchdog's registers moved from +66
-ps to -42.9 ps when only the tracker changed. The cause is that
-synthesis builds the buffer trees of wide nets cheaply, expecting
-placement to rebuild them, while the report times the netlist as it
-stands. Every late net of wide fan-out is therefore a risk, and the
-latest timing changes give most late selects a copy for each
-group of about thirty loads. The groups that each change aimed at
-reached +100 ps or more in the runs made for it, but each run turned up
-others. One trial synthesis that built the buffer trees in synthesis
-rather than leaving them to placement gave -94.3 ps on a tree that had
-given -137.8 ps, with other groups at the top, so it is no cure, and
-the flow keeps its setting.
+One synthesis moves a group by 100 ps and more after changes elsewhere.
+Synthesis builds the buffer trees of wide nets cheaply unless it is
+told to size them, while the report times the netlist as it stands, and
+a tree of single small cells on a late net of wide fan-out cost 200 to
+400 ps in earlier runs. Synthesis now sizes every tree and aims at 88%
+of the period (``tools/README.rst``). A second synthesis of the same RTL
+with another seed of the synthesis search gave +187.9 ps (ingress) and
++160.6 ps (egress), which is all the spread that was measured on it. The
+egress margin is the smaller one, and its worst groups are the semaphore queue table's
+pointer writes from the unlink stage.
 
 .. list-table::
    :header-rows: 1
@@ -78,117 +79,53 @@ the flow keeps its setting.
      - Group (endpoint from start point)
      - Slack
      - Endpoints
-   * - ingress
-     - ``u_trk.u_rel.u_cand.direct_q[][]`` from
-       ``u_trk.g_port[].u_cmp.data_q[]``
-     - -124.5 ps
-     - 2
-   * - ingress
-     - ``u_trk.u_tab.table_q[][]`` from
-       ``u_trk.u_rec1_ram.g_macro.g_row[].g_col[].u_macro``
-     - -50.2 ps
-     - 12
-   * - ingress
-     - ``u_trk.u_rel.u_cand.slow_busy_q[]`` from
-       ``u_trk.u_rel.u_cand.g_pair_lookup[].pair_lookup_q[]``
-     - -34.3 ps
-     - 192
-   * - ingress
-     - ``u_sem.u_join.u_pick.from_q[]`` from
-       ``u_sem.u_join.u_pick.from_q[]``
-     - -11.1 ps
-     - 5
-   * - ingress
-     - ``u_enq.out_lo_new_q[]`` from
-       ``u_trk.u_rec1_ram.g_macro.g_row[].g_col[].u_macro``
-     - -3.4 ps
-     - 4
-   * - ingress
-     - ``u_enq.store_q[][]`` from
-       ``u_trk.u_rec1_ram.g_macro.g_row[].g_col[].u_macro``
-     - -0.1 ps
-     - 72
-   * - ingress
-     - ``u_trk.u_rel.u_cand.slow_next_onehot_q[]`` from
-       ``u_trk.u_rel.u_cand.g_pair_lookup[].pair_lookup_q[]``
-     - +6.7 ps
-     - 213
+   * - egress
+     - ``u_sem.u_table.next_q[][]`` from
+       ``u_sem.u_unlink.unlink_thread_q[]``
+     - +117.3 ps
+     - 363
+   * - egress
+     - ``u_sem.u_table.prev_q[][]`` from
+       ``u_sem.u_unlink.unlink_thread_q[]``
+     - +141.9 ps
+     - 136
    * - egress
      - ``u_trk.u_rel.u_cand.slow_next_onehot_q[]`` from
-       ``u_trk.u_tab.table_q[][]``
-     - -45.6 ps
-     - 256
-   * - egress
-     - ``u_trk.u_dom.l1_q[]`` from
-       ``u_trk.u_dom.u_look.g_domain_copy[].domain_q[]``
-     - +21.8 ps
-     - 24
-   * - egress
-     - ``u_trk.u_dom.u_even_ram.g_macro.g_row[].g_col[].u_macro/ren_in`` from
-       ``u_trk.u_dom.u_look.g_domain_copy[].domain_q[]``
-     - +42.1 ps
-     - 2
-   * - egress
-     - ``u_trk.u_rel.u_cand.direct_q[][]`` from
-       ``u_trk.g_port[].u_cmp.data_q[]``
-     - +60.5 ps
-     - 2
-   * - egress
-     - ``u_trk.u_tab.table_q[][]`` from
-       ``u_trk.u_rec1_ram.g_macro.g_row[].g_col[].u_macro``
-     - +70.3 ps
-     - 2
-   * - egress
-     - ``u_trk.u_dom.u_look.g_domain_copy[].domain_q[]`` from
-       ``u_trk.u_dom.u_look.g_domain_copy[].domain_q[]``
-     - +71.4 ps
-     - 35
-   * - egress
-     - ``u_enq.out_hi_new_q[]`` from
-       ``u_enq.read_ptr_q[]``
-     - +72.4 ps
-     - 28
-   * - egress
-     - ``u_trk.u_rel.u_cand.g_pair_lookup[].pair_lookup_q[]`` from
-       ``u_trk.u_rel.u_cand.pick_onehot_q[]``
-     - +75.3 ps
-     - 64
-   * - egress
-     - ``u_trk.u_rel.u_cand.direct_onehot_q[][]`` from
-       ``u_trk.u_rec0_ram.g_macro.g_row[].g_col[].u_macro``
-     - +78.5 ps
-     - 27
-   * - egress
-     - ``u_trk.u_dom.u_even_ram.g_macro.rrow_q[]`` from
-       ``u_trk.u_dom.u_look.g_domain_copy[].domain_q[]``
-     - +81.6 ps
+       ``u_trk.u_rel.u_cand.g_pair_lookup[].pair_lookup_q[]``
+     - +170.4 ps
      - 1
-   * - egress
-     - ``u_trk.u_rel.u_cand.direct_successor_q[][]`` from
-       ``u_trk.u_rec0_ram.g_macro.g_row[].g_col[].u_macro``
-     - +82.2 ps
-     - 2
-   * - egress
-     - ``u_trk.u_rel.u_cand.direct_next_onehot_q[][]`` from
-       ``u_trk.u_rec0_ram.g_macro.g_row[].g_col[].u_macro``
-     - +86.5 ps
-     - 56
-   * - egress
-     - ``u_err.u_wdog.aged_q[]`` from
-       ``dsp_ready_i``
-     - +86.9 ps
+   * - ingress
+     - ``u_trk.g_port[].u_cmp.hit_raw_q[]`` from
+       ``cmp1_data_i[]``
+     - +192.6 ps
+     - 111
+   * - ingress
+     - ``u_regs.rdata_q[]`` from ``apb_paddr_i[]``
+     - +215.9 ps
+     - 9
+   * - ingress
+     - ``u_trk.g_port[].u_cmp.match_q`` from ``cmp1_data_i[]``
+     - +231.5 ps
+     - 1
+   * - ingress
+     - ``u_trk.u_rel.u_cand.g_expiry_onehot[].expiry_onehot_q[]`` from
+       ``u_trk.u_rel.u_cand.direct_q[][]``
+     - +235.4 ps
+     - 6
+   * - ingress
+     - ``u_trk.u_rel.u_cand.pick_onehot_q[]`` from
+       ``u_trk.u_rel.u_cand.direct_q[][]``
+     - +235.4 ps
+     - 3
+   * - ingress
+     - ``u_trk.u_dom.l1_q[]`` from
+       ``u_trk.u_dom.u_even_ram.g_macro.rslot_q[]``
+     - +248.8 ps
      - 1
 
-In ingress the worst group loads two bits of a direct candidate
-register from the completion register through the direct load's
-successor read. The thread table's registers wait for the record RAM's
-read data through the commit's late selects. The shared path's one-hot
-successor copy and its busy vector wait for the pair query in ingress
-and for the pair's successor read from the thread table in egress. The
-domain table's L1 register and read port wait for the thread table's
-corrupt flag read through the RAM's read data. Hold before layout misses
-by 2.8 ps (ingress) and 1.6 ps (egress) at the write data pins of the
-record RAM macros, which the layout repairs (``tools/README.rst``).
+Hold before layout misses by 0.1 ps (ingress) and 2.9 ps (egress) at
+the write data pins of the record RAM macros, which the layout repairs
+(``tools/README.rst``).
 
 Failing tests
 -------------
@@ -284,6 +221,21 @@ Verification not yet done
        made before the end and then lost. For a revoke it takes the beat
        of the flush drop as the end. The unit testbench still takes a
        grant that the unit may have made at the end as optional.
+   * - The top-level semaphore checker is loose on error grants to a
+       thread that has ended.
+     - ``GNT_ERR_THREAD`` to a request whose thread was running at its
+       handshake fails every test, but a ``GNT_ERR_REQUEST`` to an
+       accepted request is still taken once its thread has ended. That
+       covers a gap of the model, which predicts ``GNT_OK`` for a
+       request taken one cycle after its thread's end for a semaphore
+       the thread holds, where the unit rejects it. For a request that
+       waits for held error grants, would be rejected at its check, and
+       whose thread ends while it waits, the checker expects the
+       rejection, while the unit cancels it as the interface asks. No
+       test reaches that case, so it has not failed. The unit tests of a
+       waiting request (``held_end``, ``held_end_offsets``,
+       ``held_end_check``) ask for a free semaphore, so a waiting
+       request that its check would reject is not tested there either.
    * - The formal proofs are bounded, and the deep ones run in a
        narrowed environment.
      - Every task is a bounded check from reset. No unbounded proof
@@ -401,7 +353,7 @@ Verification not yet done
        about 31 minutes, which fails the target but names no differing
        point.
    * - The layout covers the reduced configuration only.
-     - The full design of about 625,000 cells is past the 40,000 cells
+     - The full design of about 630,000 cells is past the 40,000 cells
        at which the layout runs whole, so ``make pnr`` lays out
        ``rtl/adc_reduced.f``. Its arrays all stay under 4,096 bits, so
        no memory macro is placed, while the full design has 12
@@ -612,7 +564,7 @@ Verification not yet done
        semaphore grant head's halves and of the reject gate's threads
        are kept the same way.
    * - The per-source short queries and the timing copies cost about
-       150,000 cells.
+       157,000 cells.
      - The chain and the expiry pair each get a short query of their
        own with a stamp compare over all 256 entries, and every
        candidate register keeps its successor's stamp and re-tag target,
@@ -622,6 +574,7 @@ Verification not yet done
        an AND-OR of its own, the pair's query runs in groups of eight
        threads, and late selects are copied for each group of their
        loads. The semaphore unit counts held error grants in 20 bits per
-       thread. The full design went from 474,722 to 622,674 cells
-       (ingress) and from 478,521 to 626,542 (egress) since 1.0
-       (``make synth``), about 69,000 of them in the latest timing changes.
+       thread. The full design went from 474,722 to 632,090 cells
+       (ingress) and from 478,521 to 634,510 (egress) since 1.0
+       (``make synth``), about 9,000 of them in the latest changes, with
+       synthesis aiming at 88% of the period and sizing its buffer trees.

@@ -2,9 +2,15 @@
 
 ## Unreleased
 
-Changes on the main line after 1.0. They are not a release, because the full-size synthesis
-does not meet 2.08 ns on them yet (README, Measured results).
+Changes on the main line after 1.0. Both builds meet 2.08 ns on them in full-size synthesis
+(README, Measured results). They are not a release yet, because a semaphore request that waits
+for its thread's held error grants is still judged in part at its final check rather than at its
+handshake (`doc/known_issues.rst`).
 
+- Semaphore requests: a request that waits in the check register for its thread's held error
+  grants keeps the judgement of its handshake cycle. An end of its thread applied while it
+  waits, or in its final check cycle, cancels it without a grant or log entry, where it used to
+  get `GNT_ERR_THREAD` and log `ERR_SEM_THREAD`.
 - Semaphore error grants: an error grant held for the thread's own pending request no longer
   holds other threads' error grants or keeps the request channel not ready. Each thread counts
   such grants in 20 bits, more than a thread can send before its watchdog expires, and they
@@ -22,6 +28,12 @@ does not meet 2.08 ns on them yet (README, Measured results).
   grouped pair query with a tree stamp compare; the pick's kept expiries, the thread table, the
   flush engine, the turn pick and the domain table's link; the dispatcher's head for the
   watchdog; the semaphore unit's held counts, table pops, log flags and owed-grant picker.
+- Semaphore unit timing that keeps every port cycle: the append's end compare reads its own
+  copy of the thread, and its attempt reaches the queue table through one gate per group of
+  eight semaphores, with the parity of each entry's candidates formed ahead of the decision.
+- Constraints and synthesis: the constraint file sets the cell library's transition limit of
+  320 ps on every net, and synthesis aims at 88% of the period and sizes every buffer tree
+  itself (`tools/README.rst`).
 - Directed and random tests for each of these, the head-bound monitor back in every top-level
   test, and corrections and additions to the interface and specification.
 
