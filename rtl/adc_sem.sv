@@ -102,6 +102,8 @@ module adc_sem
   logic         req_match_q;
   logic         req_waited_q;
   logic         req_ended_q;
+  logic         req_refused_q;
+  logic         req_refused_in;
   logic         req_match;
   logic         req_ended;
   logic         req_turn_q;
@@ -182,8 +184,9 @@ module adc_sem
   // A request that waits keeps its place, so a stall in this cycle means the same request in the
   // next one
   always_ff @(posedge clk_i) begin
-    req_waited_q <= req_stall;
-    req_ended_q  <= req_stall && req_ended;
+    req_waited_q  <= req_stall;
+    req_ended_q   <= req_stall && req_ended;
+    req_refused_q <= req_stall && (req_waited_q ? req_refused_q : req_refused_in);
     if (sem_req_valid_i && sem_req_ready_o) begin
       req_q            <= sem_req_data_i;
       req_owner_low_q  <= sem_req_data_i.thread;
@@ -419,20 +422,26 @@ module adc_sem
   assign req_ordered = req_q.mode == SEM_ORDERED;
   assign req_may_join = !req_ordered || req_turn_q;
 
-  // An end applied in the first check cycle was due before the handshake, so it rejects the
-  // request. One applied later, while the request waits for the held error grants of its thread
-  // or in the cycle it is checked at last, cancels it as a pending request, without a grant.
+  // A request that waits for the held error grants of its thread keeps the judgement of its
+  // first check cycle. An end applied in that cycle was due before the handshake, so it rejects
+  // the request. One applied later, up to the final check, cancels it as a pending request
+  // without a grant, unless the request was refused by then. The thread's own semaphores and its
+  // skip are read in the first cycle too, because a release or skip may come during the wait.
   assign req_match = req_match_q && (req_waited_q || !ends_now(req_thread, end_q));
   assign req_ended = req_waited_q && (req_ended_q || ends_now(req_thread, end_q));
+  assign req_refused_in = req_sem_held
+      || (req_ordered && (req_passed_q || ((req_hot_q & (skipped | skip_here)) != '0)));
 
   // A skip checked in the same cycle counts first. A thread without a pending request but with
   // held error grants takes no request until they have been performed, because they read the
-  // thread's semaphore and sequence number.
+  // thread's semaphore and sequence number. A skip during that wait cancels an ordered request
+  // that had no turn, as it would have cancelled it in WAIT.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       req_free[t] = req_valid_q && req_hot_q[t] && req_match_q && !req_ended_q && !ending[t]
-          && (pend[t] == PEND_NONE) && !req_held_q
-          && !(req_ordered && (req_passed_q || skipped[t] || skip_here[t]));
+          && (pend[t] == PEND_NONE) && !req_held_q && !req_refused_q
+          && !(req_ordered && (req_passed_q || skipped[t] || skip_here[t])
+               && !(req_waited_q && req_turn_q));
     end
     for (int s = 0; s < NUM_SEMS; s++) begin
       req_owner_is[s] = owned[s]
@@ -450,7 +459,8 @@ module adc_sem
   assign req_defer = ((req_free & linked) != '0) && req_sem_clear && req_may_join;
   assign req_wait = (req_free != '0) && req_sem_clear && !req_may_join;
   assign req_stall = req_valid_q && req_held_q && ((req_hot_q & pending) == '0);
-  assign req_reject = req_valid_q && !req_ok && !req_stall && !(req_match && req_ended);
+  assign req_reject = req_valid_q && !req_ok && !req_stall
+      && !(req_match && req_ended && !req_refused_q);
 
   // A second request for the semaphore of the pending request is answered after that request.
   // Its error grant is counted for the thread and goes into the buffer only once the count is
@@ -734,11 +744,25 @@ module adc_sem
   // A request that waited finds its thread without a pending request, so it is never a second
   // request, and one that is dropped adds no held error grant
   `ADC_NEVER(WaitedBehind, req_valid_q && req_waited_q && req_behind)
+
+  // A waiting thread has no pending request, so it gains no semaphore before its final check
+  `ADC_NEVER(WaitedGainsOwner, req_valid_q && req_waited_q && req_sem_held && !req_refused_q)
   `ADC_COVER(RequestWaitsForHeld, req_stall)
   `ADC_COVER(WaitingRequestEnds, req_valid_q && !req_stall && req_match && req_ended)
+  `ADC_COVER(WaitingRefusedEnds, req_valid_q && !req_stall && req_refused_q && req_ended)
   `ADC_COVER(HeldPushedFull, req_push && req_behind)
   `ADC_COVER(SkipCancels, skip_cancel)
   `ADC_COVER(FourEnds, end_q[0].valid && end_q[1].valid && end_q[2].valid && end_q[3].valid)
   `ADC_COVER(DeferredJoin, req_defer)
+
+`ifndef SYNTHESIS
+  // Ordered request without the turn, cancelled by a skip during its wait
+  logic waited_skip;
+
+  assign waited_skip = req_valid_q && req_waited_q && !req_stall && !req_ended && !req_refused_q
+      && req_ordered && !req_turn_q && ((req_hot_q & (skipped | skip_here)) != '0);
+
+  `ADC_COVER(WaitingSkipCancels, waited_skip)
+`endif
 
 endmodule
