@@ -31,6 +31,8 @@ adc_sem_grant.sv
 adc_sem_log.sv
 adc_sem_join.sv
 adc_sem_state.sv
+adc_sem_lookup.sv
+adc_sem_release.sv
 adc_sem.sv
 adc_err_wdog.sv
 adc_err_log.sv

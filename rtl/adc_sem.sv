@@ -112,48 +112,30 @@ module adc_sem
   logic         rel_match_q;
   logic         rel_passed_q;
 
-  // The message ports have weak drivers, so their thread is decoded first and the thread state
-  // is read through the one-hot select. A binary read put the port behind select nets of
-  // fan-out above a thousand.
+  // Thread state of the message ports
   thread_mask_t req_hot_in;
-  stamp_t       req_stamp_in;
-  logic         req_running_in;
   logic         req_turn_in;
   logic         req_passed_in;
   thread_mask_t rel_hot_in;
-  stamp_t       rel_stamp_in;
-  logic         rel_running_in;
   logic         rel_passed_in;
 
-  assign req_hot_in = NUM_THREADS'(1) << sem_req_data_i.thread;
-  assign rel_hot_in = NUM_THREADS'(1) << sem_rel_data_i.thread;
-
-  always_comb begin
-    req_stamp_in   = '0;
-    req_running_in = 1'b0;
-    req_turn_in    = 1'b0;
-    req_passed_in  = 1'b0;
-    rel_stamp_in   = '0;
-    rel_running_in = 1'b0;
-    rel_passed_in  = 1'b0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (req_hot_in[t]) begin
-        req_stamp_in |= thr_stamp_i[t];
-        req_running_in |= thr_running_i[t];
-        req_turn_in |= thr_turn_i[t];
-        req_passed_in |= thr_passed_i[t];
-      end
-      if (rel_hot_in[t]) begin
-        rel_stamp_in |= thr_stamp_i[t];
-        rel_running_in |= thr_running_i[t];
-        rel_passed_in |= thr_passed_i[t];
-      end
-    end
-  end
-
-  assign req_match_in = req_running_in && (req_stamp_in == sem_req_data_i.seq[STAMP_W-1:0]);
-
-  assign rel_match_in = rel_running_in && (rel_stamp_in == sem_rel_data_i.seq[STAMP_W-1:0]);
+  adc_sem_lookup u_lookup (
+      .req_thread_i (sem_req_data_i.thread),
+      .req_stamp_i  (sem_req_data_i.seq[STAMP_W-1:0]),
+      .rel_thread_i (sem_rel_data_i.thread),
+      .rel_stamp_i  (sem_rel_data_i.seq[STAMP_W-1:0]),
+      .thr_running_i(thr_running_i),
+      .thr_turn_i   (thr_turn_i),
+      .thr_passed_i (thr_passed_i),
+      .thr_stamp_i  (thr_stamp_i),
+      .req_hot_o    (req_hot_in),
+      .req_match_o  (req_match_in),
+      .req_turn_o   (req_turn_in),
+      .req_passed_o (req_passed_in),
+      .rel_hot_o    (rel_hot_in),
+      .rel_match_o  (rel_match_in),
+      .rel_passed_o (rel_passed_in)
+  );
 
   // The thread and semaphore of a message are also kept one-hot, so that the checks and the
   // per-thread updates read them without a decoder behind the register.
@@ -322,17 +304,12 @@ module adc_sem
     end
   end
 
-  // Release and skip check. The skip terms are formed per thread, because every thread's
-  // pending state depends on them.
+  // Release and skip check
   thread_t                     rel_thread;
   sem_t                        rel_sem;
-  logic                        rel_match;
-  logic                        rel_holds;
-  logic                        rel_free;
   logic                        rel_not_held;
   logic                        rel_stale;
-  logic                        rel_sem_fail;
-  logic         [NUM_SEMS-1:0] rel_owner_is;
+  logic         [NUM_SEMS-1:0] rel_free_hot;
   logic                        skip_go;
   logic                        skip_cancel;
   thread_mask_t                skip_here;
@@ -340,59 +317,34 @@ module adc_sem
 
   assign rel_thread = rel_thread_q;
   assign rel_sem = rel_sem_q;
-  assign rel_match = rel_match_q && !ends_now(rel_thread, end_q);
 
-  // The entry is read through the one-hot copy of the semaphore, with the owner compared on every
-  // entry, because a binary select of the entry lay ahead of the error slot and the revoke log.
-  always_comb begin
-    for (int s = 0; s < NUM_SEMS; s++) begin
-      rel_owner_is[s] = owned[s]
-          && (owner[s] == ((s < NUM_SEMS / 2) ? rel_owner_low_q : rel_owner_high_q));
-    end
-  end
-
-  assign rel_holds = (rel_owner_is & rel_sem_hot_q) != '0;
-  assign rel_sem_fail = (parity_fail & rel_sem_hot_q) != '0;
-  assign rel_stale = rel_valid_q && !rel_match;
-  assign rel_free = rel_valid_q && rel_match && (rel_op_q == SEM_RELEASE) && !rel_sem_fail
-      && rel_holds;
-  assign rel_not_held = rel_valid_q && rel_match && (rel_op_q == SEM_RELEASE) && !rel_sem_fail
-      && !rel_holds;
-
-  // The freed semaphore is formed per entry from its owner compare, and the log leaves out an
-  // entry that fails parity. The OR over the entries and its broadcast back to them lay behind
-  // the parity trees ahead of the entry writes.
-  logic [NUM_SEMS-1:0] rel_free_hot;
-
-  always_comb begin
-    for (int s = 0; s < NUM_SEMS; s++) begin
-      rel_free_hot[s] = rel_valid_q && rel_match && (rel_op_q == SEM_RELEASE) && rel_sem_hot_q[s]
-          && rel_owner_is[s];
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      skip_here[t] = rel_valid_q && rel_hot_q[t] && rel_match_q && !ending[t]
-          && (rel_op_q == SEM_SKIP) && !rel_passed_q && !skipped[t];
-      cancel_here[t] = skip_here[t] && ((pend[t] == PEND_WAIT) || (pend[t] == PEND_READY));
-    end
-  end
-
-  // The cancel that takes error slot 1 is formed from the release's own thread, with its end
-  // checked by compare rather than through the per-thread end mask. The OR over cancel_here put
-  // the end decode and a 256-wide OR ahead of the revoke log.
-  thread_mask_t skip_waiting;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      skip_waiting[t] = !skipped[t] && ((pend[t] == PEND_WAIT) || (pend[t] == PEND_READY));
-    end
-  end
-
-  assign skip_go = |skip_here;
-  assign skip_cancel = rel_valid_q && rel_match && (rel_op_q == SEM_SKIP) && !rel_passed_q
-      && ((rel_hot_q & skip_waiting) != '0);
+  adc_sem_release u_release (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (rel_valid_q),
+      .match_i      (rel_match_q),
+      .passed_i     (rel_passed_q),
+      .op_i         (rel_op_q),
+      .thread_i     (rel_thread),
+      .thread_hot_i (rel_hot_q),
+      .sem_hot_i    (rel_sem_hot_q),
+      .owner_low_i  (rel_owner_low_q),
+      .owner_high_i (rel_owner_high_q),
+      .end_i        (end_q),
+      .ending_i     (ending),
+      .owned_i      (owned),
+      .owner_i      (owner),
+      .parity_fail_i(parity_fail),
+      .pend_i       (pend),
+      .skipped_i    (skipped),
+      .stale_o      (rel_stale),
+      .not_held_o   (rel_not_held),
+      .free_hot_o   (rel_free_hot),
+      .skip_here_o  (skip_here),
+      .cancel_here_o(cancel_here),
+      .skip_go_o    (skip_go),
+      .skip_cancel_o(skip_cancel)
+  );
 
   // Request check. The thread checks are made per thread and only their OR is global. The
   // semaphore checks are the only global terms of a thread's next state, and they start at the
@@ -724,7 +676,6 @@ module adc_sem
   `ADC_ASSERT(RequestSemHot, req_valid_q |-> (req_sem_hot_q == (NUM_SEMS'(1) << req_sem)))
   `ADC_ASSERT(ReleaseHot, rel_valid_q |-> (rel_hot_q == (NUM_THREADS'(1) << rel_thread)))
   `ADC_ASSERT(ReleaseSemHot, rel_valid_q |-> (rel_sem_hot_q == (NUM_SEMS'(1) << rel_sem)))
-  `ADC_ASSERT(SkipCancelSame, skip_cancel == (cancel_here != '0))
   `ADC_ASSERT(HeldCopies,
               req_valid_q |-> ((held_hot_q == req_hot_q) && (held_thread_q == req_thread)))
   `ADC_ASSERT(RequestOwnerCopies,
@@ -732,7 +683,6 @@ module adc_sem
   `ADC_ASSERT(ReleaseOwnerCopies,
               rel_valid_q |-> ((rel_owner_low_q == rel_thread) && (rel_owner_high_q == rel_thread)))
   `ADC_NEVER(PassTwice, skip_go && (rel_passed_q || skipped[rel_thread]))
-  `ADC_ASSERT(ReleaseFreeSame, (rel_free_hot & ~parity_fail) == (rel_free ? rel_sem_hot_q : '0))
 
   // A request that waits for the held error grants of its thread is never overwritten, and no
   // request is accepted while its thread has some

@@ -30,7 +30,8 @@ UNITS = {
                 "tb_trk all egress 2 0", None),
     "adc_sem": (["rtl/adc_sem.sv", "rtl/adc_sem_table.sv", "rtl/adc_sem_pick.sv",
                  "rtl/adc_sem_unlink.sv", "rtl/adc_sem_grant.sv", "rtl/adc_sem_log.sv",
-                 "rtl/adc_sem_join.sv"],
+                 "rtl/adc_sem_join.sv", "rtl/adc_sem_lookup.sv",
+                 "rtl/adc_sem_release.sv"],
                 "tb_sem unit ingress 1 0", None),
 }
 
