@@ -23,8 +23,8 @@ decision and the cases in which operations meet.
 Structure
 ---------
 
-The unit is split at its stages. ``adc_sem`` owns the request and
-release checks and connects the stages, ``adc_sem_state`` keeps the
+The unit is split at its stages. ``adc_sem`` owns the request check
+and connects the stages, ``adc_sem_state`` keeps the
 per-thread state that every stage reads, and the other modules each take
 one job.
 
@@ -35,7 +35,12 @@ one job.
    * - Module
      - Job
    * - ``adc_sem``
-     - Input registers, request and release checks.
+     - Input registers and the request check.
+   * - ``adc_sem_lookup``
+     - Running, turn and passed flags and stamp of the thread named on
+       each message port, read through its one-hot select.
+   * - ``adc_sem_release``
+     - Release and skip check.
    * - ``adc_sem_state``
      - Per-thread pending state, its next-state logic and the overlay of
        the last request and join outcomes.
@@ -762,12 +767,28 @@ order of the table, and the first that fails decides.
 
 A request of a thread that has held error grants but no pending request
 is not checked until they have left (see Grants). It keeps the thread
-match of its first check cycle, where an end of its thread rejects it
-as the table says. An end applied in a later cycle, up to and including
-the cycle in which the request is finally checked, cancels it as it
-would a pending request, with no grant and no log entry. For example, a
-thread that completes in the cycle of such a request's handshake never
-gets a grant for it, however long the request waits.
+checks of its first check cycle, the thread match, whether the thread
+owned the semaphore and, for an ordered request, whether the thread had
+passed or skipped. An end of its thread in that cycle rejects it as the
+table says. The semaphore's parity is read in the final check. Releases
+and skips taken during the wait come after the request, as they would
+for a request that had been checked at once:
+
+* A release of the requested semaphore during the wait does not turn
+  the ``GNT_ERR_REQUEST`` of a thread that owned it into a grant.
+* A skip during the wait leaves an ordered request that had the turn
+  to join its queue, and rejects one that had no turn with
+  ``GNT_ERR_REQUEST`` and ``ERR_SEM_REQUEST``, which is what the skip
+  would have done to the request in ``WAIT``.
+* An end applied after the first check cycle, up to and including the
+  cycle of the final check, cancels an accepted request as it would a
+  pending one, with no grant and no log entry. A request refused in its
+  first check cycle still gets its error grant and log entry, because
+  the error grant of a rejected request is never dropped.
+
+For example, a thread that completes in the cycle of such a request's
+handshake never gets a grant for it, however long the request waits,
+unless the request was refused, and then it gets ``GNT_ERR_REQUEST``.
 
 .. list-table:: Release and skip checks
    :header-rows: 1
