@@ -53,30 +53,34 @@ module adc_sem
   `include "adc_assert.svh"
 
   // Input registers
-  logic                   req_hold_q;
-  logic                   rel_hold_q;
-  logic                   report_lost;
-  logic [ERR_COUNT_W-1:0] reject_count;
+  logic                          req_hold_q;
+  logic                          rel_hold_q;
+  logic                          report_lost;
+  logic        [ERR_COUNT_W-1:0] reject_count;
 
-  assign sem_rel_ready_o = accept_i && !rel_hold_q;
-
-  logic        req_valid_q;
-  sem_req_t    req_q;
-  logic        rel_valid_q;
-  thread_t     rel_thread_q;
-  sem_t        rel_sem_q;
-  sem_op_e     rel_op_q;
-  thread_end_t end_q        [END_SLOTS];
-  logic        join_lost;
-  logic        req_held_q;
-  logic        req_held_d;
-  logic        req_stall;
+  // Check registers
+  logic                          req_valid_q;
+  sem_req_t                      req_q;
+  logic                          rel_valid_q;
+  thread_t                       rel_thread_q;
+  sem_t                          rel_sem_q;
+  sem_op_e                       rel_op_q;
+  thread_end_t                   end_q        [END_SLOTS];
+  logic                          join_lost;
+  logic                          req_held_q;
+  logic                          req_held_d;
+  logic                          req_stall;
 
   // A request taken now is checked in the next cycle, behind the one checked now, and either may
   // add an error grant. A request of a thread with held error grants may have to wait in the
   // check register, so nothing is taken while one is checked.
   assign sem_req_ready_o = accept_i && !req_hold_q && !(req_valid_q && req_held_q)
       && ((reject_count + ERR_COUNT_W'(req_valid_q)) < ERR_COUNT_W'(ERR_GRANTS));
+
+  // The release channel closes with it, so that no release or skip falls between the handshake
+  // of a waiting request and its final check. A skip in the wait would pass the turn before an
+  // ordered request that had it could join its queue.
+  assign sem_rel_ready_o = accept_i && !rel_hold_q && !(req_valid_q && req_held_q);
 
   // A join or log entry that lost its slot gets it back by holding its channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -374,26 +378,24 @@ module adc_sem
   assign req_ordered = req_q.mode == SEM_ORDERED;
   assign req_may_join = !req_ordered || req_turn_q;
 
-  // A request that waits for the held error grants of its thread keeps the judgement of its
+  // A request that waits for the held error grants of its thread keeps the thread checks of its
   // first check cycle. An end applied in that cycle was due before the handshake, so it rejects
   // the request. One applied later, up to the final check, cancels it as a pending request
-  // without a grant, unless the request was refused by then. The thread's own semaphores and its
-  // skip are read in the first cycle too, because a release or skip may come during the wait.
+  // without a grant, unless the request was refused by then. The owner check is registered
+  // because a release checked with the first check frees the semaphore before the final one.
   assign req_match = req_match_q && (req_waited_q || !ends_now(req_thread, end_q));
   assign req_ended = req_waited_q && (req_ended_q || ends_now(req_thread, end_q));
-  assign req_refused_in = req_sem_held
+  assign req_refused_in = (req_sem_held && !req_sem_fail)
       || (req_ordered && (req_passed_q || ((req_hot_q & (skipped | skip_here)) != '0)));
 
   // A skip checked in the same cycle counts first. A thread without a pending request but with
   // held error grants takes no request until they have been performed, because they read the
-  // thread's semaphore and sequence number. A skip during that wait cancels an ordered request
-  // that had no turn, as it would have cancelled it in WAIT.
+  // thread's semaphore and sequence number.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       req_free[t] = req_valid_q && req_hot_q[t] && req_match_q && !req_ended_q && !ending[t]
           && (pend[t] == PEND_NONE) && !req_held_q && !req_refused_q
-          && !(req_ordered && (req_passed_q || skipped[t] || skip_here[t])
-               && !(req_waited_q && req_turn_q));
+          && !(req_ordered && (req_passed_q || skipped[t] || skip_here[t]));
     end
     for (int s = 0; s < NUM_SEMS; s++) begin
       req_owner_is[s] = owned[s]
@@ -695,8 +697,11 @@ module adc_sem
   // request, and one that is dropped adds no held error grant
   `ADC_NEVER(WaitedBehind, req_valid_q && req_waited_q && req_behind)
 
-  // A waiting thread has no pending request, so it gains no semaphore before its final check
-  `ADC_NEVER(WaitedGainsOwner, req_valid_q && req_waited_q && req_sem_held && !req_refused_q)
+  // A waiting thread has no pending request, so it gains no semaphore before its final check,
+  // and no release or skip is checked during the wait
+  `ADC_NEVER(WaitedGainsOwner,
+             req_valid_q && req_waited_q && req_sem_held && !req_sem_fail && !req_refused_q)
+  `ADC_NEVER(ReleaseDuringWait, req_valid_q && req_waited_q && rel_valid_q)
   `ADC_COVER(RequestWaitsForHeld, req_stall)
   `ADC_COVER(WaitingRequestEnds, req_valid_q && !req_stall && req_match && req_ended)
   `ADC_COVER(WaitingRefusedEnds, req_valid_q && !req_stall && req_refused_q && req_ended)
@@ -704,15 +709,5 @@ module adc_sem
   `ADC_COVER(SkipCancels, skip_cancel)
   `ADC_COVER(FourEnds, end_q[0].valid && end_q[1].valid && end_q[2].valid && end_q[3].valid)
   `ADC_COVER(DeferredJoin, req_defer)
-
-`ifndef SYNTHESIS
-  // Ordered request without the turn, cancelled by a skip during its wait
-  logic waited_skip;
-
-  assign waited_skip = req_valid_q && req_waited_q && !req_stall && !req_ended && !req_refused_q
-      && req_ordered && !req_turn_q && ((req_hot_q & (skipped | skip_here)) != '0);
-
-  `ADC_COVER(WaitingSkipCancels, waited_skip)
-`endif
 
 endmodule
