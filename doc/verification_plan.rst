@@ -141,6 +141,25 @@ thread's state at the handshake, however long it waits in the check
 register, so ``GNT_ERR_THREAD`` to a thread that was running then fails
 every test, unless the request was taken in a flush window.
 
+The ports do not show the ordered turn, so a skip after an ordered
+request may either cancel it with ``GNT_ERR_REQUEST`` or leave it
+queued. For a request that waits for its thread's held error grants
+the checker narrows this down. If the thread surely had its turn at the
+handshake, the skip must not cancel the request. This is taken to be
+the case when every older thread of the domain has passed, and neither
+a pass in the domain, the first record of a re-tag into it nor the
+thread's dispatch falls in the last 3 x NUM_THREADS + 8 cycles. No
+re-tag into the domain may be open, no flush of it under way, and no
+request of the thread cancelled in the last 300 cycles, whose node could
+still be linked and hold the join in ``READY``. If an older thread of the domain had not
+passed three cycles before the skip, the skip must cancel the request.
+An error grant for a request that may have been a second one is always
+accepted. A ``GNT_ERR_REQUEST`` is matched to a refused request, a
+possible second request or an ordered request followed by a skip before
+any other request of the same thread and semaphore, because an
+accepted request cancelled by its thread's end may seem to have had its
+grant made in time when the grant channel is held.
+
 Every test except ``regs``, the error log tests and the register race
 tests reads the error log while it runs. The
 APB agent polls ``ERRLOG_STATUS`` whenever it is otherwise idle, then

@@ -194,6 +194,10 @@ class adc_ref_model;
   adc_packet waiting[3][$];
   adc_packet domain_open[int unsigned][$];
   adc_packet retag_open[int unsigned][$];
+
+  // Last pass of a thread of each domain, or first record of a re-tag into it, after which
+  // the ordered turn may still be moving
+  cycle_t turn_moved[int unsigned];
   seq_t next_seq;
   longint next_order;
   int unsigned open_packets;
@@ -283,6 +287,7 @@ class adc_ref_model;
     foreach (waiting[c]) waiting[c].delete();
     domain_open.delete();
     retag_open.delete();
+    turn_moved.delete();
     next_seq = '0;
     open_packets = 0;
     inflight = 0;
@@ -730,6 +735,7 @@ class adc_ref_model;
 
   function void close_retag(adc_packet packet);
     if (!retag_open.exists(packet.retag_domain)) return;
+    if (packet.retag) turn_moved[packet.retag_domain] = now;
     for (int i = 0; i < retag_open[packet.retag_domain].size(); i++) if (retag_open[packet.retag_domain][i] == packet) begin
       retag_open[packet.retag_domain].delete(i);
       break;
@@ -738,6 +744,7 @@ class adc_ref_model;
 
   function void mark_passed(adc_packet packet, cycle_t cycle);
     if (packet.pass_cycle < 0 || cycle < packet.pass_cycle) packet.pass_cycle = cycle;
+    if (!turn_moved.exists(packet.domain()) || turn_moved[packet.domain()] < cycle) turn_moved[packet.domain()] = cycle;
   endfunction
 
   // Completion handshake on port 0 or 1; returns the packet if it was accepted

@@ -28,6 +28,14 @@ class adc_sem_request;
   // expected as optional until the checker knows which.
   adc_sem_request maybe_second_of;
   adc_log_entry   second_event;
+
+  // Taken while its thread had held error grants still to come, so it may have waited in
+  // the check register. Such a request keeps the turn of its handshake, and `turn_sure` says
+  // that the thread surely had it then. Older threads of the domain that had surely not
+  // passed when the thread skipped are kept in `skip_blockers`.
+  bit             waited;
+  bit             turn_sure;
+  adc_packet      skip_blockers[$];
 endclass
 
 class adc_sem_owner;
@@ -45,6 +53,11 @@ class adc_sem_checker;
   // semaphore has surely logged its revoke
   int unsigned node_settle = 300;
   int unsigned free_settle = 16;
+
+  // Cycles after the last pass in a domain, and after a dispatch, by which a thread with no
+  // older unpassed thread surely has its turn. Each listed thread adds up to two cycles of
+  // the turn engine, and each step can wait for one step of every other thread.
+  int unsigned turn_settle = 3 * NUM_THREADS + 8;
 
   adc_sem_request pending[$];
   adc_sem_owner   owner[NUM_SEMS];
@@ -319,6 +332,11 @@ class adc_sem_checker;
       end
       if (entry.outcome == EXPECT_ERR_REQUEST) log_sem(ERR_SEM_REQUEST, req.thread, req.sem, 0, source);
 
+      // A request that waits for held error grants keeps the turn of its handshake, so a
+      // skip during the wait cancels it only if the thread did not have the turn then
+      entry.waited = waits;
+      if (waits && req.mode == SEM_ORDERED && entry.outcome == EXPECT_OK) entry.turn_sure = turn_settled(packet, cycle);
+
       // Checked while the thread still runs, then cancelled by its end
       if (end_cycle(packet) >= 0) entry.cancel_cycle = end_cycle(packet);
       entry.exact = entry.outcome == EXPECT_OK && req.mode == SEM_UNORDERED && unit_idle(req, cycle) && !waits &&
@@ -334,6 +352,56 @@ class adc_sem_checker;
     // An error grant of a request checked up to two cycles later can take the select slot
     foreach (pending[i]) if (pending[i].req_cycle >= cycle - 2) pending[i].exact = 0;
     pending.push_back(entry);
+  endfunction
+
+  // Whether the packet surely had its ordered turn in `cycle`. A cancelled node of its thread
+  // that may still be linked puts a join in READY, where a skip cancels it, so it counts
+  // as no sure turn.
+  function bit turn_settled(adc_packet packet, cycle_t cycle);
+    domain_t domain;
+    domain = packet.domain();
+    if (model.flush_domain.exists(domain) || model.retag_open.exists(domain)) return 0;
+    if (packet.dispatch_cycle + turn_settle > cycle) return 0;
+    if (model.turn_moved.exists(domain) && model.turn_moved[domain] + turn_settle > cycle) return 0;
+    if (model.domain_open.exists(domain))
+      for (int i = 0; i < model.domain_open[domain].size(); i++) begin
+        adc_packet older;
+        older = model.domain_open[domain][i];
+        if (older.order >= packet.order) break;
+        if (older.pass_cycle < 0 || older.pass_cycle + turn_settle > cycle) return 0;
+      end
+    foreach (pending[i])
+      if (pending[i].req.thread == packet.thread && pending[i].outcome == EXPECT_OK && pending[i].cancel_cycle >= 0 &&
+          pending[i].cancel_cycle + node_settle >= cycle)
+        return 0;
+    return 1;
+  endfunction
+
+  // Older threads of the packet's domain that have not passed, or passed too recently for
+  // the turn to have reached the packet, before a skip of the packet checked in cycle + 1
+  function void note_blockers(adc_sem_request entry, cycle_t cycle);
+    domain_t domain;
+    domain = entry.packet.domain();
+    if (!model.domain_open.exists(domain)) return;
+    for (int i = 0; i < model.domain_open[domain].size(); i++) begin
+      adc_packet older;
+      older = model.domain_open[domain][i];
+      if (older.order >= entry.packet.order) break;
+      if (older.pass_cycle < 0 || older.pass_cycle + 3 > cycle) entry.skip_blockers.push_back(older);
+    end
+  endfunction
+
+  // A blocker noted at the skip may since have turned out to have expired before it
+  function bit skip_blocked(adc_sem_request entry);
+    cycle_t skipped;
+    skipped = entry.packet.skip_cycle;
+    if (model.flush_domain.exists(entry.packet.domain())) return 0;
+    foreach (entry.skip_blockers[i]) begin
+      adc_packet older;
+      older = entry.skip_blockers[i];
+      if ((older.pass_cycle < 0 || older.pass_cycle + 3 > skipped) && !may_have_expired(older, skipped - 3)) return 1;
+    end
+    return 0;
   endfunction
 
   function bit owner_gone(adc_sem_owner held, cycle_t cycle);
@@ -380,6 +448,19 @@ class adc_sem_checker;
       foreach (pending[i])
         if (!pending[i].granted && pending[i].req.thread == gnt.thread && pending[i].req.seq == gnt.seq &&
             pending[i].req.sem == gnt.sem && (pending[i].outcome == EXPECT_ERR_THREAD || pending[i].in_window)) begin
+          index = i;
+          break;
+        end
+    // A GNT_ERR_REQUEST answers a refused request, one that may have been a second request,
+    // or an ordered one that a later skip may have cancelled. An accepted request cancelled by
+    // its thread's end is passed over, because a grant held behind others on the port may
+    // seem to have been made before the end.
+    if (index < 0 && gnt.status == GNT_ERR_REQUEST)
+      foreach (pending[i])
+        if (!pending[i].granted && pending[i].req.thread == gnt.thread && pending[i].req.seq == gnt.seq &&
+            pending[i].req.sem == gnt.sem &&
+            (pending[i].outcome == EXPECT_ERR_REQUEST || pending[i].maybe_second_of != null ||
+             (pending[i].req.mode == SEM_ORDERED && pending[i].packet != null && pending[i].packet.skip_cycle > pending[i].req_cycle))) begin
           index = i;
           break;
         end
@@ -466,6 +547,14 @@ class adc_sem_checker;
           return;
         end else if (gnt.status == GNT_ERR_REQUEST && entry.req.mode == SEM_ORDERED && entry.packet.skip_cycle > entry.req_cycle) begin
           int unsigned aux[$];
+
+          // The ports do not show the turn, so a skip after the handshake may cancel the
+          // request or leave it queued. For a request that waited for held error grants we
+          // rule out the cancel when the thread surely had its turn at the handshake, and
+          // the GNT_OK below when an older thread had surely not passed at the skip.
+          if (entry.turn_sure)
+            error($sformatf("grant GNT_ERR_REQUEST to %s for semaphore %0d: the ordered request of cycle %0d had its turn, so the skip of cycle %0d cannot cancel it",
+                            entry.packet.name(), gnt.sem, entry.req_cycle, entry.packet.skip_cycle));
           aux.push_back(gnt.sem);
           aux.push_back(entry.packet.skip_sem);
           model.log_event(1 << ERR_SEM_REQUEST, gnt.thread, aux);
@@ -498,6 +587,9 @@ class adc_sem_checker;
     if (entry.req.mode == SEM_ORDERED) begin
       ordered_grants++;
       check_turn(entry.packet, cycle);
+      if (entry.outcome == EXPECT_OK && entry.waited && entry.packet.skip_cycle > entry.req_cycle && skip_blocked(entry))
+        error($sformatf("grant GNT_OK to %s for semaphore %0d: the ordered request of cycle %0d had no turn at the skip of cycle %0d, which must cancel it",
+                        entry.packet.name(), gnt.sem, entry.req_cycle, entry.packet.skip_cycle));
     end
     grant_cycle[gnt.thread] = cycle;
     owner[gnt.sem] = new();
@@ -547,8 +639,10 @@ class adc_sem_checker;
 
       // Whether the skip cancels a waiting ordered request shows only at its grant
       foreach (pending[i])
-        if (pending[i].packet == packet && !pending[i].granted && pending[i].cancel_cycle < 0 && pending[i].req.mode == SEM_ORDERED)
+        if (pending[i].packet == packet && !pending[i].granted && pending[i].cancel_cycle < 0 && pending[i].req.mode == SEM_ORDERED) begin
           model.window_break($sformatf("skip of %s with an ordered request pending", packet.name()));
+          if (pending[i].waited) note_blockers(pending[i], cycle);
+        end
       packet.skip_cycle = cycle;
       packet.skip_sem = rel.sem;
       model.mark_passed(packet, cycle);
