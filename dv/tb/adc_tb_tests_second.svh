@@ -958,6 +958,278 @@ task automatic test_second_wait_end();
   finish_traffic();
 endtask
 
+// Request or skip whose handshake falls in cycle `at` on an idle channel
+task automatic second_message_at(adc_packet packet, sem_t sem, sem_mode_e mode, cycle_t at);
+  wait_cycle(at - 2);
+  env.cluster.raw_request(packet.thread, packet.seq, sem, mode);
+endtask
+
+task automatic second_skip_at(adc_packet packet, cycle_t at);
+  wait_cycle(at - 2);
+  env.cluster.raw_release(packet.thread, packet.seq, 0, SEM_SKIP);
+endtask
+
+task automatic second_judged_counts(logic [APB_DATA_W-1:0] counted, int unsigned added, string label);
+  logic [APB_DATA_W-1:0] data;
+  reg_read(REG_CNT_ERR + 4 * ERR_SEM_REQUEST, data);
+  if (data != counted + added)
+    adc_tb_report::error($sformatf("%s: CNT_ERR[ERR_SEM_REQUEST] moved from %0d to %0d, expected %0d more", label, counted, data, added));
+  reg_expect(REG_IRQ_STATUS, 32'h1 << ERR_SEM_REQUEST, $sformatf("%s: IRQ_STATUS", label));
+endtask
+
+// X waits for semaphore 1 behind C and asks for it again, and its GNT_OK for 1 is the third
+// grant held in the output buffer, so the held error grant waits as in second_wait_end. X then
+// asks in cycle c for a request refused at that handshake, and the request waits in the check
+// register. Variant 0 asks for semaphore 5, which X holds, and releases 5 in c + 3. Variant 1
+// does the same but completes in c + 3. Variant 2 skips before the round, asks for 4 in
+// ordered mode and completes in c + 3. Every variant must give the request GNT_ERR_REQUEST.
+task automatic second_judged_refused_round(int unsigned round, int unsigned variant);
+  adc_packet threads[$];
+  adc_packet owner;
+  adc_packet waiter;
+  adc_packet first;
+  adc_packet second;
+  sem_t asked_sem;
+  sem_mode_e mode;
+  sem_t sems[$];
+  gnt_status_e expected[$];
+  logic [APB_DATA_W-1:0] request_errors;
+  cycle_t start;
+  cycle_t freed;
+  cycle_t asked;
+  cycle_t moved;
+  cycle_t open_from;
+  int index;
+  string label;
+  case (variant)
+    0: label = "second_wait_judged, held semaphore released in the wait";
+    1: label = "second_wait_judged, held semaphore, end in the wait";
+    default: label = "second_wait_judged, ordered after a skip, end in the wait";
+  endcase
+  spread(bound_domain(170 + 4 * round), 4, threads);
+  owner = threads[0];
+  waiter = threads[1];
+  first = threads[2];
+  second = threads[3];
+  asked_sem = (variant == 2) ? 4 : 5;
+  mode = (variant == 2) ? SEM_ORDERED : SEM_UNORDERED;
+
+  request_at(owner, 1, cycle + 4);
+  wait_grant(owner, 1, GNT_OK, 100, label);
+  if (variant != 2) begin
+    request_at(waiter, 5, cycle + 4);
+    wait_grant(waiter, 5, GNT_OK, 100, label);
+  end
+  step(8);
+
+  reg_read(REG_CNT_ERR + 4 * ERR_SEM_REQUEST, request_errors);
+  reg_write(REG_IRQ_STATUS, 32'h1_FFFF);
+  while (!env.apb.idle()) step();
+  step(4);
+
+  // Same timing as second_wait_end, with the refused request in c and its thread's move in c + 3
+  semx_mark();
+  start = cycle + 4;
+  freed = start + 16;
+  asked = start + 26;
+  moved = asked + 3;
+  open_from = asked + 30;
+  grant_low(start + 6, open_from);
+  if (variant != 0) finish_at(waiter, moved, plain_completion(waiter, OP_ENQUEUE, 1));
+  request_at(waiter, 1, start);
+  request_at(waiter, 1, start + 1);
+  if (variant == 2) second_skip_at(waiter, start + 3);
+  request_at(first, 2, start + 8);
+  request_at(second, 3, start + 9);
+  release_at(owner, 1, freed);
+  second_message_at(waiter, asked_sem, mode, asked);
+  if (variant == 0) release_at(waiter, 5, moved);
+  wait_cycle(open_from);
+  wait_grant(waiter, 1, GNT_ERR_REQUEST, SEM_PROGRESS_LIMIT, label);
+  step(200);
+
+  check_request_cycle(waiter, 1, 0, start, label);
+  check_request_cycle(waiter, 1, 1, start + 1, label);
+  check_request_cycle(waiter, asked_sem, (variant == 2) ? 0 : 1, asked, label);
+  if (semx_release_cycle(owner, 1) != freed)
+    adc_tb_report::error($sformatf("%s: release of semaphore 1 by %s taken in cycle %0d, planned %0d", label, owner.name(),
+                                   semx_release_cycle(owner, 1), freed));
+  if (variant == 0 && semx_release_cycle(waiter, 5) != moved)
+    adc_tb_report::error($sformatf("%s: release of semaphore 5 by %s taken in cycle %0d, planned %0d", label, waiter.name(),
+                                   semx_release_cycle(waiter, 5), moved));
+  if (variant == 2 && waiter.skip_cycle != start + 3)
+    adc_tb_report::error($sformatf("%s: skip of %s taken in cycle %0d, planned %0d", label, waiter.name(), waiter.skip_cycle, start + 3));
+  if (variant != 0 && (!waiter.cmp_seen || waiter.cmp_cycle != moved))
+    adc_tb_report::error($sformatf("%s: completion of %s %s, planned in cycle %0d", label, waiter.name(),
+                                   waiter.cmp_seen ? $sformatf("taken in cycle %0d", waiter.cmp_cycle) : "not taken", moved));
+
+  sems = '{1};
+  expected = '{GNT_OK};
+  expect_grants(owner, sems, expected, label);
+  sems = '{2};
+  expect_grants(first, sems, expected, label);
+  sems = '{3};
+  expect_grants(second, sems, expected, label);
+  if (variant == 2) begin
+    sems = '{1, 1, 4};
+    expected = '{GNT_OK, GNT_ERR_REQUEST, GNT_ERR_REQUEST};
+  end else begin
+    sems = '{5, 1, 1, 5};
+    expected = '{GNT_OK, GNT_OK, GNT_ERR_REQUEST, GNT_ERR_REQUEST};
+  end
+  expect_grants(waiter, sems, expected, label);
+  index = semx_grant_index(waiter, asked_sem);
+  measure($sformatf("second_wait_judged_%0d_grant", variant),
+          (index < 0) ? "none" : $sformatf("%s in c + %0d", semx_grants[index].gnt.status.name(), semx_grants[index].shown - asked));
+
+  // The second request for 1 and the refused request are logged
+  second_judged_counts(request_errors, 2, label);
+
+  finish_after(owner, 0, plain_completion(owner, OP_ENQUEUE, 0));
+  finish_after(first, 0, plain_completion(first, OP_ENQUEUE, 2));
+  finish_after(second, 0, plain_completion(second, OP_ENQUEUE, 3));
+  if (variant == 0) finish_after(waiter, 0, plain_completion(waiter, OP_ENQUEUE, 1));
+  wait_all_released(threads, 2000);
+  step(env.semchk.node_settle);
+endtask
+
+// P waits for semaphore 1 behind C and asks for it again, the grant port is held, three
+// grants of other threads fill the output buffer, and P completes, so its held error grant
+// waits. Thread enables send the next packet Q to P's thread, into a domain of its own, or
+// behind an older thread O that keeps running. Q asks for 4 in ordered mode in cycle c, once
+// it surely has the turn if it is alone, and skips in c + 3 while the request waits. Alone,
+// Q had its turn at the handshake and must get GNT_OK. Behind O it had none, and the skip
+// must cancel the request with GNT_ERR_REQUEST.
+task automatic second_judged_turn_round(int unsigned round, bit behind);
+  adc_packet threads[$];
+  adc_packet owner;
+  adc_packet ended;
+  adc_packet fillers[$];
+  adc_packet older;
+  adc_packet fresh;
+  int unsigned domain;
+  int unsigned id;
+  sem_t sems[$];
+  gnt_status_e expected[$];
+  logic [APB_DATA_W-1:0] request_errors;
+  cycle_t start;
+  cycle_t asked;
+  cycle_t wait_start;
+  int index;
+  string label;
+  label = behind ? "second_wait_judged, skip without the turn" : "second_wait_judged, skip with the turn";
+  domain = bound_domain(190 + 8 * round + 6);
+  if (behind) begin
+    id = env.source.push(CLASS_DATA, domain);
+    wait_dispatch(id, older);
+  end
+  spread(bound_domain(190 + 8 * round), 5, threads);
+  owner = threads[0];
+  ended = threads[1];
+  for (int i = 2; i < 5; i++) fillers.push_back(threads[i]);
+
+  request_at(owner, 1, cycle + 4);
+  wait_grant(owner, 1, GNT_OK, 100, label);
+  step(8);
+
+  reg_read(REG_CNT_ERR + 4 * ERR_SEM_REQUEST, request_errors);
+  reg_write(REG_IRQ_STATUS, 32'h1_FFFF);
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, (w == ended.thread / 32) ? (32'h1 << (ended.thread % 32)) : 32'h0);
+  id = env.source.push(CLASS_DATA, domain);
+  while (!env.apb.idle()) step();
+  step(4);
+
+  // The port is held until Q's request has been taken and skipped. The first window covers
+  // the dispatch of Q, and the second, set once c is known, the rest.
+  semx_mark();
+  start = cycle + 4;
+  grant_low(start + 6, start + 400);
+  finish_at(ended, start + 20, plain_completion(ended, OP_ENQUEUE, 1));
+  request_at(ended, 1, start);
+  request_at(ended, 1, start + 1);
+  request_at(fillers[0], 2, start + 8);
+  request_at(fillers[1], 3, start + 9);
+  request_at(fillers[2], 6, start + 10);
+  wait_dispatch(id, fresh, 300);
+  for (int w = 0; w < THREAD_WORDS; w++) reg_write(REG_THREAD_EN + 4 * w, 32'hFFFF_FFFF);
+  if (fresh == null || fresh.thread != ended.thread || cycle > start + 380) begin
+    finish_test($sformatf("%s: the next packet did not reach thread %0d in time", label, ended.thread));
+    return;
+  end
+
+  // The cancelled node of P must have left its queue, or the join could wait in READY
+  asked = fresh.dispatch_cycle + env.semchk.turn_settle + 8;
+  if (asked < ended.cmp_cycle + env.semchk.node_settle + 8) asked = ended.cmp_cycle + env.semchk.node_settle + 8;
+  grant_low(start + 300, asked + 30);
+  second_message_at(fresh, 4, SEM_ORDERED, asked);
+  second_skip_at(fresh, asked + 3);
+  wait_cycle(asked + 30);
+  wait_start = cycle;
+  while (semx_grant_index(fresh, 4) < 0 && cycle < wait_start + SEM_PROGRESS_LIMIT) step();
+  step(200);
+
+  check_request_cycle(ended, 1, 0, start, label);
+  check_request_cycle(ended, 1, 1, start + 1, label);
+  check_request_cycle(fresh, 4, 0, asked, label);
+  if (!ended.cmp_seen || ended.cmp_cycle != start + 20)
+    adc_tb_report::error($sformatf("%s: completion of %s %s, planned in cycle %0d", label, ended.name(),
+                                   ended.cmp_seen ? $sformatf("taken in cycle %0d", ended.cmp_cycle) : "not taken", start + 20));
+  if (fresh.skip_cycle != asked + 3)
+    adc_tb_report::error($sformatf("%s: skip of %s taken in cycle %0d, planned %0d", label, fresh.name(), fresh.skip_cycle, asked + 3));
+  if (behind && older.pass_cycle >= 0)
+    adc_tb_report::error($sformatf("%s: %s passed in cycle %0d, before the end of the round", label, older.name(), older.pass_cycle));
+
+  sems = '{1};
+  expected = '{GNT_OK};
+  expect_grants(owner, sems, expected, label);
+  sems = '{2};
+  expect_grants(fillers[0], sems, expected, label);
+  sems = '{3};
+  expect_grants(fillers[1], sems, expected, label);
+  sems = '{6};
+  expect_grants(fillers[2], sems, expected, label);
+  sems = '{1};
+  expected = '{GNT_ERR_REQUEST};
+  expect_grants(ended, sems, expected, label);
+  sems = '{4};
+  expected = '{behind ? GNT_ERR_REQUEST : GNT_OK};
+  expect_grants(fresh, sems, expected, label);
+  index = semx_grant_index(fresh, 4);
+  measure($sformatf("second_wait_judged_%0d_grant", 3 + behind),
+          (index < 0) ? "none" : $sformatf("%s in c + %0d", semx_grants[index].gnt.status.name(), semx_grants[index].shown - asked));
+
+  // P's second request for 1, and the request cancelled by the skip
+  second_judged_counts(request_errors, behind ? 2 : 1, label);
+
+  finish_after(owner, 0, plain_completion(owner, OP_ENQUEUE, 0));
+  foreach (fillers[i]) finish_after(fillers[i], 0, plain_completion(fillers[i], OP_ENQUEUE, 2 + i));
+  finish_after(fresh, 0, plain_completion(fresh, OP_ENQUEUE, 1));
+  if (behind) begin
+    finish_after(older, 0, plain_completion(older, OP_ENQUEUE, 0));
+    threads.push_back(older);
+  end
+  threads.push_back(fresh);
+  wait_all_released(threads, 2000);
+  step(env.semchk.node_settle);
+endtask
+
+// A request that waits for held error grants keeps the judgement of its handshake
+task automatic test_second_wait_judged();
+  directed_mode();
+  cfg.wdog_limit = 0;
+
+  // Room for the errors of all five rounds
+  cfg.max_errors = 60;
+  adc_tb_report::max_errors = 60;
+  bring_up();
+  start_port_trace();
+  start_grant_watch();
+  for (int variant = 0; variant < 3; variant++) second_judged_refused_round(variant, variant);
+  second_judged_turn_round(0, 0);
+  second_judged_turn_round(1, 1);
+  finish_traffic();
+endtask
+
 task automatic run_second_test(output bit found);
   found = 1;
   case (test_name)
@@ -966,6 +1238,7 @@ task automatic run_second_test(output bit found);
     "second_many_mix": test_second_many_mix();
     "second_many_end": test_second_many_end();
     "second_wait_end": test_second_wait_end();
+    "second_wait_judged": test_second_wait_judged();
     default: found = 0;
   endcase
 endtask
