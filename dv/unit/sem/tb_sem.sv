@@ -201,6 +201,7 @@ module tb_sem;
   event_t      exp_err0;
   bit          exp_err1_valid;
   bit          exp_err1_optional;
+  bit          exp_err1_waited;
   int          exp_err1_id;
   event_t      exp_err1;
   bit          exp_pass_valid;
@@ -281,6 +282,7 @@ module tb_sem;
     exp_err0_valid = 1'b0;
     exp_err1_valid = 1'b0;
     exp_err1_optional = 1'b0;
+    exp_err1_waited = 1'b0;
     exp_pass_valid = 1'b0;
     exp_grant_count = 1'b0;
     exp_auto_release = 0;
@@ -353,6 +355,18 @@ module tb_sem;
     n = 0;
     foreach (exp_fifo[i]) begin
       n += exp_fifo[i].thread == t && exp_fifo_behind[i] >= 0;
+    end
+    return n;
+  endfunction
+
+  // Held error grants that a request of the thread waited for, leaving out those held behind the
+  // request itself once it is pending
+  function automatic int held_ahead(int id);
+    int n;
+    n = 0;
+    foreach (exp_fifo[i]) begin
+      n += exp_fifo[i].thread == rq[id].thread && exp_fifo_behind[i] >= 0
+          && exp_fifo_behind[i] != id;
     end
     return n;
   endfunction
@@ -459,7 +473,7 @@ module tb_sem;
     // buffer holds means that one is still counted, so the request has surely not been checked
     // yet. Otherwise it may already be queued or granted, as any pending request.
     if (id >= 0 && rq[id].held_wait && rq[id].state == RQ_JOIN) begin
-      if (held_left(u) > OUT_GRANTS) begin
+      if (held_ahead(id) > OUT_GRANTS) begin
         leave_queue(id);
         rq[id].state = RQ_CANCEL;
         pend[u] = -1;
@@ -526,6 +540,22 @@ module tb_sem;
         join_queue(id, cycle + 2, NEVER);
       end
     end
+  endfunction
+
+  // A request that waited for the held error grants of its thread and is rejected at its final
+  // check, because it is ordered, had no turn at its handshake and its thread skipped meanwhile
+  function automatic void reject_waited(int id);
+    int t;
+    t = rq[id].thread;
+    if (rq[id].state == RQ_JOIN) begin
+      leave_queue(id);
+    end
+    rq[id].state = RQ_CANCEL;
+    if (pend[t] == id) begin
+      pend[t] = -1;
+    end
+    expect_error_grant(t, rq[id].seq, rq[id].sem, GNT_ERR_REQUEST, -1);
+    exp_reports.push_back(make_event(ERR_SEM_REQUEST, t, rq[id].sem));
   endfunction
 
   // Event of a rejected request. A request of a thread that may have held error grants and no
@@ -633,8 +663,31 @@ module tb_sem;
         skipped[t] = 1'b1;
         if (rel_pend >= 0) begin
           int id;
+          bit waiting;
+          bit no_turn;
           id = rel_pend;
-          if (rq[id].state == RQ_WAIT
+
+          // A request that waits in the check register for the held error grants of its thread
+          // is not pending in the unit, so the skip cancels nothing. Its final check rejects it
+          // if it is ordered and had no turn at its handshake. More held grants left than the
+          // output buffer holds means that it surely still waits. Otherwise a request in WAIT
+          // is either cancelled now or rejected at its final check, and slot 1 tells which.
+          waiting = 1'b0;
+          if (rq[id].held_wait && (rq[id].state == RQ_WAIT || rq[id].state == RQ_JOIN)) begin
+            waiting = held_ahead(id) > OUT_GRANTS;
+          end
+          no_turn = rq[id].ordered && (rq[id].state == RQ_WAIT || rq[id].turn_at != NEVER);
+          if (waiting) begin
+            if (no_turn) begin
+              reject_waited(id);
+            end
+          end else if (rq[id].held_wait && rq[id].state == RQ_WAIT) begin
+            exp_err1_valid = 1'b1;
+            exp_err1_optional = 1'b1;
+            exp_err1_waited = 1'b1;
+            exp_err1_id = id;
+            exp_err1 = make_event(ERR_SEM_REQUEST, t, rq[id].sem);
+          end else if (rq[id].state == RQ_WAIT
               || (rq[id].state == RQ_JOIN && rq[id].turn_at != NEVER
                   && rq[id].turn_at >= cycle - 2)) begin
             if (rq[id].state == RQ_JOIN) begin
@@ -877,6 +930,15 @@ module tb_sem;
       end
     end
 
+    // A skip that met a request which may still have waited for held error grants and found no
+    // cancel on slot 1, so the request waited and its final check rejects it. Its event may
+    // already be on slot 0.
+    if (exp_err1_valid && exp_err1_waited && !event_matches(err[1], exp_err1)) begin
+      reject_waited(exp_err1_id);
+      exp_err1_valid = 1'b0;
+      exp_err1_optional = 1'b0;
+    end
+
     // slot 0: request errors in their exact cycle
     if (exp_err0_valid) begin
       expect_true(event_matches(err[0], exp_err0), $sformatf(
@@ -917,6 +979,7 @@ module tb_sem;
     exp_err0_valid = 1'b0;
     exp_err1_valid = 1'b0;
     exp_err1_optional = 1'b0;
+    exp_err1_waited = 1'b0;
     exp_pass_valid = 1'b0;
   endfunction
 
@@ -2418,20 +2481,37 @@ module tb_sem;
                 "held error grants left while the grant channel was held");
   endtask
 
-  // Request handshake and end of one thread as the ports show them, and what the unit did with
-  // its waiting request when the end was applied. These only check the stimulus.
+  // Request, release and end handshakes of one thread as the ports show them, and what the unit
+  // did with its waiting request when the end or release was applied. These only check the
+  // stimulus.
   longint watch_req_at;
+  longint watch_rel_at;
   longint watch_end_at;
+  longint watch_final_at;
+  bit     watch_turn;
+  bit     watch_passed;
   bit     watch_waited;
   int     watch_stall_ends;
+  int     watch_waited_ends;
   int     watch_check_ends;
+  int     watch_first_rels;
+  int     watch_waited_rels;
+  int     watch_check_rels;
 
   function automatic void watch_reset();
     watch_req_at = NEVER;
+    watch_rel_at = NEVER;
     watch_end_at = NEVER;
+    watch_final_at = NEVER;
+    watch_turn = 1'b0;
+    watch_passed = 1'b0;
     watch_waited = 1'b0;
     watch_stall_ends = 0;
+    watch_waited_ends = 0;
     watch_check_ends = 0;
+    watch_first_rels = 0;
+    watch_waited_rels = 0;
+    watch_check_rels = 0;
   endfunction
 
   task automatic step_watch(int t, int count = 1);
@@ -2439,6 +2519,11 @@ module tb_sem;
       step();
       if (req_taken && int'(chk_req.thread) == t) begin
         watch_req_at = cycle;
+        watch_turn   = chk_req_turn;
+        watch_passed = chk_req_passed;
+      end
+      if (rel_taken && int'(chk_rel.thread) == t) begin
+        watch_rel_at = cycle;
       end
       for (int i = 0; i < END_SLOTS; i++) begin
         if (chk_end_valid[i] && int'(chk_end[i].thread) == t) begin
@@ -2446,9 +2531,20 @@ module tb_sem;
         end
       end
       if (dut.req_valid_q && int'(dut.req_q.thread) == t) begin
+        bit rel_here;
+        rel_here = dut.rel_valid_q && int'(dut.rel_thread_q) == t;
         if (dut.ending[t]) begin
           watch_stall_ends += dut.req_stall;
+          watch_waited_ends += dut.req_stall && watch_waited;
           watch_check_ends += !dut.req_stall && watch_waited;
+        end
+        if (rel_here) begin
+          watch_first_rels += !watch_waited;
+          watch_waited_rels += dut.req_stall && watch_waited;
+          watch_check_rels += !dut.req_stall && watch_waited;
+        end
+        if (!dut.req_stall && watch_waited) begin
+          watch_final_at = cycle;
         end
         watch_waited |= dut.req_stall;
       end
@@ -2586,6 +2682,222 @@ module tb_sem;
              DELAYS, waiting, hits);
     expect_true(hits > 0, "no end met the last check of a waiting request");
     finish_test();
+  endtask
+
+  // A request that waits for the held error grants of its thread is judged by the thread's
+  // state at its handshake, whatever its thread releases, skips or ends during the wait
+  localparam int JUDGE_RELEASED = 0;
+  localparam int JUDGE_TURN_SKIP = 1;
+  localparam int JUDGE_OWNED_END = 2;
+  localparam int JUDGE_SKIP_END = 3;
+  localparam int JUDGE_SKIPPED_END = 4;
+  localparam int JUDGE_PASSED_END = 5;
+  localparam int JUDGE_LATE_SKIP = 6;
+  localparam int JUDGE_KINDS = 7;
+
+  string judge_names[JUDGE_KINDS] = '{
+      "released",
+      "turn_skip",
+      "owned_end",
+      "skip_end",
+      "skipped_end",
+      "passed_end",
+      "late_skip"
+  };
+
+  // Rounds of a kind whose release, skip or end met the request after its first check cycle, and
+  // those that met its final check. Refused requests that end so hit the cover point
+  // WaitingRefusedEnds, and skips of late_skip hit WaitingSkipCancels.
+  int judge_waited_hits;
+  int judge_final_hits;
+
+  function automatic bit judge_ends(int kind);
+    return kind inside {JUDGE_OWNED_END, JUDGE_SKIP_END, JUDGE_SKIPPED_END, JUDGE_PASSED_END};
+  endfunction
+
+  // One round. The release, skip or end of the kind is taken at cycles after the request's
+  // handshake while the grant channel is held, or, when swept, at cycles after the channel
+  // opens four cycles after the handshake.
+  task automatic judged_round(int kind, bit swept, int at);
+    int holder;
+    int waiter;
+    int blocker;
+    int sem_held;
+    int sem_late;
+    int sem;
+    bit owned_kind;
+    string label;
+    gnt_status_e seen[$];
+    gnt_status_e want[$];
+    holder = th(240);
+    waiter = th(241);
+    blocker = th(242);
+    sem_held = sm(38);
+    sem_late = sm(43);
+    owned_kind = kind inside {JUDGE_RELEASED, JUDGE_OWNED_END};
+    sem = owned_kind ? sem_held : sem_late;
+    label = $sformatf("%s, %0d cycles after the %s", judge_names[kind], at,
+                      swept ? "channel opened" : "handshake");
+
+    // an older thread of the domain that never passes keeps the turn from the waiter
+    if (kind == JUDGE_LATE_SKIP) begin
+      dispatch(blocker, 1);
+    end
+    held_setup(holder, waiter, sem_held);
+    event_log.delete();
+    watch_reset();
+
+    // refusals made before the handshake
+    if (kind == JUDGE_PASSED_END) begin
+      send_rel(waiter, thread_seq[waiter], 0, SEM_SKIP);
+      for (int n = 0; n < 20 && !thr_passed[waiter]; n++) begin
+        step_watch(waiter);
+      end
+    end else if (kind == JUDGE_SKIPPED_END) begin
+      send_rel(waiter, thread_seq[waiter], 0, SEM_SKIP);
+      step_watch(waiter);
+    end else if (kind == JUDGE_SKIP_END) begin
+      send_rel(waiter, thread_seq[waiter], 0, SEM_SKIP);
+    end
+    send_req(waiter, thread_seq[waiter], sem, owned_kind ? SEM_UNORDERED : SEM_ORDERED);
+
+    // the release, skip or end during the wait, taken at the handshake plus the offset
+    if (!swept && at < 2) begin
+      step_watch(waiter, at);
+    end else begin
+      for (int n = 0; n < 20 && watch_req_at == NEVER; n++) begin
+        step_watch(waiter);
+      end
+      if (swept) begin
+        step_watch(waiter, 4);
+        hold_grants = 1'b0;
+        step_watch(waiter, at);
+      end else begin
+        step_watch(waiter, at - 2);
+      end
+    end
+    case (kind)
+      JUDGE_RELEASED: send_rel(waiter, thread_seq[waiter], sem_held, SEM_RELEASE);
+      JUDGE_TURN_SKIP, JUDGE_LATE_SKIP: send_rel(waiter, thread_seq[waiter], 0, SEM_SKIP);
+      default: end_thread(waiter, (at % 2 == 0) ? END_COMPLETE : END_EXPIRE);
+    endcase
+    step_watch(waiter, 12);
+    if (!swept) begin
+      expect_true(watch_final_at == NEVER && held_left(waiter) > OUT_GRANTS, $sformatf(
+                  "%s: request checked while the grant channel was held", label));
+      hold_grants = 1'b0;
+    end
+    for (int n = 0; n < 300 && held_left(waiter) > 0; n++) begin
+      step_watch(waiter);
+    end
+    step_watch(waiter, 30);
+
+    // the stimulus
+    expect_true(watch_waited && watch_final_at != NEVER, $sformatf(
+                "%s: request did not wait for the held error grants", label));
+    case (kind)
+      JUDGE_TURN_SKIP:
+      expect_true(watch_turn && !watch_passed, $sformatf("%s: no turn at the handshake", label));
+      JUDGE_LATE_SKIP:
+      expect_true(!watch_turn && !watch_passed, $sformatf("%s: turn at the handshake", label));
+      JUDGE_SKIP_END:
+      expect_true(watch_first_rels == 1 && !watch_passed, $sformatf(
+                  "%s: skip not checked with the request", label));
+      JUDGE_SKIPPED_END:
+      expect_true(watch_rel_at == watch_req_at - 1 && !watch_passed, $sformatf(
+                  "%s: skip not taken in the cycle before the request", label));
+      JUDGE_PASSED_END:
+      expect_true(watch_passed, $sformatf("%s: thread not passed at the handshake", label));
+      default: ;
+    endcase
+    if (!swept && judge_ends(kind)) begin
+      expect_true(watch_end_at == watch_req_at + at && watch_waited_ends == 1, $sformatf(
+                  "%s: end not applied while the request waited", label));
+    end else if (!swept) begin
+      expect_true(watch_rel_at == watch_req_at + at && watch_waited_rels == 1, $sformatf(
+                  "%s: message not checked while the request waited", label));
+    end
+    if (judge_ends(kind)) begin
+      judge_waited_hits += watch_waited_ends + watch_check_ends > 0;
+      judge_final_hits += watch_check_ends > 0;
+    end else begin
+      judge_waited_hits += watch_waited_rels + watch_check_rels > 0;
+      judge_final_hits += watch_check_rels > 0;
+    end
+
+    // the outcome, with the held error grants ahead of it when the semaphore is the held one
+    want.delete();
+    if (owned_kind) begin
+      want.push_back(GNT_OK);
+      for (int i = 0; i < HELD_SECONDS; i++) begin
+        want.push_back(GNT_ERR_REQUEST);
+      end
+    end
+    want.push_back((kind == JUDGE_TURN_SKIP) ? GNT_OK : GNT_ERR_REQUEST);
+    grants_for(waiter, sem, seen);
+    expect_true(seen == want, $sformatf(
+                "%s: grants for sem %0d are %s, expected %s",
+                label,
+                sem,
+                status_text(seen),
+                status_text(want)
+                ));
+    expect_true(count_events(ERR_SEM_REQUEST, waiter, sem) == int'(kind != JUDGE_TURN_SKIP),
+                $sformatf("%s: %0d ERR_SEM_REQUEST events, expected %0d", label, count_events(
+                          ERR_SEM_REQUEST, waiter, sem), int'(kind != JUDGE_TURN_SKIP)));
+    expect_true(count_events(ERR_SEM_THREAD, waiter, sem) == 0, $sformatf(
+                "%s: request logged as from a thread that is not running", label));
+    if (kind == JUDGE_RELEASED) begin
+      expect_true(owner[sem_held] == -1 && !dut.u_table.entry_q[sem_held].owned, $sformatf(
+                  "%s: released semaphore taken again", label));
+    end
+
+    end_thread(waiter, END_COMPLETE);
+    end_thread(holder, END_COMPLETE);
+    end_thread(blocker, END_COMPLETE);
+    step(20);
+  endtask
+
+  function automatic string status_text(gnt_status_e list[$]);
+    string text;
+    text = "{";
+    foreach (list[i]) begin
+      text = {text, (i > 0) ? " " : "", list[i].name()};
+    end
+    return {text, "}"};
+  endfunction
+
+  // Every kind as a test of its own, with the grant channel held over a few offsets and then
+  // swept over the cycles in which the held error grants leave. Some rounds of each kind must
+  // meet the request's final check.
+  task automatic test_held_judged();
+    localparam int FIRST_DELAY = 6;
+    localparam int DELAYS = 16;
+    int offsets[JUDGE_KINDS][$];
+    offsets[JUDGE_RELEASED] = '{1, 3, 6};
+    offsets[JUDGE_TURN_SKIP] = '{1, 4};
+    offsets[JUDGE_OWNED_END] = '{1, 2, 4, 7};
+    offsets[JUDGE_SKIP_END] = '{1, 2, 4, 7};
+    offsets[JUDGE_SKIPPED_END] = '{1, 2, 4, 7};
+    offsets[JUDGE_PASSED_END] = '{1, 2, 4, 7};
+    offsets[JUDGE_LATE_SKIP] = '{1, 5};
+    for (int kind = 0; kind < JUDGE_KINDS; kind++) begin
+      start_test({"held_judged_", judge_names[kind]});
+      cfg_msg_gap = 0;
+      judge_waited_hits = 0;
+      judge_final_hits = 0;
+      for (int i = 0; i < offsets[kind].size(); i++) begin
+        judged_round(kind, 1'b0, offsets[kind][i]);
+      end
+      for (int delay = FIRST_DELAY; delay < FIRST_DELAY + DELAYS; delay++) begin
+        judged_round(kind, 1'b1, delay);
+      end
+      $display("tb_sem: %s: %0d of %0d rounds met the waiting request, %0d its final check",
+               test_name, judge_waited_hits, offsets[kind].size() + DELAYS, judge_final_hits);
+      expect_true(judge_waited_hits > 0 && judge_final_hits > 0,
+                  "no round met the final check of the waiting request");
+      finish_test();
+    end
   endtask
 
   // A free semaphore with a waiter is selected in every cycle that no other source takes, so
@@ -3317,6 +3629,7 @@ module tb_sem;
         test_held_end();
         test_held_end_offsets();
         test_held_end_check();
+        test_held_judged();
         test_grant_stream();
         test_stale();
         test_end_cancel();
@@ -3337,6 +3650,7 @@ module tb_sem;
       "held_end": test_held_end();
       "held_end_offsets": test_held_end_offsets();
       "held_end_check": test_held_end_check();
+      "held_judged": test_held_judged();
       "grant_stream": test_grant_stream();
       default: $fatal(1, "tb_sem: no test %s", only);
     endcase
