@@ -106,8 +106,7 @@ module adc_sem
   logic         req_match_q;
   logic         req_waited_q;
   logic         req_ended_q;
-  logic         req_refused_q;
-  logic         req_refused_in;
+  logic         req_owned_q;
   logic         req_match;
   logic         req_ended;
   logic         req_turn_q;
@@ -170,9 +169,8 @@ module adc_sem
   // A request that waits keeps its place, so a stall in this cycle means the same request in the
   // next one
   always_ff @(posedge clk_i) begin
-    req_waited_q  <= req_stall;
-    req_ended_q   <= req_stall && req_ended;
-    req_refused_q <= req_stall && (req_waited_q ? req_refused_q : req_refused_in);
+    req_waited_q <= req_stall;
+    req_ended_q  <= req_stall && req_ended;
     if (sem_req_valid_i && sem_req_ready_o) begin
       req_q            <= sem_req_data_i;
       req_owner_low_q  <= sem_req_data_i.thread;
@@ -381,12 +379,10 @@ module adc_sem
   // A request that waits for the held error grants of its thread keeps the thread checks of its
   // first check cycle. An end applied in that cycle was due before the handshake, so it rejects
   // the request. One applied later, up to the final check, cancels it as a pending request
-  // without a grant, unless the request was refused by then. The owner check is registered
-  // because a release checked with the first check frees the semaphore before the final one.
+  // without a grant. The owner check is registered too, because a release checked with the
+  // first check frees the semaphore before the final one.
   assign req_match = req_match_q && (req_waited_q || !ends_now(req_thread, end_q));
   assign req_ended = req_waited_q && (req_ended_q || ends_now(req_thread, end_q));
-  assign req_refused_in = (req_sem_held && !req_sem_fail)
-      || (req_ordered && (req_passed_q || ((req_hot_q & (skipped | skip_here)) != '0)));
 
   // A skip checked in the same cycle counts first. A thread without a pending request but with
   // held error grants takes no request until they have been performed, because they read the
@@ -394,7 +390,7 @@ module adc_sem
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       req_free[t] = req_valid_q && req_hot_q[t] && req_match_q && !req_ended_q && !ending[t]
-          && (pend[t] == PEND_NONE) && !req_held_q && !req_refused_q
+          && (pend[t] == PEND_NONE) && !req_held_q && !req_owned_q
           && !(req_ordered && (req_passed_q || skipped[t] || skip_here[t]));
     end
     for (int s = 0; s < NUM_SEMS; s++) begin
@@ -403,9 +399,14 @@ module adc_sem
     end
   end
 
-  assign req_sem_fail = (parity_fail & req_sem_hot_q) != '0;
-  assign req_sem_held = (req_owner_is & req_sem_hot_q) != '0;
+  assign req_sem_fail  = (parity_fail & req_sem_hot_q) != '0;
+  assign req_sem_held  = (req_owner_is & req_sem_hot_q) != '0;
   assign req_sem_clear = !req_sem_fail && !req_sem_held;
+
+  // Owner check of a waiting request, kept from its first check cycle
+  always_ff @(posedge clk_i) begin
+    req_owned_q <= req_stall && (req_waited_q ? req_owned_q : (req_sem_held && !req_sem_fail));
+  end
 
   assign req_ok = (req_free != '0) && (req_sem_fail || !req_sem_held);
   assign req_to_parity = (req_free != '0) && req_sem_fail;
@@ -413,8 +414,7 @@ module adc_sem
   assign req_defer = ((req_free & linked) != '0) && req_sem_clear && req_may_join;
   assign req_wait = (req_free != '0) && req_sem_clear && !req_may_join;
   assign req_stall = req_valid_q && req_held_q && ((req_hot_q & pending) == '0);
-  assign req_reject = req_valid_q && !req_ok && !req_stall
-      && !(req_match && req_ended && !req_refused_q);
+  assign req_reject = req_valid_q && !req_ok && !req_stall && !(req_match && req_ended);
 
   // A second request for the semaphore of the pending request is answered after that request.
   // Its error grant is counted for the thread and goes into the buffer only once the count is
@@ -700,11 +700,11 @@ module adc_sem
   // A waiting thread has no pending request, so it gains no semaphore before its final check,
   // and no release or skip is checked during the wait
   `ADC_NEVER(WaitedGainsOwner,
-             req_valid_q && req_waited_q && req_sem_held && !req_sem_fail && !req_refused_q)
+             req_valid_q && req_waited_q && req_sem_held && !req_sem_fail && !req_owned_q)
   `ADC_NEVER(ReleaseDuringWait, req_valid_q && req_waited_q && rel_valid_q)
   `ADC_COVER(RequestWaitsForHeld, req_stall)
   `ADC_COVER(WaitingRequestEnds, req_valid_q && !req_stall && req_match && req_ended)
-  `ADC_COVER(WaitingRefusedEnds, req_valid_q && !req_stall && req_refused_q && req_ended)
+  `ADC_COVER(WaitingOwnerReleased, req_valid_q && !req_stall && req_owned_q && !req_sem_held)
   `ADC_COVER(HeldPushedFull, req_push && req_behind)
   `ADC_COVER(SkipCancels, skip_cancel)
   `ADC_COVER(FourEnds, end_q[0].valid && end_q[1].valid && end_q[2].valid && end_q[3].valid)
