@@ -767,28 +767,24 @@ order of the table, and the first that fails decides.
 
 A request of a thread that has held error grants but no pending request
 is not checked until they have left (see Grants). It keeps the thread
-checks of its first check cycle, the thread match, whether the thread
-owned the semaphore and, for an ordered request, whether the thread had
-passed or skipped. An end of its thread in that cycle rejects it as the
-table says. The semaphore's parity is read in the final check. Releases
-and skips taken during the wait come after the request, as they would
-for a request that had been checked at once:
+checks of its first check cycle, where an end of its thread rejects it
+as the table says. The release channel is closed while it waits (see
+Backpressure and progress), so the thread's skip and passed state cannot
+change before the final check. Its owned semaphores can, because a
+release taken in the cycle of the request's handshake is checked
+together with the first check and frees the semaphore one cycle later.
+The owner check is therefore registered in the first check cycle. The
+semaphore's parity is read in the final check, and an entry that failed
+in the first cycle has been reset by then and is judged as such.
 
-* A release of the requested semaphore during the wait does not turn
-  the ``GNT_ERR_REQUEST`` of a thread that owned it into a grant.
-* A skip during the wait leaves an ordered request that had the turn
-  to join its queue, and rejects one that had no turn with
-  ``GNT_ERR_REQUEST`` and ``ERR_SEM_REQUEST``, which is what the skip
-  would have done to the request in ``WAIT``.
-* An end applied after the first check cycle, up to and including the
-  cycle of the final check, cancels an accepted request as it would a
-  pending one, with no grant and no log entry. A request refused in its
-  first check cycle still gets its error grant and log entry, because
-  the error grant of a rejected request is never dropped.
-
-For example, a thread that completes in the cycle of such a request's
-handshake never gets a grant for it, however long the request waits,
-unless the request was refused, and then it gets ``GNT_ERR_REQUEST``.
+The request is pending until its final check. An end applied after the
+first check cycle, up to and including the cycle of the final check,
+cancels it as it would any pending request, with no grant and no log
+entry, whatever its first check found. For example, a thread that
+completes in the cycle of such a request's handshake never gets a grant
+for it, however long the request waits, and a thread that asks again for
+a semaphore it holds and releases it in the same cycle gets
+``GNT_ERR_REQUEST``, however long its request waits.
 
 .. list-table:: Release and skip checks
    :header-rows: 1
@@ -940,9 +936,14 @@ has room. The request channel is held not ready in these cases:
   until the count is zero. Otherwise it is checked as a second request
   and the channel is closed for that one cycle only.
 
-The release channel is held not ready only while ``accept_i`` is low or
-after a log entry lost its slot. The holds are registered and never
-depend on the valid inputs.
+The release channel is held not ready while ``accept_i`` is low, after
+a log entry lost its slot, and whenever the request channel is closed
+for a request from a thread with held error grants. The last keeps
+releases and skips out of the wait of such a request, which is judged as
+if it had been checked at once. A skip taken during the wait could
+otherwise pass the turn before an ordered request that had the turn
+joined its queue, and a younger thread of the domain could then join
+first. The holds are registered and never depend on the valid inputs.
 
 Every waiting step makes progress. A join or log entry that loses its
 slot wins after at most two cycles, a cancelled node leaves its queue
@@ -955,7 +956,7 @@ are served by the owed-grant picker within 256 selections of its
 source.
 
 A request that waits for the held error grants of its thread closes the
-request channel, but those grants are due by then, because the thread
+request and release channels, but those grants are due by then, because the thread
 has no pending request, and they need only the grant channel. Counted
 error grants that are not yet due take no room in the error grant
 buffer, so any number of threads can wait with a second request for
