@@ -14,22 +14,15 @@ Missed targets
 
    * - Issue
      - Reason
-   * - A request that waits for its thread's held error grants is
-       judged by the thread's semaphores and skip at its final check,
-       not at its handshake.
-     - The check register keeps the handshake's thread match, so an end
-       during the wait cancels the request as the interface asks
-       (``held_end_offsets``, ``held_end_check``, ``second_wait_end``).
-       The owner check and the skip check still read the unit's state
-       in the cycle the request is finally checked. A request for a
-       semaphore that its thread releases during the wait is accepted,
-       where the interface (Semaphore channels) gives it
-       ``GNT_ERR_REQUEST`` because the thread held the semaphore at the
-       handshake. An ordered request that had its turn, followed by a
-       skip of its thread during the wait, gets ``GNT_ERR_REQUEST`` at
-       its check, as a request taken after the skip would, rather than
-       being handled as a request taken before it. Both were found by
-       reading the RTL, and no test covers them.
+   * - Under a second seed of the synthesis search the egress build
+       keeps only +56.8 ps at the slow corner.
+     - The semaphore queue table's pointer writes from the unlink
+       stage's thread (``u_sem.u_table.next_q`` from
+       ``u_sem.u_unlink.unlink_thread_q``) moved from outside the
+       worst 500 endpoints to +56.8 ps with seed 3 (Timing edge). The
+       binary unlink thread reaches about 275 loads through a buffer
+       tree before any logic, and the path still meets 2.08 ns, but not
+       with the 100 ps that one synthesis moves a path by.
    * - A finished head held by a stream of younger re-tags into its
        domain can wait past the release bound.
      - ``bound_retag_stream`` measures 654 (ingress) and 653 (egress)
@@ -54,11 +47,11 @@ Timing edge
 -----------
 
 Both builds meet 2.08 ns at both corners in ``make synth``, the ingress
-build with +192.6 ps at the slow corner (``make synth-ingress``) and the
-egress build with +117.3 ps (``make synth-egress``). The table lists
+build with +112.4 ps at the slow corner (``make synth-ingress``) and the
+egress build with +193.8 ps (``make synth-egress``). The table lists
 every path group within 250 ps of the clock among the 500 worst
-endpoints of each run. Those reach +301.8 ps in ingress and +173.1 ps
-in egress, so egress groups between +173.1 ps and +250 ps are not seen.
+endpoints of each run. Those reach +181.3 ps in ingress and +255.2 ps
+in egress, so ingress groups between +181.3 ps and +250 ps are not seen.
 
 One synthesis moves a group by 100 ps and more after changes elsewhere.
 Synthesis builds the buffer trees of wide nets cheaply unless it is
@@ -66,10 +59,13 @@ told to size them, while the report times the netlist as it stands, and
 a tree of single small cells on a late net of wide fan-out cost 200 to
 400 ps in earlier runs. Synthesis now sizes every tree and aims at 88%
 of the period (``tools/README.rst``). A second synthesis of the same RTL
-with another seed of the synthesis search gave +187.9 ps (ingress) and
-+160.6 ps (egress), which is all the spread that was measured on it. The
-egress margin is the smaller one, and its worst groups are the semaphore queue table's
-pointer writes from the unlink stage.
+with another seed of the synthesis search gave +172.4 ps (ingress) and
++56.8 ps (egress), which is all the spread that was measured on it. The
+egress figure of that run is the semaphore queue table's pointer writes
+from the unlink stage (Missed targets). The ingress build's worst group
+is the tracker candidate stage's slow-path flags from its pair lookup,
+which stood at +279.5 ps in the synthesis of the previous RTL
+although neither end of it changed.
 
 .. list-table::
    :header-rows: 1
@@ -79,51 +75,80 @@ pointer writes from the unlink stage.
      - Group (endpoint from start point)
      - Slack
      - Endpoints
+   * - ingress
+     - ``u_trk.u_rel.u_cand.slow_busy_q[]`` from
+       ``u_trk.u_rel.u_cand.g_pair_lookup[].pair_lookup_q[]``
+     - +112.4 ps
+     - 241
+   * - ingress
+     - ``u_trk.u_rel.u_cand.slow_next_onehot_q[]`` from
+       ``u_trk.u_rel.u_cand.g_pair_lookup[].pair_lookup_q[]``
+     - +143.8 ps
+     - 256
+   * - ingress
+     - ``u_trk.u_tab.table_q[][]`` from the record RAM macro read
+       (``u_trk.u_rec1_ram``)
+     - +177.2 ps
+     - 2
+   * - ingress
+     - ``u_trk.g_port[].u_cmp.hit_raw_q[]`` from ``cmp1_data_i[]``
+     - +181.3 ps
+     - 1
    * - egress
-     - ``u_sem.u_table.next_q[][]`` from
-       ``u_sem.u_unlink.unlink_thread_q[]``
-     - +117.3 ps
-     - 363
+     - ``u_sem.u_grant.reject_valid_q[]`` from ``u_sem.end_q[][]``
+     - +193.8 ps
+     - 4
    * - egress
-     - ``u_sem.u_table.prev_q[][]`` from
-       ``u_sem.u_unlink.unlink_thread_q[]``
-     - +141.9 ps
-     - 136
+     - ``u_trk.u_rtg.head_q[]`` from ``u_trk.u_dom.l2_tail_q[]``
+     - +194.8 ps
+     - 3
    * - egress
      - ``u_trk.u_rel.u_cand.slow_next_onehot_q[]`` from
        ``u_trk.u_rel.u_cand.g_pair_lookup[].pair_lookup_q[]``
-     - +170.4 ps
+     - +201.7 ps
+     - 193
+   * - egress
+     - ``u_trk.u_rel.u_cand.slow_busy_q[]`` from
+       ``u_trk.u_rel.u_cand.g_pair_lookup[].pair_lookup_q[]``
+     - +214.9 ps
+     - 82
+   * - egress
+     - ``u_enq.out_lo_new_q[]`` from the record RAM macro read
+       (``u_trk.u_rec0_ram``)
+     - +220.7 ps
      - 1
-   * - ingress
-     - ``u_trk.g_port[].u_cmp.hit_raw_q[]`` from
-       ``cmp1_data_i[]``
-     - +192.6 ps
-     - 111
-   * - ingress
-     - ``u_regs.rdata_q[]`` from ``apb_paddr_i[]``
-     - +215.9 ps
-     - 9
-   * - ingress
+   * - egress
+     - ``u_trk.u_rel.u_cand.g_valid_copy[].valid_copy_q[]`` from
+       ``u_trk.u_rel.u_cand.g_pair_lookup[].pair_lookup_q[]``
+     - +222.1 ps
+     - 16
+   * - egress
      - ``u_trk.g_port[].u_cmp.match_q`` from ``cmp1_data_i[]``
-     - +231.5 ps
+     - +226.0 ps
      - 1
-   * - ingress
-     - ``u_trk.u_rel.u_cand.g_expiry_onehot[].expiry_onehot_q[]`` from
-       ``u_trk.u_rel.u_cand.direct_q[][]``
-     - +235.4 ps
-     - 6
-   * - ingress
-     - ``u_trk.u_rel.u_cand.pick_onehot_q[]`` from
-       ``u_trk.u_rel.u_cand.direct_q[][]``
-     - +235.4 ps
-     - 3
-   * - ingress
-     - ``u_trk.u_dom.l1_q[]`` from
-       ``u_trk.u_dom.u_even_ram.g_macro.rslot_q[]``
-     - +248.8 ps
+   * - egress
+     - ``u_sem.u_log.auto_add_q[]`` from ``u_sem.end_q[][]``
+     - +228.8 ps
+     - 2
+   * - egress
+     - ``u_sem.u_join.append_sem_hot_q[]`` from ``u_sem.end_q[][]``
+     - +232.7 ps
+     - 52
+   * - egress
+     - ``u_trk.g_port[].u_cmp.hit_raw_q[]`` from ``cmp1_data_i[]``
+     - +234.1 ps
+     - 111
+   * - egress
+     - ``u_enq.cursor_q[]`` from the record RAM macro read
+       (``u_trk.u_rec0_ram``)
+     - +236.5 ps
      - 1
+   * - egress
+     - ``u_trk.g_port[].u_cmp.hit_raw_q[]`` from ``cmp0_data_i[]``
+     - +245.9 ps
+     - 7
 
-Hold before layout misses by 0.1 ps (ingress) and 2.9 ps (egress) at
+Hold before layout misses by 1.1 ps (ingress) and 2.9 ps (egress) at
 the write data pins of the record RAM macros, which the layout repairs
 (``tools/README.rst``).
 

@@ -3,14 +3,17 @@
 ## Unreleased
 
 Changes on the main line after 1.0. Both builds meet 2.08 ns on them in full-size synthesis
-(README, Measured results). They are not a release yet, because a semaphore request that waits
-for its thread's held error grants is still judged in part at its final check rather than at its
-handshake (`doc/known_issues.rst`).
+(README, Measured results). They are not a release yet, because a second seed of the synthesis
+search leaves the egress build with less than 100 ps (`doc/known_issues.rst`).
 
 - Semaphore requests: a request that waits in the check register for its thread's held error
-  grants keeps the judgement of its handshake cycle. An end of its thread applied while it
-  waits, or in its final check cycle, cancels it without a grant or log entry, where it used to
-  get `GNT_ERR_THREAD` and log `ERR_SEM_THREAD`.
+  grants keeps the thread checks of its handshake. An end of its thread applied while it waits,
+  or in its final check cycle, cancels it without a grant or log entry, where it used to get
+  `GNT_ERR_THREAD` and log `ERR_SEM_THREAD`. A release of the requested semaphore taken with the
+  request no longer turns its `GNT_ERR_REQUEST` into a grant.
+- Semaphore releases: the release channel is held not ready, with the request channel, while a
+  request of a thread with held error grants is checked, so no release or skip falls into the
+  wait of such a request.
 - Semaphore error grants: an error grant held for the thread's own pending request no longer
   holds other threads' error grants or keeps the request channel not ready. Each thread counts
   such grants in 20 bits, more than a thread can send before its watchdog expires, and they
