@@ -141,11 +141,28 @@ thread's state at the handshake, however long it waits in the check
 register, so ``GNT_ERR_THREAD`` to a thread that was running then fails
 every test, unless the request was taken in a flush window.
 
+A request from a thread that has held error grants and no pending
+request waits in the check register until those grants have been made,
+and it is pending until that final check. A release or skip taken in
+the cycle of its handshake counts before it. The unit takes no release
+or skip during the wait, so one offered then counts after the request.
+An end of the thread during the wait cancels the request with no grant
+and no log entry, even when the handshake refused it. The
+``ERR_SEM_REQUEST`` of such a refused request is therefore optional
+until its error grant is shown or its thread ends unanswered. Once a
+held error grant of the thread is shown that cannot have been made
+before the end reached the unit, any grant for the request fails the
+test. In a cycle where the grant port shows no grant while a held error
+grant counted before the handshake is still to come, the request is
+known to wait, and a release or skip taken between its handshake and
+that cycle fails the test unless the thread had ended by then.
+
 The ports do not show the ordered turn, so a skip after an ordered
 request may either cancel it with ``GNT_ERR_REQUEST`` or leave it
 queued. For a request that waits for its thread's held error grants
 the checker narrows this down. If the thread surely had its turn at the
-handshake, the skip must not cancel the request. This is taken to be
+handshake, a skip offered during the wait, which is taken after the
+final check, must not cancel the request. This is taken to be
 the case when every older thread of the domain has passed, and neither
 a pass in the domain, the first record of a re-tag into it nor the
 thread's dispatch falls in the last 3 x NUM_THREADS + 8 cycles. No

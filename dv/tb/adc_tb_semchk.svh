@@ -36,6 +36,20 @@ class adc_sem_request;
   bit             waited;
   bit             turn_sure;
   adc_packet      skip_blockers[$];
+
+  // A request that waits is pending until its final check, so an end of its thread during
+  // the wait cancels it, refused or not. Its held grants are kept in `held_before`, and the
+  // ERR_SEM_REQUEST of a refused one stays optional in `wait_event` until the checker knows
+  // whether the end came first. `must_cancel` is set once a held grant was surely made after
+  // the end reached the unit.
+  adc_sem_request held_before[$];
+  adc_log_entry   wait_event;
+  bit             must_cancel;
+
+  // First release taken after the handshake while the request surely still waited, and the
+  // idle port cycle that showed the wait
+  cycle_t         release_in_wait = -1;
+  cycle_t         wait_seen = -1;
 endclass
 
 class adc_sem_owner;
@@ -69,6 +83,9 @@ class adc_sem_checker;
   cycle_t      port_shown[$];
   cycle_t      port_taken[$];
 
+  // Last release or skip handshake
+  cycle_t      last_release = -1;
+
   // Requests whose grant was predicted exactly, by offset of the thread's end (for coverage)
   int          exact_offsets[$];
   bit          exact_held[$];
@@ -98,6 +115,7 @@ class adc_sem_checker;
     last_taken = -1;
     port_shown.delete();
     port_taken.delete();
+    last_release = -1;
     exact_offsets.delete();
     exact_held.delete();
     exact_checked = 0;
@@ -268,6 +286,13 @@ class adc_sem_checker;
     end
     if (entry.second_event != null) model.settle_event(entry.second_event, second);
     entry.second_event = null;
+    if (second) settle_wait(entry, 1);
+  endfunction
+
+  function void settle_wait(adc_sem_request entry, bit happened);
+    if (entry.wait_event == null) return;
+    model.settle_event(entry.wait_event, happened);
+    entry.wait_event = null;
   endfunction
 
   // The grant of an earlier request shown in `shown` tells for each later request of the
@@ -330,11 +355,18 @@ class adc_sem_checker;
         entry.outcome = EXPECT_ERR_REQUEST;
         entry.held = first.req.sem == req.sem;
       end
-      if (entry.outcome == EXPECT_ERR_REQUEST) log_sem(ERR_SEM_REQUEST, req.thread, req.sem, 0, source);
+      if (entry.outcome == EXPECT_ERR_REQUEST && waits) begin
+        int unsigned aux[$];
+        aux.push_back(req.sem);
+        entry.wait_event = model.expect_event(1 << ERR_SEM_REQUEST, req.thread, aux, 1);
+      end else if (entry.outcome == EXPECT_ERR_REQUEST) begin
+        log_sem(ERR_SEM_REQUEST, req.thread, req.sem, 0, source);
+      end
 
       // A request that waits for held error grants keeps the turn of its handshake, so a
       // skip during the wait cancels it only if the thread did not have the turn then
       entry.waited = waits;
+      if (waits) note_held_before(entry);
       if (waits && req.mode == SEM_ORDERED && entry.outcome == EXPECT_OK) entry.turn_sure = turn_settled(packet, cycle);
 
       // Checked while the thread still runs, then cancelled by its end
@@ -375,6 +407,57 @@ class adc_sem_checker;
           pending[i].cancel_cycle + node_settle >= cycle)
         return 0;
     return 1;
+  endfunction
+
+  // Held grants of the thread that were surely counted when the request was checked
+  function void note_held_before(adc_sem_request entry);
+    foreach (pending[i])
+      if (pending[i].held && !pending[i].granted && pending[i].req.thread == entry.req.thread && pending[i].maybe_second_of == null &&
+          pending[i].req_cycle + 3 <= entry.req_cycle)
+        entry.held_before.push_back(pending[i]);
+  endfunction
+
+  function bit waits_on(adc_sem_request entry, adc_sem_request held);
+    foreach (entry.held_before[i]) if (entry.held_before[i] == held) return 1;
+    return 0;
+  endfunction
+
+  // A held grant shown in `cycle` that was surely made after the end of a waiting request's
+  // thread reached the unit ends that request's wait too late, so it is cancelled
+  function void held_shown(adc_sem_request held, cycle_t cycle);
+    foreach (pending[i]) begin
+      adc_sem_request entry;
+      cycle_t last;
+      entry = pending[i];
+      if (entry.granted || entry.must_cancel || entry.packet == null || entry.in_window) continue;
+      if (!waits_on(entry, held)) continue;
+      last = last_grant_cycle(entry.packet);
+      if (last < 0 || made_by(last, cycle)) continue;
+      entry.must_cancel = 1;
+      settle_wait(entry, 0);
+    end
+  endfunction
+
+  // Both channels close while the request waits. A cycle in which the port shows no grant
+  // and a held grant of the thread is still to come lies within the wait, so a release
+  // taken since the handshake broke it.
+  function bit surely_waiting(adc_sem_request entry);
+    if (!entry.waited || entry.maybe_second_of != null || entry.packet == null || entry.in_window || parity_injected) return 0;
+    foreach (entry.held_before[i]) if (!entry.held_before[i].granted) return 1;
+    return 0;
+  endfunction
+
+  // An end before the port showed the wait may have ended it, so a release is judged once
+  // the end is known
+  function void check_wait_release(adc_sem_request entry);
+    cycle_t ended;
+    if (entry.release_in_wait < 0) return;
+    if (revoked_by_flush(entry.packet) || model.flush_domain.exists(entry.packet.domain())) return;
+    ended = end_cycle(entry.packet);
+    if (ended >= 0 && ended + 2 <= entry.wait_seen) return;
+    error($sformatf("release or skip taken in cycle %0d while the request of %s for semaphore %0d from cycle %0d waited for held error grants (still waiting in cycle %0d)",
+                    entry.release_in_wait, entry.packet.name(), entry.req.sem, entry.req_cycle, entry.wait_seen));
+    entry.release_in_wait = -1;
   endfunction
 
   // Older threads of the packet's domain that have not passed, or passed too recently for
@@ -439,7 +522,7 @@ class adc_sem_checker;
     if (gnt.status == GNT_OK)
       foreach (pending[i])
         if (!pending[i].granted && pending[i].req.thread == gnt.thread && pending[i].req.seq == gnt.seq &&
-            pending[i].req.sem == gnt.sem && pending[i].outcome == EXPECT_OK) begin
+            pending[i].req.sem == gnt.sem && pending[i].outcome == EXPECT_OK && !pending[i].must_cancel) begin
           index = i;
           break;
         end
@@ -447,7 +530,7 @@ class adc_sem_checker;
     if (index < 0 && gnt.status == GNT_ERR_THREAD)
       foreach (pending[i])
         if (!pending[i].granted && pending[i].req.thread == gnt.thread && pending[i].req.seq == gnt.seq &&
-            pending[i].req.sem == gnt.sem && (pending[i].outcome == EXPECT_ERR_THREAD || pending[i].in_window)) begin
+            pending[i].req.sem == gnt.sem && (pending[i].outcome == EXPECT_ERR_THREAD || pending[i].in_window) && !pending[i].must_cancel) begin
           index = i;
           break;
         end
@@ -458,7 +541,7 @@ class adc_sem_checker;
     if (index < 0 && gnt.status == GNT_ERR_REQUEST)
       foreach (pending[i])
         if (!pending[i].granted && pending[i].req.thread == gnt.thread && pending[i].req.seq == gnt.seq &&
-            pending[i].req.sem == gnt.sem &&
+            pending[i].req.sem == gnt.sem && !pending[i].must_cancel &&
             (pending[i].outcome == EXPECT_ERR_REQUEST || pending[i].maybe_second_of != null ||
              (pending[i].req.mode == SEM_ORDERED && pending[i].packet != null && pending[i].packet.skip_cycle > pending[i].req_cycle))) begin
           index = i;
@@ -484,6 +567,13 @@ class adc_sem_checker;
     entry = pending[index];
     entry.granted = 1;
     pending.delete(index);
+    check_wait_release(entry);
+
+    // A waiting request whose thread's end reached the unit before the wait was over
+    if (entry.must_cancel)
+      error($sformatf("grant %s to thread %0d seq %0d for semaphore %0d: the request of cycle %0d still waited for held error grants when its thread ended in cycle %0d, which cancels it",
+                      gnt.status.name(), gnt.thread, gnt.seq, gnt.sem, entry.req_cycle, end_cycle(entry.packet)));
+    else settle_wait(entry, gnt.status == GNT_ERR_REQUEST);
 
     // A thread that ran at the handshake had the request judged as from a running thread,
     // however long the request then waited
@@ -530,6 +620,7 @@ class adc_sem_checker;
       note_exact(entry, due != entry.req_cycle + 5);
     end
     settle_after(entry, cycle);
+    if (entry.held) held_shown(entry, cycle);
     port_shown.push_back(cycle);
     port_taken.push_back(-1);
     if (port_shown.size() > 8) begin
@@ -608,6 +699,7 @@ class adc_sem_checker;
 
   function void on_release(sem_rel_t rel, cycle_t cycle);
     adc_packet packet;
+    last_release = cycle;
     packet = match(rel.thread, rel.seq);
     if (packet == null || ended_at(packet, cycle)) begin
       log_sem(ERR_SEM_STALE, rel.thread, rel.sem, 0, LOG_SRC_SEM_RELEASE);
@@ -709,7 +801,14 @@ class adc_sem_checker;
 
   // Grant port in every cycle, after the grant shown in it was noted
   function void on_port(bit valid, bit ready, cycle_t cycle);
-    if (!valid) last_idle = cycle;
+    if (!valid) begin
+      last_idle = cycle;
+      foreach (pending[i])
+        if (pending[i].release_in_wait < 0 && last_release > pending[i].req_cycle && surely_waiting(pending[i])) begin
+          pending[i].release_in_wait = last_release;
+          pending[i].wait_seen = cycle;
+        end
+    end
     if (valid && ready) begin
       last_taken = cycle;
       if (port_taken.size() != 0) port_taken[$] = cycle;
@@ -730,8 +829,15 @@ class adc_sem_checker;
     foreach (pending[i]) begin
       adc_sem_request entry;
       entry = pending[i];
-      // The error grant of a rejected request is sent even if its thread ends first
+      check_wait_release(entry);
+
+      // The error grant of a rejected request is sent even if its thread ends first, unless
+      // the request still waited for held error grants then
       if (entry.outcome == EXPECT_OK && entry.cancel_cycle >= 0) continue;
+      if ((entry.wait_event != null || entry.must_cancel) && entry.cancel_cycle >= 0) begin
+        settle_wait(entry, 0);
+        continue;
+      end
       if (entry.outcome == EXPECT_OK && entry.packet != null && (entry.packet.state == PKT_TIMEOUT || entry.packet.flushed)) continue;
       error($sformatf("request of thread %0d for semaphore %0d at cycle %0d was never answered", entry.req.thread, entry.req.sem, entry.req_cycle));
     end
