@@ -879,24 +879,29 @@ measures the targets, and the second the errors, semaphores and resets.
        ``ERR_SEM_THREAD`` must not move, and ``IRQ_STATUS`` must show
        only ``ERR_SEM_REQUEST`` of X's second request.
    * - ``second_wait_judged``
-     - Five rounds in which a request waits in the check register for
+     - Six rounds in which a request waits in the check register for
        its thread's held error grant and is judged by its handshake. The
-       first three use the set-up of ``second_wait_end`` with a request
-       that is refused in cycle c. X holds semaphore 5 and asks for it
-       again, then releases 5 in c + 3 (round 1) or completes in c + 3
-       (round 2). In round 3 X skips before the round, asks for 4 in
-       ordered mode and completes in c + 3. Each of these requests must
-       draw ``GNT_ERR_REQUEST`` and its ``ERR_SEM_REQUEST``. In the last
-       two rounds thread P queues for 1 behind C, asks again, and
-       completes while three grants of other threads fill the held grant
-       channel. Thread enables send the next packet Q to P's thread. Q
-       asks for 4 in ordered mode in cycle c and skips in c + 3. Alone
-       in its domain and asking 3 x NUM_THREADS + 16 cycles after its
-       dispatch, Q had its turn and must get ``GNT_OK`` (round 4).
-       Behind an older thread that keeps running, the skip must cancel
-       the request with ``GNT_ERR_REQUEST`` (round 5). ``CNT_ERR`` of
-       ``ERR_SEM_REQUEST`` must grow by exactly the refused and cancelled
-       requests and the held second requests.
+       first four use the set-up of ``second_wait_end`` with a request
+       that is refused in cycle c, while the port is held until c + 30.
+       X holds semaphore 5 and asks for it again. Its release of 5 is
+       offered in c + 3 (round 1) or taken in c (round 4), and the
+       request must draw ``GNT_ERR_REQUEST`` and its ``ERR_SEM_REQUEST``.
+       In round 1 the release must not be taken before c + 31. In round
+       2 X completes in c + 3 instead, and in round 3 X skips before the
+       round, asks for 4 in ordered mode and completes in c + 3. The end
+       falls in the wait, so in these two rounds the request must draw no
+       grant and no event. In the last two rounds thread P queues for 1
+       behind C, asks again, and completes while three grants of other
+       threads fill the held grant channel. Thread enables send the next
+       packet Q to P's thread. Q asks for 4 in ordered mode in cycle c
+       and offers a skip in c + 3, which must not be taken before the
+       port opens. Alone in its domain and asking 3 x NUM_THREADS + 16
+       cycles after its dispatch, Q had its turn and must get ``GNT_OK``
+       (round 5). Behind an older thread that keeps running, the skip
+       must cancel the request with ``GNT_ERR_REQUEST`` (round 6).
+       ``CNT_ERR`` of ``ERR_SEM_REQUEST`` must grow by exactly the
+       refused and cancelled requests that were answered and the held
+       second requests.
    * - ``retag_chain_latency``
      - 48 chains of a head and 1 to 10 finished successors in an idle
        engine, about half of the successors re-tagged to an empty domain

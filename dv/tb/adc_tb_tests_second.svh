@@ -980,9 +980,12 @@ endtask
 // X waits for semaphore 1 behind C and asks for it again, and its GNT_OK for 1 is the third
 // grant held in the output buffer, so the held error grant waits as in second_wait_end. X then
 // asks in cycle c for a request refused at that handshake, and the request waits in the check
-// register. Variant 0 asks for semaphore 5, which X holds, and releases 5 in c + 3. Variant 1
-// does the same but completes in c + 3. Variant 2 skips before the round, asks for 4 in
-// ordered mode and completes in c + 3. Every variant must give the request GNT_ERR_REQUEST.
+// register until the port opens. Variant 0 asks for semaphore 5, which X holds, and offers the
+// release of 5 in c + 3, which must wait until the request has been checked. Variant 3 does the
+// same with the release taken in c itself. Both must give the request GNT_ERR_REQUEST. Variant 1
+// asks for 5 and completes in c + 3. Variant 2 skips before the round, asks for 4 in ordered
+// mode and completes in c + 3. The request is still pending when X ends, so in these two it
+// must be cancelled with no grant and no event.
 task automatic second_judged_refused_round(int unsigned round, int unsigned variant);
   adc_packet threads[$];
   adc_packet owner;
@@ -999,12 +1002,15 @@ task automatic second_judged_refused_round(int unsigned round, int unsigned vari
   cycle_t asked;
   cycle_t moved;
   cycle_t open_from;
+  cycle_t released;
+  bit ends;
   int index;
   string label;
   case (variant)
     0: label = "second_wait_judged, held semaphore released in the wait";
     1: label = "second_wait_judged, held semaphore, end in the wait";
-    default: label = "second_wait_judged, ordered after a skip, end in the wait";
+    2: label = "second_wait_judged, ordered after a skip, end in the wait";
+    default: label = "second_wait_judged, held semaphore released at the handshake";
   endcase
   spread(bound_domain(170 + 4 * round), 4, threads);
   owner = threads[0];
@@ -1013,6 +1019,7 @@ task automatic second_judged_refused_round(int unsigned round, int unsigned vari
   second = threads[3];
   asked_sem = (variant == 2) ? 4 : 5;
   mode = (variant == 2) ? SEM_ORDERED : SEM_UNORDERED;
+  ends = variant == 1 || variant == 2;
 
   request_at(owner, 1, cycle + 4);
   wait_grant(owner, 1, GNT_OK, 100, label);
@@ -1035,13 +1042,14 @@ task automatic second_judged_refused_round(int unsigned round, int unsigned vari
   moved = asked + 3;
   open_from = asked + 30;
   grant_low(start + 6, open_from);
-  if (variant != 0) finish_at(waiter, moved, plain_completion(waiter, OP_ENQUEUE, 1));
+  if (ends) finish_at(waiter, moved, plain_completion(waiter, OP_ENQUEUE, 1));
   request_at(waiter, 1, start);
   request_at(waiter, 1, start + 1);
   if (variant == 2) second_skip_at(waiter, start + 3);
   request_at(first, 2, start + 8);
   request_at(second, 3, start + 9);
   release_at(owner, 1, freed);
+  if (variant == 3) release_at(waiter, 5, asked);
   second_message_at(waiter, asked_sem, mode, asked);
   if (variant == 0) release_at(waiter, 5, moved);
   wait_cycle(open_from);
@@ -1054,12 +1062,20 @@ task automatic second_judged_refused_round(int unsigned round, int unsigned vari
   if (semx_release_cycle(owner, 1) != freed)
     adc_tb_report::error($sformatf("%s: release of semaphore 1 by %s taken in cycle %0d, planned %0d", label, owner.name(),
                                    semx_release_cycle(owner, 1), freed));
-  if (variant == 0 && semx_release_cycle(waiter, 5) != moved)
-    adc_tb_report::error($sformatf("%s: release of semaphore 5 by %s taken in cycle %0d, planned %0d", label, waiter.name(),
-                                   semx_release_cycle(waiter, 5), moved));
+
+  // The release channel is closed from c + 1 until the request has been checked, which is
+  // after the held error grant has been made, and that needs the port
+  released = semx_release_cycle(waiter, 5);
+  if (variant == 3 && released != asked)
+    adc_tb_report::error($sformatf("%s: release of semaphore 5 by %s taken in cycle %0d, planned %0d", label, waiter.name(), released, asked));
+  if (variant == 0 && released <= open_from)
+    adc_tb_report::error($sformatf("%s: release of semaphore 5 by %s, offered in cycle %0d, taken in cycle %0d while the request of cycle %0d waited (port held until %0d)",
+                                   label, waiter.name(), moved, released, asked, open_from));
+  if (variant == 0)
+    measure("second_wait_judged_0_release", (released < 0) ? "none" : $sformatf("c + %0d", released - asked));
   if (variant == 2 && waiter.skip_cycle != start + 3)
     adc_tb_report::error($sformatf("%s: skip of %s taken in cycle %0d, planned %0d", label, waiter.name(), waiter.skip_cycle, start + 3));
-  if (variant != 0 && (!waiter.cmp_seen || waiter.cmp_cycle != moved))
+  if (ends && (!waiter.cmp_seen || waiter.cmp_cycle != moved))
     adc_tb_report::error($sformatf("%s: completion of %s %s, planned in cycle %0d", label, waiter.name(),
                                    waiter.cmp_seen ? $sformatf("taken in cycle %0d", waiter.cmp_cycle) : "not taken", moved));
 
@@ -1070,25 +1086,32 @@ task automatic second_judged_refused_round(int unsigned round, int unsigned vari
   expect_grants(first, sems, expected, label);
   sems = '{3};
   expect_grants(second, sems, expected, label);
-  if (variant == 2) begin
-    sems = '{1, 1, 4};
-    expected = '{GNT_OK, GNT_ERR_REQUEST, GNT_ERR_REQUEST};
-  end else begin
-    sems = '{5, 1, 1, 5};
-    expected = '{GNT_OK, GNT_OK, GNT_ERR_REQUEST, GNT_ERR_REQUEST};
-  end
+  case (variant)
+    1: begin
+      sems = '{5, 1, 1};
+      expected = '{GNT_OK, GNT_OK, GNT_ERR_REQUEST};
+    end
+    2: begin
+      sems = '{1, 1};
+      expected = '{GNT_OK, GNT_ERR_REQUEST};
+    end
+    default: begin
+      sems = '{5, 1, 1, 5};
+      expected = '{GNT_OK, GNT_OK, GNT_ERR_REQUEST, GNT_ERR_REQUEST};
+    end
+  endcase
   expect_grants(waiter, sems, expected, label);
   index = semx_grant_index(waiter, asked_sem);
   measure($sformatf("second_wait_judged_%0d_grant", variant),
           (index < 0) ? "none" : $sformatf("%s in c + %0d", semx_grants[index].gnt.status.name(), semx_grants[index].shown - asked));
 
-  // The second request for 1 and the refused request are logged
-  second_judged_counts(request_errors, 2, label);
+  // The second request for 1, and the refused request unless the end cancelled it
+  second_judged_counts(request_errors, ends ? 1 : 2, label);
 
   finish_after(owner, 0, plain_completion(owner, OP_ENQUEUE, 0));
   finish_after(first, 0, plain_completion(first, OP_ENQUEUE, 2));
   finish_after(second, 0, plain_completion(second, OP_ENQUEUE, 3));
-  if (variant == 0) finish_after(waiter, 0, plain_completion(waiter, OP_ENQUEUE, 1));
+  if (!ends) finish_after(waiter, 0, plain_completion(waiter, OP_ENQUEUE, 1));
   wait_all_released(threads, 2000);
   step(env.semchk.node_settle);
 endtask
@@ -1097,9 +1120,10 @@ endtask
 // grants of other threads fill the output buffer, and P completes, so its held error grant
 // waits. Thread enables send the next packet Q to P's thread, into a domain of its own, or
 // behind an older thread O that keeps running. Q asks for 4 in ordered mode in cycle c, once
-// it surely has the turn if it is alone, and skips in c + 3 while the request waits. Alone,
-// Q had its turn at the handshake and must get GNT_OK. Behind O it had none, and the skip
-// must cancel the request with GNT_ERR_REQUEST.
+// it surely has the turn if it is alone, and offers a skip in c + 3, which must wait until
+// the request has been checked after the port opens. Alone, Q had its turn at the handshake
+// and must get GNT_OK. Behind O it had none, and the skip must cancel the request with
+// GNT_ERR_REQUEST.
 task automatic second_judged_turn_round(int unsigned round, bit behind);
   adc_packet threads[$];
   adc_packet owner;
@@ -1114,6 +1138,7 @@ task automatic second_judged_turn_round(int unsigned round, bit behind);
   logic [APB_DATA_W-1:0] request_errors;
   cycle_t start;
   cycle_t asked;
+  cycle_t opened;
   cycle_t wait_start;
   int index;
   string label;
@@ -1139,8 +1164,8 @@ task automatic second_judged_turn_round(int unsigned round, bit behind);
   while (!env.apb.idle()) step();
   step(4);
 
-  // The port is held until Q's request has been taken and skipped. The first window covers
-  // the dispatch of Q, and the second, set once c is known, the rest.
+  // The port is held until Q's request has been taken and its skip offered. The first window
+  // covers the dispatch of Q, and the second, set once c is known, the rest.
   semx_mark();
   start = cycle + 4;
   grant_low(start + 6, start + 400);
@@ -1161,9 +1186,10 @@ task automatic second_judged_turn_round(int unsigned round, bit behind);
   asked = fresh.dispatch_cycle + env.semchk.turn_settle + 8;
   if (asked < ended.cmp_cycle + env.semchk.node_settle + 8) asked = ended.cmp_cycle + env.semchk.node_settle + 8;
   grant_low(start + 300, asked + 30);
+  opened = (asked + 30 > start + 400) ? asked + 30 : start + 400;
   second_message_at(fresh, 4, SEM_ORDERED, asked);
   second_skip_at(fresh, asked + 3);
-  wait_cycle(asked + 30);
+  wait_cycle(opened);
   wait_start = cycle;
   while (semx_grant_index(fresh, 4) < 0 && cycle < wait_start + SEM_PROGRESS_LIMIT) step();
   step(200);
@@ -1174,8 +1200,10 @@ task automatic second_judged_turn_round(int unsigned round, bit behind);
   if (!ended.cmp_seen || ended.cmp_cycle != start + 20)
     adc_tb_report::error($sformatf("%s: completion of %s %s, planned in cycle %0d", label, ended.name(),
                                    ended.cmp_seen ? $sformatf("taken in cycle %0d", ended.cmp_cycle) : "not taken", start + 20));
-  if (fresh.skip_cycle != asked + 3)
-    adc_tb_report::error($sformatf("%s: skip of %s taken in cycle %0d, planned %0d", label, fresh.name(), fresh.skip_cycle, asked + 3));
+  if (fresh.skip_cycle <= opened)
+    adc_tb_report::error($sformatf("%s: skip of %s, offered in cycle %0d, taken in cycle %0d while the request of cycle %0d waited (port held until %0d)",
+                                   label, fresh.name(), asked + 3, fresh.skip_cycle, asked, opened));
+  measure($sformatf("second_wait_judged_%0d_skip", 4 + behind), (fresh.skip_cycle < 0) ? "none" : $sformatf("c + %0d", fresh.skip_cycle - asked));
   if (behind && older.pass_cycle >= 0)
     adc_tb_report::error($sformatf("%s: %s passed in cycle %0d, before the end of the round", label, older.name(), older.pass_cycle));
 
@@ -1195,7 +1223,7 @@ task automatic second_judged_turn_round(int unsigned round, bit behind);
   expected = '{behind ? GNT_ERR_REQUEST : GNT_OK};
   expect_grants(fresh, sems, expected, label);
   index = semx_grant_index(fresh, 4);
-  measure($sformatf("second_wait_judged_%0d_grant", 3 + behind),
+  measure($sformatf("second_wait_judged_%0d_grant", 4 + behind),
           (index < 0) ? "none" : $sformatf("%s in c + %0d", semx_grants[index].gnt.status.name(), semx_grants[index].shown - asked));
 
   // P's second request for 1, and the request cancelled by the skip
@@ -1218,13 +1246,13 @@ task automatic test_second_wait_judged();
   directed_mode();
   cfg.wdog_limit = 0;
 
-  // Room for the errors of all five rounds
-  cfg.max_errors = 60;
-  adc_tb_report::max_errors = 60;
+  // Room for the errors of all six rounds
+  cfg.max_errors = 70;
+  adc_tb_report::max_errors = 70;
   bring_up();
   start_port_trace();
   start_grant_watch();
-  for (int variant = 0; variant < 3; variant++) second_judged_refused_round(variant, variant);
+  for (int variant = 0; variant < 4; variant++) second_judged_refused_round(variant, variant);
   second_judged_turn_round(0, 0);
   second_judged_turn_round(1, 1);
   finish_traffic();
