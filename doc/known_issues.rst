@@ -253,14 +253,15 @@ Verification not yet done
        accepted request is still taken once its thread has ended. That
        covers a gap of the model, which predicts ``GNT_OK`` for a
        request taken one cycle after its thread's end for a semaphore
-       the thread holds, where the unit rejects it. For a request that
-       waits for held error grants, would be rejected at its check, and
-       whose thread ends while it waits, the checker expects the
-       rejection, while the unit cancels it as the interface asks. No
-       test reaches that case, so it has not failed. The unit tests of a
-       waiting request (``held_end``, ``held_end_offsets``,
-       ``held_end_check``) ask for a free semaphore, so a waiting
-       request that its check would reject is not tested there either.
+       the thread holds, where the unit rejects it. A request that
+       waits for held error grants and whose thread ends is allowed to
+       go unanswered, but the checker never requires it, because the
+       ports give no bound on its final check while the grant channel
+       is stalled. Its two checks that a held grant made after the end
+       means a cancelled request, and that no release or skip is taken
+       during a wait that the ports show, fired in none of the 51
+       semaphore runs. The rule is held by the direct checks of
+       ``second_wait_end``, ``second_wait_judged`` and the unit tests.
    * - The formal proofs are bounded, and the deep ones run in a
        narrowed environment.
      - Every task is a bounded check from reset. No unbounded proof
