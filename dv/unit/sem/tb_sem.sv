@@ -201,7 +201,6 @@ module tb_sem;
   event_t      exp_err0;
   bit          exp_err1_valid;
   bit          exp_err1_optional;
-  bit          exp_err1_waited;
   int          exp_err1_id;
   event_t      exp_err1;
   bit          exp_pass_valid;
@@ -211,6 +210,20 @@ module tb_sem;
   longint      seen_auto_release;
   longint      grants_ok;
   longint      grants_err;
+
+  // Request in the check register that may wait for the held error grants of its thread, and
+  // the error grant and event that its first check refused it with
+  int          wait_thread;
+  bit          wait_refused;
+  grant_t      wait_answer;
+  event_t      wait_event;
+  bit          wait_sure;
+  bit          wait_reported;
+
+  // Refused requests whose thread ended while they may still have waited, so that their error
+  // grant and event come together or not at all
+  int          refusal_ids       [        $];
+  bit          refusal_logged    [        $];
 
   // Handshakes waiting for their check cycle
   bit          chk_req_valid;
@@ -282,13 +295,18 @@ module tb_sem;
     exp_err0_valid = 1'b0;
     exp_err1_valid = 1'b0;
     exp_err1_optional = 1'b0;
-    exp_err1_waited = 1'b0;
     exp_pass_valid = 1'b0;
     exp_grant_count = 1'b0;
     exp_auto_release = 0;
     seen_auto_release = 0;
     grants_ok = 0;
     grants_err = 0;
+    wait_thread = -1;
+    wait_refused = 1'b0;
+    wait_sure = 1'b0;
+    wait_reported = 1'b0;
+    refusal_ids.delete();
+    refusal_logged.delete();
     chk_req_valid = 1'b0;
     chk_rel_valid = 1'b0;
     for (int i = 0; i < END_SLOTS; i++) begin
@@ -467,6 +485,12 @@ module tb_sem;
       end
     end
     id = pend[u];
+    if (wait_thread == u) begin
+      if (wait_refused) begin
+        cancel_refusal(u);
+      end
+      wait_refused = 1'b0;
+    end
 
     // A request that waits in the check register for the held error grants of its thread is
     // pending, so the end cancels it without a grant. More held grants left than the output
@@ -542,27 +566,11 @@ module tb_sem;
     end
   endfunction
 
-  // A request that waited for the held error grants of its thread and is rejected at its final
-  // check, because it is ordered, had no turn at its handshake and its thread skipped meanwhile
-  function automatic void reject_waited(int id);
-    int t;
-    t = rq[id].thread;
-    if (rq[id].state == RQ_JOIN) begin
-      leave_queue(id);
-    end
-    rq[id].state = RQ_CANCEL;
-    if (pend[t] == id) begin
-      pend[t] = -1;
-    end
-    expect_error_grant(t, rq[id].seq, rq[id].sem, GNT_ERR_REQUEST, -1);
-    exp_reports.push_back(make_event(ERR_SEM_REQUEST, t, rq[id].sem));
-  endfunction
-
-  // Event of a rejected request. A request of a thread that may have held error grants and no
-  // pending request in the unit can wait in the check register, so its event has no fixed cycle.
-  // The count of held grants walks the whole error grant queue, so it is read last and only when
-  // needed. Verilator calls a function without side effects even where && would skip it.
-  function automatic void expect_request_event(event_t ev, int t);
+  // Whether a request checked now may wait in the check register, because its thread may have
+  // held error grants and no pending request in the unit. The count of held grants walks the
+  // whole error grant queue, so it is read last and only when needed. Verilator calls a function
+  // without side effects even where && would skip it.
+  function automatic bit request_may_wait(int t);
     bit may_wait;
     may_wait = 1'b1;
     if (pend[t] >= 0) begin
@@ -571,12 +579,75 @@ module tb_sem;
     if (may_wait && cycle > held_done[t] + 2) begin
       may_wait = held_left(t) > 0;
     end
+    return may_wait;
+  endfunction
+
+  // Event of a rejected request, which has no fixed cycle if the request may wait
+  function automatic void expect_request_event(event_t ev, bit may_wait);
     if (may_wait) begin
       exp_reports.push_back(ev);
     end else begin
       exp_err0_valid = 1'b1;
       exp_err0 = ev;
     end
+  endfunction
+
+  // The request in the check register surely waits while more held error grants of its thread
+  // are left than the output buffer holds, because one of them is then still counted
+  function automatic void update_wait();
+    if (wait_sure) begin
+      wait_sure = held_left(wait_thread) > OUT_GRANTS;
+    end
+  endfunction
+
+  // An end of the thread of a refused request that may still wait in the check register. The
+  // request is pending until its final check, so while it surely waits, its error grant and event
+  // are dropped. Once it may have been checked, both are optional, and once it surely has, both
+  // stay.
+  function automatic void cancel_refusal(int u);
+    int entry;
+    int report;
+    int id;
+    entry = -1;
+    foreach (exp_fifo[i]) begin
+      if (entry < 0 && exp_fifo[i].thread == u && exp_fifo[i].seq == wait_answer.seq
+          && exp_fifo[i].sem == wait_answer.sem && exp_fifo[i].status == wait_answer.status
+          && exp_fifo_behind[i] < 0) begin
+        entry = i;
+      end
+    end
+    if (entry < 0) begin
+      return;
+    end
+    if (!wait_sure && held_left(u) == 0 && cycle > held_done[u] + 2) begin
+      return;
+    end
+
+    report = -1;
+    foreach (exp_reports[i]) begin
+      if (report < 0 && exp_reports[i].kind == wait_event.kind
+          && exp_reports[i].thread == wait_event.thread && exp_reports[i].sem == wait_event.sem)
+      begin
+        report = i;
+      end
+    end
+    exp_fifo.delete(entry);
+    exp_fifo_behind.delete(entry);
+    exp_fifo_number.delete(entry);
+    if (report >= 0) begin
+      exp_reports.delete(report);
+    end
+    if (wait_sure) begin
+      expect_true(report >= 0, $sformatf(
+                  "%s logged while the request still waited", event_text(wait_event)));
+      return;
+    end
+
+    id = new_request(u, wait_answer.seq, wait_answer.sem, 1'b0, RQ_OPTIONAL);
+    rq[id].owed = wait_answer.status;
+    optional_ids.push_back(id);
+    refusal_ids.push_back(id);
+    refusal_logged.push_back(report < 0);
   endfunction
 
   // Request and release checks of this cycle
@@ -596,11 +667,23 @@ module tb_sem;
     if (chk_req_valid) begin
       int t;
       int s;
+      bit may_wait;
       t = int'(chk_req.thread);
       s = int'(chk_req.sem);
+
+      // the check register now holds this request, whatever became of the one before
+      may_wait = request_may_wait(t);
+      wait_thread = may_wait ? t : -1;
+      wait_refused = 1'b0;
+      wait_sure = 1'b0;
+      wait_reported = 1'b0;
+      if (may_wait && pend[t] < 0) begin
+        wait_sure = held_left(t) > OUT_GRANTS;
+      end
+
       if (!chk_req_match || ended_now[t]) begin
         expect_error_grant(t, chk_req.seq, s, GNT_ERR_THREAD, -1);
-        expect_request_event(make_event(ERR_SEM_THREAD, t, s), t);
+        expect_request_event(make_event(ERR_SEM_THREAD, t, s), may_wait);
       end else begin
         bit passed_now;
         bit second;
@@ -615,7 +698,10 @@ module tb_sem;
             || (s != parity_sem && owner[s] == t)) begin
           expect_error_grant(t, chk_req.seq, s, GNT_ERR_REQUEST,
                              (second && rq[pend[t]].sem == s) ? pend[t] : -1);
-          expect_request_event(make_event(ERR_SEM_REQUEST, t, s), t);
+          expect_request_event(make_event(ERR_SEM_REQUEST, t, s), may_wait);
+          wait_refused = may_wait;
+          wait_answer = make_grant(t, chk_req.seq, s, GNT_ERR_REQUEST);
+          wait_event = make_event(ERR_SEM_REQUEST, t, s);
         end else if (s == parity_sem) begin
           int id;
           id = new_request(t, chk_req.seq, s, chk_req.mode == SEM_ORDERED, RQ_OWED);
@@ -661,33 +747,13 @@ module tb_sem;
         exp_pass_valid = 1'b1;
         exp_pass_thread = t;
         skipped[t] = 1'b1;
+
+        // No skip is taken while a request of its thread waits in the check register, so a
+        // request that waited has had its final check and is pending like any other
         if (rel_pend >= 0) begin
           int id;
-          bit waiting;
-          bit no_turn;
           id = rel_pend;
-
-          // A request that waits in the check register for the held error grants of its thread
-          // is not pending in the unit, so the skip cancels nothing. Its final check rejects it
-          // if it is ordered and had no turn at its handshake. More held grants left than the
-          // output buffer holds means that it surely still waits. Otherwise a request in WAIT
-          // is either cancelled now or rejected at its final check, and slot 1 tells which.
-          waiting = 1'b0;
-          if (rq[id].held_wait && (rq[id].state == RQ_WAIT || rq[id].state == RQ_JOIN)) begin
-            waiting = held_ahead(id) > OUT_GRANTS;
-          end
-          no_turn = rq[id].ordered && (rq[id].state == RQ_WAIT || rq[id].turn_at != NEVER);
-          if (waiting) begin
-            if (no_turn) begin
-              reject_waited(id);
-            end
-          end else if (rq[id].held_wait && rq[id].state == RQ_WAIT) begin
-            exp_err1_valid = 1'b1;
-            exp_err1_optional = 1'b1;
-            exp_err1_waited = 1'b1;
-            exp_err1_id = id;
-            exp_err1 = make_event(ERR_SEM_REQUEST, t, rq[id].sem);
-          end else if (rq[id].state == RQ_WAIT
+          if (rq[id].state == RQ_WAIT
               || (rq[id].state == RQ_JOIN && rq[id].turn_at != NEVER
                   && rq[id].turn_at >= cycle - 2)) begin
             if (rq[id].state == RQ_JOIN) begin
@@ -907,6 +973,15 @@ module tb_sem;
         return;
       end
     end
+    foreach (refusal_ids[i]) begin
+      int o;
+      o = refusal_ids[i];
+      if (!refusal_logged[i]
+          && event_matches(ev, make_event(ERR_SEM_REQUEST, rq[o].thread, rq[o].sem))) begin
+        refusal_logged[i] = 1'b1;
+        return;
+      end
+    end
     if (ev.kind == ERR_SEM_REVOKE) begin
       foreach (optional_ids[i]) begin
         int o;
@@ -928,15 +1003,6 @@ module tb_sem;
       if (err[i].valid) begin
         event_log.push_back(make_event(err[i].kind, int'(err[i].thread), int'(err[i].aux)));
       end
-    end
-
-    // A skip that met a request which may still have waited for held error grants and found no
-    // cancel on slot 1, so the request waited and its final check rejects it. Its event may
-    // already be on slot 0.
-    if (exp_err1_valid && exp_err1_waited && !event_matches(err[1], exp_err1)) begin
-      reject_waited(exp_err1_id);
-      exp_err1_valid = 1'b0;
-      exp_err1_optional = 1'b0;
     end
 
     // slot 0: request errors in their exact cycle
@@ -979,7 +1045,6 @@ module tb_sem;
     exp_err0_valid = 1'b0;
     exp_err1_valid = 1'b0;
     exp_err1_optional = 1'b0;
-    exp_err1_waited = 1'b0;
     exp_pass_valid = 1'b0;
   endfunction
 
@@ -1401,6 +1466,7 @@ module tb_sem;
         observe_grant(gnt_data);
         exp_grant_count = gnt_data.status == GNT_OK;
       end
+      update_wait();
 
       // ends of the previous cycle, parity of this one, then the message checks
       parity_sem = parity_sem_next;
@@ -1420,6 +1486,21 @@ module tb_sem;
       observe_turns();
       check_messages();
       check_progress();
+
+      // Both channels stay closed while a request surely waits in the check register. Each
+      // wait is reported once.
+      if (wait_sure && !wait_reported) begin
+        expect_true(!(rel_valid && rel_ready), $sformatf(
+                    "release of thread %0d taken while a request of thread %0d waited",
+                    rel_data.thread,
+                    wait_thread
+                    ));
+        expect_true(!rel_ready, $sformatf(
+                    "sem_rel_ready_o high while a request of thread %0d waited", wait_thread));
+        expect_true(!req_ready, $sformatf(
+                    "sem_req_ready_o high while a request of thread %0d waited", wait_thread));
+        wait_reported = rel_ready || req_ready;
+      end
 
       // handshakes of this cycle, checked in the next
       req_taken = req_valid && req_ready;
@@ -1613,6 +1694,17 @@ module tb_sem;
       if (i < 4) begin
         fail($sformatf("missing event %s", event_text(exp_reports[i])));
       end
+    end
+    foreach (refusal_ids[i]) begin
+      int o;
+      o = refusal_ids[i];
+      expect_true(rq[o].seen == refusal_logged[i], $sformatf(
+                  "request of ended thread %0d for sem %0d: error grant %0s, event %0s",
+                  rq[o].thread,
+                  rq[o].sem,
+                  rq[o].seen ? "taken" : "missing",
+                  refusal_logged[i] ? "logged" : "missing"
+                  ));
     end
     foreach (optional_ids[i]) begin
       int o;
@@ -2482,41 +2574,58 @@ module tb_sem;
   endtask
 
   // Request, release and end handshakes of one thread as the ports show them, and what the unit
-  // did with its waiting request when the end or release was applied. These only check the
-  // stimulus.
+  // did with its waiting request when the end or release was applied. Apart from the count of
+  // cycles with the release channel open during the wait, these only check the stimulus. Cycles
+  // are those of the unit, so a release taken in the final check cycle has watch_rel_at equal to
+  // watch_final_at.
+  localparam int END_BEFORE = 0;
+  localparam int END_FIRST = 1;
+  localparam int END_WAIT = 2;
+  localparam int END_FINAL = 3;
+  localparam int END_AFTER = 4;
+
   longint watch_req_at;
   longint watch_rel_at;
   longint watch_end_at;
   longint watch_final_at;
+  longint watch_done_at;
+  int     watch_end_phase;
   bit     watch_turn;
   bit     watch_passed;
   bit     watch_waited;
+  bit     watch_owned_first;
+  bit     watch_owned_final;
   int     watch_stall_ends;
-  int     watch_waited_ends;
   int     watch_check_ends;
   int     watch_first_rels;
-  int     watch_waited_rels;
-  int     watch_check_rels;
+  int     watch_held_rels;
+  int     watch_open_rels;
 
   function automatic void watch_reset();
     watch_req_at = NEVER;
     watch_rel_at = NEVER;
     watch_end_at = NEVER;
     watch_final_at = NEVER;
+    watch_done_at = NEVER;
+    watch_end_phase = END_BEFORE;
     watch_turn = 1'b0;
     watch_passed = 1'b0;
     watch_waited = 1'b0;
+    watch_owned_first = 1'b0;
+    watch_owned_final = 1'b0;
     watch_stall_ends = 0;
-    watch_waited_ends = 0;
     watch_check_ends = 0;
     watch_first_rels = 0;
-    watch_waited_rels = 0;
-    watch_check_rels = 0;
+    watch_held_rels = 0;
+    watch_open_rels = 0;
   endfunction
 
   task automatic step_watch(int t, int count = 1);
     repeat (count) begin
+      longint now;
+      bit here;
       step();
+      now = cycle + 1;
       if (req_taken && int'(chk_req.thread) == t) begin
         watch_req_at = cycle;
         watch_turn   = chk_req_turn;
@@ -2530,21 +2639,41 @@ module tb_sem;
           watch_end_at = cycle;
         end
       end
-      if (dut.req_valid_q && int'(dut.req_q.thread) == t) begin
+
+      here = dut.req_valid_q && int'(dut.req_q.thread) == t;
+      if (dut.ending[t]) begin
+        if (here) begin
+          watch_end_phase = (now == watch_req_at + 1) ? END_FIRST
+              : dut.req_stall ? END_WAIT : END_FINAL;
+        end else begin
+          watch_end_phase = (watch_done_at < now) ? END_AFTER : END_BEFORE;
+        end
+      end
+      if (here) begin
         bit rel_here;
         rel_here = dut.rel_valid_q && int'(dut.rel_thread_q) == t;
         if (dut.ending[t]) begin
           watch_stall_ends += dut.req_stall;
-          watch_waited_ends += dut.req_stall && watch_waited;
           watch_check_ends += !dut.req_stall && watch_waited;
         end
-        if (rel_here) begin
-          watch_first_rels += !watch_waited;
-          watch_waited_rels += dut.req_stall && watch_waited;
-          watch_check_rels += !dut.req_stall && watch_waited;
+        if (rel_here && !watch_waited) begin
+          watch_first_rels++;
         end
-        if (!dut.req_stall && watch_waited) begin
-          watch_final_at = cycle;
+        if (dut.req_held_q && rel_ready) begin
+          watch_open_rels++;
+        end
+        if (dut.req_stall && rel_valid && int'(rel_data.thread) == t) begin
+          watch_held_rels++;
+        end
+        if (now == watch_req_at + 1) begin
+          watch_owned_first = dut.req_sem_held && !dut.req_sem_fail;
+        end
+        if (!dut.req_stall) begin
+          watch_done_at = now;
+          if (watch_waited) begin
+            watch_final_at = now;
+            watch_owned_final = dut.req_sem_held;
+          end
         end
         watch_waited |= dut.req_stall;
       end
@@ -2684,30 +2813,35 @@ module tb_sem;
     finish_test();
   endtask
 
-  // A request that waits for the held error grants of its thread is judged by the thread's
-  // state at its handshake, whatever its thread releases, skips or ends during the wait
-  localparam int JUDGE_RELEASED = 0;
-  localparam int JUDGE_TURN_SKIP = 1;
-  localparam int JUDGE_OWNED_END = 2;
-  localparam int JUDGE_SKIP_END = 3;
-  localparam int JUDGE_SKIPPED_END = 4;
-  localparam int JUDGE_PASSED_END = 5;
-  localparam int JUDGE_LATE_SKIP = 6;
-  localparam int JUDGE_KINDS = 7;
+  // A request that waits for the held error grants of its thread keeps the owner, skip and
+  // passed checks of its first check cycle. No release or skip is taken before its final check,
+  // and an end of its thread after the first check cycle cancels it, even if it was refused.
+  localparam int JUDGE_RELEASE_WITH = 0;
+  localparam int JUDGE_RELEASE_WAIT = 1;
+  localparam int JUDGE_TURN_SKIP = 2;
+  localparam int JUDGE_LATE_SKIP = 3;
+  localparam int JUDGE_OWNED_END = 4;
+  localparam int JUDGE_SKIP_END = 5;
+  localparam int JUDGE_SKIPPED_END = 6;
+  localparam int JUDGE_PASSED_END = 7;
+  localparam int JUDGE_KINDS = 8;
 
   string judge_names[JUDGE_KINDS] = '{
-      "released",
+      "release_with",
+      "release_wait",
       "turn_skip",
+      "late_skip",
       "owned_end",
       "skip_end",
       "skipped_end",
-      "passed_end",
-      "late_skip"
+      "passed_end"
   };
 
-  // Rounds of a kind whose release, skip or end met the request after its first check cycle, and
-  // those that met its final check. Refused requests that end so hit the cover point
-  // WaitingRefusedEnds, and skips of late_skip hit WaitingSkipCancels.
+  // Rounds of a kind that met the wait and the final check. A release or skip meets the wait if
+  // it is offered while the request stalls, and the final check if it is taken in that cycle,
+  // as soon as the channel opens. An end meets them if it is applied there. The release taken
+  // with the request meets both once the request waited and its semaphore was free at the final
+  // check, which is the cover point WaitingOwnerReleased.
   int judge_waited_hits;
   int judge_final_hits;
 
@@ -2715,9 +2849,9 @@ module tb_sem;
     return kind inside {JUDGE_OWNED_END, JUDGE_SKIP_END, JUDGE_SKIPPED_END, JUDGE_PASSED_END};
   endfunction
 
-  // One round. The release, skip or end of the kind is taken at cycles after the request's
+  // One round. The release, skip or end of the kind is offered at cycles after the request's
   // handshake while the grant channel is held, or, when swept, at cycles after the channel
-  // opens four cycles after the handshake.
+  // opens four cycles after the handshake. The release of release_with goes with the request.
   task automatic judged_round(int kind, bit swept, int at);
     int holder;
     int waiter;
@@ -2729,12 +2863,15 @@ module tb_sem;
     string label;
     gnt_status_e seen[$];
     gnt_status_e want[$];
+    gnt_status_e answer[$];
+    err_kind_e logged[2] = '{ERR_SEM_REQUEST, ERR_SEM_THREAD};
+    gnt_status_e logged_for[2] = '{GNT_ERR_REQUEST, GNT_ERR_THREAD};
     holder = th(240);
     waiter = th(241);
     blocker = th(242);
     sem_held = sm(38);
     sem_late = sm(43);
-    owned_kind = kind inside {JUDGE_RELEASED, JUDGE_OWNED_END};
+    owned_kind = kind inside {JUDGE_RELEASE_WITH, JUDGE_RELEASE_WAIT, JUDGE_OWNED_END};
     sem = owned_kind ? sem_held : sem_late;
     label = $sformatf("%s, %0d cycles after the %s", judge_names[kind], at,
                       swept ? "channel opened" : "handshake");
@@ -2758,10 +2895,12 @@ module tb_sem;
       step_watch(waiter);
     end else if (kind == JUDGE_SKIP_END) begin
       send_rel(waiter, thread_seq[waiter], 0, SEM_SKIP);
+    end else if (kind == JUDGE_RELEASE_WITH) begin
+      send_rel(waiter, thread_seq[waiter], sem_held, SEM_RELEASE);
     end
     send_req(waiter, thread_seq[waiter], sem, owned_kind ? SEM_UNORDERED : SEM_ORDERED);
 
-    // the release, skip or end during the wait, taken at the handshake plus the offset
+    // the release, skip or end, offered at the handshake plus the offset
     if (!swept && at < 2) begin
       step_watch(waiter, at);
     end else begin
@@ -2777,13 +2916,14 @@ module tb_sem;
       end
     end
     case (kind)
-      JUDGE_RELEASED: send_rel(waiter, thread_seq[waiter], sem_held, SEM_RELEASE);
+      JUDGE_RELEASE_WITH: ;
+      JUDGE_RELEASE_WAIT: send_rel(waiter, thread_seq[waiter], sem_held, SEM_RELEASE);
       JUDGE_TURN_SKIP, JUDGE_LATE_SKIP: send_rel(waiter, thread_seq[waiter], 0, SEM_SKIP);
       default: end_thread(waiter, (at % 2 == 0) ? END_COMPLETE : END_EXPIRE);
     endcase
     step_watch(waiter, 12);
     if (!swept) begin
-      expect_true(watch_final_at == NEVER && held_left(waiter) > OUT_GRANTS, $sformatf(
+      expect_true(watch_done_at == NEVER && held_left(waiter) > OUT_GRANTS, $sformatf(
                   "%s: request checked while the grant channel was held", label));
       hold_grants = 1'b0;
     end
@@ -2796,6 +2936,9 @@ module tb_sem;
     expect_true(watch_waited && watch_final_at != NEVER, $sformatf(
                 "%s: request did not wait for the held error grants", label));
     case (kind)
+      JUDGE_RELEASE_WITH:
+      expect_true(watch_rel_at == watch_req_at && watch_owned_first, $sformatf(
+                  "%s: release not taken with the request of the owner", label));
       JUDGE_TURN_SKIP:
       expect_true(watch_turn && !watch_passed, $sformatf("%s: no turn at the handshake", label));
       JUDGE_LATE_SKIP:
@@ -2810,22 +2953,57 @@ module tb_sem;
       expect_true(watch_passed, $sformatf("%s: thread not passed at the handshake", label));
       default: ;
     endcase
-    if (!swept && judge_ends(kind)) begin
-      expect_true(watch_end_at == watch_req_at + at && watch_waited_ends == 1, $sformatf(
-                  "%s: end not applied while the request waited", label));
-    end else if (!swept) begin
-      expect_true(watch_rel_at == watch_req_at + at && watch_waited_rels == 1, $sformatf(
-                  "%s: message not checked while the request waited", label));
-    end
     if (judge_ends(kind)) begin
-      judge_waited_hits += watch_waited_ends + watch_check_ends > 0;
-      judge_final_hits += watch_check_ends > 0;
+      expect_true(watch_end_phase != END_BEFORE, $sformatf(
+                  "%s: end applied before the request was checked", label));
+      if (!swept) begin
+        expect_true(watch_end_at == watch_req_at + at
+                    && watch_end_phase == ((at == 0) ? END_FIRST : END_WAIT), $sformatf(
+                    "%s: end not applied at the offset while the request waited", label));
+      end
+      judge_waited_hits += watch_end_phase == END_WAIT;
+      judge_final_hits += watch_end_phase == END_FINAL;
+    end else if (kind == JUDGE_RELEASE_WITH) begin
+      judge_waited_hits += watch_waited;
+      judge_final_hits += watch_owned_first && !watch_owned_final;
     end else begin
-      judge_waited_hits += watch_waited_rels + watch_check_rels > 0;
-      judge_final_hits += watch_check_rels > 0;
+      if (!swept) begin
+        expect_true(watch_held_rels > 0, $sformatf(
+                    "%s: message not offered while the request waited", label));
+      end
+      judge_waited_hits += watch_held_rels > 0;
+      judge_final_hits += watch_rel_at == watch_final_at;
     end
 
-    // the outcome, with the held error grants ahead of it when the semaphore is the held one
+    // no release is taken during the wait
+    expect_true(watch_open_rels == 0, $sformatf(
+                "%s: sem_rel_ready_o high in %0d cycles of the wait", label, watch_open_rels));
+    if (kind inside {JUDGE_RELEASE_WAIT, JUDGE_TURN_SKIP, JUDGE_LATE_SKIP}) begin
+      expect_true(watch_rel_at != NEVER && watch_rel_at >= watch_final_at, $sformatf(
+                  "%s: message taken in cycle %0d, final check in cycle %0d",
+                  label,
+                  watch_rel_at,
+                  watch_final_at
+                  ));
+    end
+
+    // the answer to the request: an error grant for the owner's request and for an ordered one
+    // that had no turn and was then cancelled by the skip, a grant for the ordered one with the
+    // turn, and for a refused request by the phase of the end
+    answer.delete();
+    case (kind)
+      JUDGE_TURN_SKIP: answer.push_back(GNT_OK);
+      JUDGE_RELEASE_WITH, JUDGE_RELEASE_WAIT, JUDGE_LATE_SKIP: answer.push_back(GNT_ERR_REQUEST);
+      default: begin
+        if (watch_end_phase == END_FIRST) begin
+          answer.push_back(GNT_ERR_THREAD);
+        end else if (watch_end_phase == END_AFTER) begin
+          answer.push_back(GNT_ERR_REQUEST);
+        end
+      end
+    endcase
+
+    // with the held error grants ahead of it when the semaphore is the held one
     want.delete();
     if (owned_kind) begin
       want.push_back(GNT_OK);
@@ -2833,7 +3011,7 @@ module tb_sem;
         want.push_back(GNT_ERR_REQUEST);
       end
     end
-    want.push_back((kind == JUDGE_TURN_SKIP) ? GNT_OK : GNT_ERR_REQUEST);
+    want = {want, answer};
     grants_for(waiter, sem, seen);
     expect_true(seen == want, $sformatf(
                 "%s: grants for sem %0d are %s, expected %s",
@@ -2842,14 +3020,15 @@ module tb_sem;
                 status_text(seen),
                 status_text(want)
                 ));
-    expect_true(count_events(ERR_SEM_REQUEST, waiter, sem) == int'(kind != JUDGE_TURN_SKIP),
-                $sformatf("%s: %0d ERR_SEM_REQUEST events, expected %0d", label, count_events(
-                          ERR_SEM_REQUEST, waiter, sem), int'(kind != JUDGE_TURN_SKIP)));
-    expect_true(count_events(ERR_SEM_THREAD, waiter, sem) == 0, $sformatf(
-                "%s: request logged as from a thread that is not running", label));
-    if (kind == JUDGE_RELEASED) begin
+    foreach (logged[i]) begin
+      int n;
+      n = count_events(logged[i], waiter, sem);
+      expect_true(n == int'(answer.size() > 0 && answer[0] == logged_for[i]), $sformatf(
+                  "%s: %0d %s events for the request", label, n, logged[i].name()));
+    end
+    if (kind inside {JUDGE_RELEASE_WITH, JUDGE_RELEASE_WAIT}) begin
       expect_true(owner[sem_held] == -1 && !dut.u_table.entry_q[sem_held].owned, $sformatf(
-                  "%s: released semaphore taken again", label));
+                  "%s: semaphore not free after the release", label));
     end
 
     end_thread(waiter, END_COMPLETE);
@@ -2869,33 +3048,41 @@ module tb_sem;
 
   // Every kind as a test of its own, with the grant channel held over a few offsets and then
   // swept over the cycles in which the held error grants leave. Some rounds of each kind must
-  // meet the request's final check.
+  // meet the wait and some its final check. The release of release_with has no offset, so that
+  // kind runs once.
   task automatic test_held_judged();
     localparam int FIRST_DELAY = 6;
     localparam int DELAYS = 16;
     int offsets[JUDGE_KINDS][$];
-    offsets[JUDGE_RELEASED] = '{1, 3, 6};
+    int rounds;
+    offsets[JUDGE_RELEASE_WITH] = '{0};
+    offsets[JUDGE_RELEASE_WAIT] = '{1, 3, 6};
     offsets[JUDGE_TURN_SKIP] = '{1, 4};
-    offsets[JUDGE_OWNED_END] = '{1, 2, 4, 7};
-    offsets[JUDGE_SKIP_END] = '{1, 2, 4, 7};
-    offsets[JUDGE_SKIPPED_END] = '{1, 2, 4, 7};
-    offsets[JUDGE_PASSED_END] = '{1, 2, 4, 7};
     offsets[JUDGE_LATE_SKIP] = '{1, 5};
+    offsets[JUDGE_OWNED_END] = '{0, 1, 2, 4, 7};
+    offsets[JUDGE_SKIP_END] = '{0, 1, 2, 4, 7};
+    offsets[JUDGE_SKIPPED_END] = '{0, 1, 2, 4, 7};
+    offsets[JUDGE_PASSED_END] = '{0, 1, 2, 4, 7};
     for (int kind = 0; kind < JUDGE_KINDS; kind++) begin
       start_test({"held_judged_", judge_names[kind]});
       cfg_msg_gap = 0;
       judge_waited_hits = 0;
       judge_final_hits = 0;
+      rounds = 0;
       for (int i = 0; i < offsets[kind].size(); i++) begin
         judged_round(kind, 1'b0, offsets[kind][i]);
+        rounds++;
       end
-      for (int delay = FIRST_DELAY; delay < FIRST_DELAY + DELAYS; delay++) begin
-        judged_round(kind, 1'b1, delay);
+      if (kind != JUDGE_RELEASE_WITH) begin
+        for (int delay = FIRST_DELAY; delay < FIRST_DELAY + DELAYS; delay++) begin
+          judged_round(kind, 1'b1, delay);
+          rounds++;
+        end
       end
-      $display("tb_sem: %s: %0d of %0d rounds met the waiting request, %0d its final check",
-               test_name, judge_waited_hits, offsets[kind].size() + DELAYS, judge_final_hits);
+      $display("tb_sem: %s: %0d of %0d rounds met the wait, %0d the final check", test_name,
+               judge_waited_hits, rounds, judge_final_hits);
       expect_true(judge_waited_hits > 0 && judge_final_hits > 0,
-                  "no round met the final check of the waiting request");
+                  "no round met the wait or no round met the final check");
       finish_test();
     end
   endtask
