@@ -262,6 +262,17 @@ Verification not yet done
        during a wait that the ports show, fired in none of the 51
        semaphore runs. The rule is held by the direct checks of
        ``second_wait_end``, ``second_wait_judged`` and the unit tests.
+   * - The semaphore unit testbench takes the phase of a waiting request
+       from the design.
+     - Its model cannot tell the cycle of a waiting request's final
+       check, so it checks the closed release channel only while the
+       request surely waits, and ``held_judged`` decides from the
+       design's check register whether a swept end fell into the wait,
+       the final check or after it. The outcome of each phase comes from
+       the rules. The model also still expects ``GNT_ERR_PARITY`` when
+       the semaphore of a waiting request fails parity in its first
+       check cycle, where the unit judges parity at the final check. No
+       test reaches that case.
    * - The formal proofs are bounded, and the deep ones run in a
        narrowed environment.
      - Every task is a bounded check from reset. No unbounded proof

@@ -1186,6 +1186,16 @@ parity bit of a word of the sequence RAM.
        the end is swept over 28 cycles from then. No end rejects the
        request, and at least one must meet its final check, where it
        gets no grant.
+   * - ``held_judged``
+     - A waiting request meets a release, a skip or an end of its
+       thread. A release of the owned semaphore taken with the request,
+       or offered during the wait, leaves it ``GNT_ERR_REQUEST``. A skip
+       offered during the wait is taken after the final check, so an
+       ordered request with the turn gets ``GNT_OK`` and one without it
+       is cancelled by the skip. An end of a thread whose request was
+       refused (owned semaphore, skipped, passed) cancels it during the
+       wait and at the final check, and leaves the rejection after it.
+       The release channel must stay closed in every cycle of a wait.
    * - ``held_full``
      - One thread fills its count and sends two more second requests,
        which take held entries in the error grant buffer. An error grant
