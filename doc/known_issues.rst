@@ -601,7 +601,7 @@ Verification not yet done
        semaphore grant head's halves and of the reject gate's threads
        are kept the same way.
    * - The per-source short queries and the timing copies cost about
-       157,000 cells.
+       156,000 cells.
      - The chain and the expiry pair each get a short query of their
        own with a stamp compare over all 256 entries, and every
        candidate register keeps its successor's stamp and re-tag target,
@@ -611,7 +611,7 @@ Verification not yet done
        an AND-OR of its own, the pair's query runs in groups of eight
        threads, and late selects are copied for each group of their
        loads. The semaphore unit counts held error grants in 20 bits per
-       thread. The full design went from 474,722 to 632,090 cells
-       (ingress) and from 478,521 to 634,510 (egress) since 1.0
-       (``make synth``), about 9,000 of them in the latest changes, with
-       synthesis aiming at 88% of the period and sizing its buffer trees.
+       thread. The full design went from 474,722 to 630,720 cells
+       (ingress) and from 478,521 to 634,031 (egress) since 1.0
+       (``make synth``), with synthesis aiming at 88% of the period and
+       sizing its buffer trees.
