@@ -103,16 +103,17 @@ buffer tree it builds (`tools/README.rst`).
 
 | Build | Setup, slow corner | Setup, fast corner | Hold, fast corner (before layout) | Cells | Flops | Macros | Area |
 |---|---|---|---|---|---|---|---|
-| ingress | +192.6 ps | +856.0 ps | -0.1 ps | 632,090 | 70,712 | 14 | 93,193 um2 |
-| egress | +117.3 ps | +761.2 ps | -2.9 ps | 634,510 | 71,581 | 16 | 94,470 um2 |
+| ingress | +112.4 ps | +850.3 ps | -1.1 ps | 630,720 | 70,713 | 14 | 93,150 um2 |
+| egress | +193.8 ps | +818.6 ps | -2.9 ps | 634,031 | 71,582 | 16 | 94,392 um2 |
 
 Both builds meet 2.08 ns at both corners with more than the 100 ps by which one synthesis moves
-a path after unrelated changes. The worst group of the egress build is the semaphore queue
-table's next and previous pointers loaded from the unlink stage's thread, and that of the
-ingress build a completion port's hit flags from its data input. A second synthesis of the same
-RTL with another seed of the synthesis search (`make synth-ingress` and `make synth-egress` with
-seed 3 set in a copy of the synthesis script) gave +187.9 ps (ingress) and +160.6 ps (egress)
-at the slow corner. The groups within 250 ps are listed in `doc/known_issues.rst` (Timing edge). Hold before layout
+a path after unrelated changes. The worst group of the ingress build is the tracker candidate
+stage's slow-path flags loaded from its pair lookup, and that of the egress build the semaphore
+error grant buffer's valid flags from the thread ends. A second synthesis of the same RTL with
+another seed of the synthesis search (`make synth-ingress` and `make synth-egress` with seed 3
+set in a copy of the synthesis script) gave +172.4 ps (ingress) and +56.8 ps (egress) at the
+slow corner. The egress figure of that run, the semaphore queue table's pointer writes from the
+unlink stage's thread, is less than 100 ps and is listed as a missed target. The groups within 250 ps are listed in `doc/known_issues.rst` (Timing edge). Hold before layout
 misses by a few picoseconds on flop-to-macro write data of the record RAMs, which synthesis does
 not repair and the layout does (`tools/README.rst`).
 
@@ -125,7 +126,7 @@ not repair and the layout does (`tools/README.rst`).
 | Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 16 of 16 tasks pass. In the full environment (both completion ports, register release) at 2 cores of 2 threads: order to 14 steps, loss to 15, turn to 14, past the first thread that is released, returned to the pool and dispatched again (cover in step 12, linked again in step 15); at 16 threads order and loss to 11, turn to 10. Narrowed environment: re-tag hold to 14, head progress to 21 in one domain and 30 in four, expiry bound to 29; four reachability covers. Semaphore ownership to 11 with a grant to a thread's next packet covered in step 8, cover to 12. Slowest task 124 s (`progress_domains`) in a CI run with `JOBS=8` | `make formal` |
 | Planted faults | 30 rows: 26 killed, 2 proved equivalent with eqy (m10, m34), 2 waived (m02, m44, equivalent by inspection, with their reasons in the table) | `make mutants` |
 | Ordering protocol models | message model: 3,882,889 states, no error, 63 s; pipeline model with the re-tag move, the kept expiry, the stamped short queries and the refused pair: 4,163,939 states, no error, 229 s (limit 1,200 s), on a shared machine (what the model leaves out is in `formal/murphi/README.rst`) | `make model` |
-| Lines of logic (neither blank nor comments) | RTL 10,824 in 42 files (largest `adc_sem.sv` 604, past the guideline of 600 since its waiting requests keep their handshake's judgement, then `adc_trk_dom.sv` 589 and `adc_trk_commit.sv` 576); top-level testbench 11,949; unit testbenches 9,432; formal harnesses 766; Murphi models 2,041; scripts 1,280 | `make lines` |
+| Lines of logic (neither blank nor comments) | RTL 10,924 in 44 files (largest `adc_trk_dom.sv` 589, `adc_sem.sv` 583 and `adc_trk_commit.sv` 576); top-level testbench 12,344; unit testbenches 9,859; formal harnesses 766; Murphi models 2,041; scripts 1,281 | `make lines` |
 
 ## Layout
 
@@ -144,8 +145,8 @@ slack is in ps.
 
 | Build | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|---|---|
-| ingress | 140,983 | 19,600 um2 | 55.7% | +244.4 | +42.3 | +876.2 | +10.0 | 0 | 0 |
-| egress | 157,333 | 21,671 um2 | 56.5% | +212.7 | +48.9 | +856.5 | +14.2 | 0 | 0 |
+| ingress | 144,970 | 19,854 um2 | 56.3% | +263.2 | +51.7 | +887.2 | +12.0 | 0 | 0 |
+| egress | 156,784 | 21,626 um2 | 56.4% | +193.4 | +43.7 | +855.4 | +10.6 | 0 | 0 |
 
 The routed netlist of each build is proved equal to its RTL by `make lec-BUILD` (part of `make
 pnr`), on the current RTL, in two checks that chain. The routed netlist is first proved equal to
@@ -187,19 +188,20 @@ header check, `make formal` and `make coverage`, and closes with the test tally.
 The last release is 1.0 (`HISTORY.md`). The main line since then mends five defects seen at the
 ports (semaphore error grants held behind another thread's, the successor of an expired head
 and a re-tagged successor left late, a re-tag head that held its old domain for its target's
-order, and `QUAR_RELEASE` with a thread number the build does not have) and a request that was
-rejected when its thread ended while it waited for held error grants, with tests for each. It
+order, and `QUAR_RELEASE` with a thread number the build does not have) and a semaphore request
+that waits for held error grants and was judged by its thread's state at its final check rather
+than at its handshake, with tests for each. It
 counts a thread's held error grants in 20 bits so that second requests cannot close the request
 channel while the watchdog runs, and carries timing changes that keep every port cycle as it
 was. Both builds meet 2.08 ns at both corners in full-size synthesis with more than 100 ps to
-spare, and the reduced configuration is laid out, routed and proved equal to its RTL. Every
+spare, though a second seed of synthesis leaves the egress build +56.8 ps, and the reduced configuration is laid out, routed and proved equal to its RTL. Every
 figure above is measured on this RTL. What it does not do is listed with reasons in
-`doc/known_issues.rst`. In short: a request that waits for held error grants is still judged
-by its thread's semaphores and skip at its final check rather than at its handshake, a finished
+`doc/known_issues.rst`. In short: the egress build keeps less than 100 ps under a second seed of
+synthesis, a finished
 head held by a stream of younger re-tags into its domain waits past the release bound,
 with the watchdog off more than a million second requests of one thread can still close the
 request channel, a flush's head search can be held off by a stream of insertions, the short
-queries and timing copies cost about 157,000 cells since 1.0, the layout covers the reduced
+queries and timing copies cost about 156,000 cells since 1.0, the layout covers the reduced
 configuration only, the routed netlists are proved equal to the RTL in two chained checks whose
 second claim is weaker than a register-by-register proof, and the formal proofs and models are
 bounded.
