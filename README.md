@@ -121,9 +121,9 @@ not repair and the layout does (`tools/README.rst`).
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` (330 passed; the two runs of `apb_setup_hold` and the two of `bound_retag_stream` fail as listed); 194 top-level runs, of which the 191 that existed before the latest semaphore and timing changes print the same port digest as before them (`dv/tb/compare_digests.py`) | `make test` |
-| Line and branch coverage, Verilator | not run to its end on the current RTL. On the RTL before the latest semaphore and timing changes (commit 1e66e54): ingress 99.2% of lines, 97.9% of branches; egress 99.3% of lines, 98.3% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason (no RTL cover property is excluded); 171 runs pass and the two listed `bound_retag_stream` runs fail as expected. The current RTL adds the cover property `WaitingRequestEnds` and five runs to the lists | `make coverage` |
-| Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 16 of 16 tasks pass. In the full environment (both completion ports, register release) at 2 cores of 2 threads: order to 14 steps, loss to 15, turn to 14, past the first thread that is released, returned to the pool and dispatched again (cover in step 12, linked again in step 15); at 16 threads order and loss to 11, turn to 10. Narrowed environment: re-tag hold to 14, head progress to 21 in one domain and 30 in four, expiry bound to 29; four reachability covers. Semaphore ownership to 11 with a grant to a thread's next packet covered in step 8, cover to 12. Slowest task 124 s (`progress_domains`) in a CI run with `JOBS=8` | `make formal` |
+| Unit and top-level tests, team simulator and Verilator | every listed test passes but the known failures of `dv/known_fails.txt` (337 passed; the two runs of `apb_setup_hold` and the two of `bound_retag_stream` fail as listed); 197 top-level runs. Of the 194 that existed before the latest semaphore change, 179 print the same port digest as before it (`dv/tb/compare_digests.py`). The 15 others (`second_many`, `second_many_end`, `second_many_mix`, `second_many_wdog_off` and `second_wait_end`) are the runs with held error grants. In them the release channel now closes while such a thread's request is checked, and the digest takes `sem_rel_ready_o` in every cycle. Their other ports were not compared on their own | `make test` |
+| Line and branch coverage, Verilator | ingress 99.2% of lines, 98.0% of branches; egress 99.4% of lines, 98.2% of branches (goal 90%); every cover point of the plan and every RTL cover property hit or excluded with its reason (no RTL cover property is excluded); 179 runs pass and the two listed `bound_retag_stream` runs fail as expected | `make coverage` |
+| Formal proofs (bounded, sizes, depths and engines in `formal/sby/README.rst`) | 16 of 16 tasks pass. In the full environment (both completion ports, register release) at 2 cores of 2 threads: order to 14 steps, loss to 15, turn to 14, past the first thread that is released, returned to the pool and dispatched again (cover in step 12, linked again in step 15); at 16 threads order and loss to 11, turn to 10. Narrowed environment: re-tag hold to 14, head progress to 21 in one domain and 30 in four, expiry bound to 29; four reachability covers. Semaphore ownership to 11 with a grant to a thread's next packet covered in step 8, cover to 12. Slowest task 134 s (`progress_domains`) in a CI run with `JOBS=8` | `make formal` |
 | Planted faults | 30 rows: 26 killed, 2 proved equivalent with eqy (m10, m34), 2 waived (m02, m44, equivalent by inspection, with their reasons in the table) | `make mutants` |
 | Ordering protocol models | message model: 3,882,889 states, no error, 63 s; pipeline model with the re-tag move, the kept expiry, the stamped short queries and the refused pair: 4,163,939 states, no error, 229 s (limit 1,200 s), on a shared machine (what the model leaves out is in `formal/murphi/README.rst`) | `make model` |
 | Lines of logic (neither blank nor comments) | RTL 10,924 in 44 files (largest `adc_trk_dom.sv` 589, `adc_sem.sv` 583 and `adc_trk_commit.sv` 576); top-level testbench 12,344; unit testbenches 9,859; formal harnesses 766; Murphi models 2,041; scripts 1,281 | `make lines` |
